@@ -1,0 +1,230 @@
+// One DDR5 subchannel: queues, scheduler with its timing tracker, refresh,
+// PHY sequencer, and the write and read data paths. Requests arrive from the
+// channel's arbiter already checked and decoded. Read lines leave through the
+// data response stream; write completions are sent by the arbiter.
+module mch_subchannel
+  import mch_pkg::*;
+#(
+    parameter int QUEUE_DEPTH = 32
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Arbiter
+    input  mch_insert_t               arb_sub_insert_i,
+    input  logic         [LINE_W-1:0] arb_sub_wdata_i,
+    input  logic         [MASK_W-1:0] arb_sub_wmask_i,
+    output mch_release_t              sub_arb_release_o,
+    output logic                      sub_arb_wr_block_o,
+
+    // Data responses
+    output logic                  sub_rsp_valid_o,
+    output mch_rsp_t              sub_rsp_o,
+    output logic     [LINE_W-1:0] sub_rsp_line_o,
+    input  logic                  rsp_sub_ready_i,
+
+    // Configuration and status
+    input  mch_timing_cfg_t                   regs_sub_timing_i,
+    input  mch_sched_cfg_t                    regs_sub_sched_i,
+    input  mch_refresh_cfg_t                  regs_sub_refresh_i,
+    input  mch_failed_chip_t                  regs_sub_failed_chip_i,
+    input  logic             [           7:0] regs_sub_replay_window_i,
+    input  logic                              regs_sub_init_start_i,
+    input  logic             [  INIT_IDX_W:0] regs_sub_init_length_i,
+    output logic             [INIT_IDX_W-1:0] sub_regs_init_index_o,
+    input  mch_init_entry_t                   regs_sub_init_entry_i,
+    input  logic                              tick_sub_refresh_i,
+    output mch_sub_status_t                   sub_regs_status_o,
+
+    // PHY
+    output mch_dfi_slots_t                       sub_phy_cmd_o,
+    output mch_dfi_beats_t                       sub_phy_wrdata_o,
+    output logic           [BEATS_PER_CYCLE-1:0] sub_phy_wrdata_en_o,
+    input  mch_dfi_beats_t                       phy_sub_rddata_i,
+    input  logic           [BEATS_PER_CYCLE-1:0] phy_sub_rddata_valid_i,
+    input  logic                                 phy_sub_alert_n_i,
+    input  logic                                 phy_sub_init_complete_i
+);
+
+  // Queues to scheduler
+  mch_sched_cand_t [QUEUE_DEPTH-1:0]                  queue_sched_rd_cand;
+  logic            [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] queue_sched_rd_older;
+  mch_sched_cand_t [QUEUE_DEPTH-1:0]                  queue_sched_wr_cand;
+  mch_sched_cand_t [QUEUE_DEPTH-1:0]                  queue_sched_mrd_cand;
+  logic            [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] queue_sched_wr_older;
+  logic            [       QIDX_W:0]                  queue_sched_rd_count;
+  logic            [       QIDX_W:0]                  queue_sched_wr_count;
+  logic                                               queue_ref_idle;
+
+  // Scheduler outputs
+  mch_sched_cmd_t  [            1:0]                  sched_phy_cmd;
+  mch_col_issue_t                                     sched_issue;
+  logic                                               sched_ref_done;
+
+  // Refresh
+  mch_ref_req_t                                       ref_sched_req;
+  logic            [     DEBT_W-1:0]                  ref_regs_debt;
+
+  // PHY sequencer
+  mch_rd_half_t                                       phy_rdp_half;
+  mch_retire_t                                        phy_retire;
+  logic                                               phy_init_done;
+  logic                                               phy_error;
+
+  // Queues to data paths
+  mch_wbuf_idx_t                                      queue_wrp_alloc;
+  mch_ret_alloc_t                                     queue_rdp_ret_alloc;
+  mch_fwd_req_t                                       queue_rdp_fwd_req;
+  logic                                               rdp_queue_fwd_ready;
+  mch_fwd_done_t                                      rdp_queue_fwd_done;
+  mch_merge_req_t                                     queue_wrp_merge_req;
+  logic                                               wrp_queue_merge_ready;
+  mch_merge_done_t                                    wrp_queue_merge_done;
+
+  // Between the data paths
+  mch_wr_burst_t                                      wrp_phy_burst;
+  logic            [  RET_SLOTS-1:0]                  rdp_sched_ret_free;
+  mch_merge_line_t                                    rdp_wrp_merge_line;
+  logic                                               wrp_rdp_merge_ready;
+  mch_wbuf_idx_t                                      rdp_wrp_fwd_rd;
+  logic                                               wrp_rdp_fwd_rd_ready;
+  mch_fwd_line_t                                      wrp_rdp_fwd_line;
+
+  mch_queues #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_queues (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .arb_queue_insert_i     (arb_sub_insert_i),
+      .regs_queue_age_cap_i   (regs_sub_sched_i.age_cap),
+      .sched_queue_issue_i    (sched_issue),
+      .phy_queue_retire_i     (phy_retire),
+      .rdp_queue_fwd_done_i   (rdp_queue_fwd_done),
+      .wrp_queue_merge_done_i (wrp_queue_merge_done),
+      .queue_sched_rd_cand_o  (queue_sched_rd_cand),
+      .queue_sched_rd_older_o (queue_sched_rd_older),
+      .queue_sched_wr_cand_o  (queue_sched_wr_cand),
+      .queue_sched_mrd_cand_o (queue_sched_mrd_cand),
+      .queue_sched_wr_older_o (queue_sched_wr_older),
+      .queue_sched_rd_count_o (queue_sched_rd_count),
+      .queue_sched_wr_count_o (queue_sched_wr_count),
+      .queue_ref_idle_o       (queue_ref_idle),
+      .queue_wrp_alloc_o      (queue_wrp_alloc),
+      .queue_rdp_ret_alloc_o  (queue_rdp_ret_alloc),
+      .queue_rdp_fwd_req_o    (queue_rdp_fwd_req),
+      .rdp_queue_fwd_ready_i  (rdp_queue_fwd_ready),
+      .queue_wrp_merge_req_o  (queue_wrp_merge_req),
+      .wrp_queue_merge_ready_i(wrp_queue_merge_ready),
+      .queue_arb_release_o    (sub_arb_release_o)
+  );
+
+  mch_scheduler #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_scheduler (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .regs_sched_timing_i   (regs_sub_timing_i),
+      .regs_sched_cfg_i      (regs_sub_sched_i),
+      .phy_sched_init_done_i (phy_init_done),
+      .queue_sched_rd_cand_i (queue_sched_rd_cand),
+      .queue_sched_rd_older_i(queue_sched_rd_older),
+      .queue_sched_wr_cand_i (queue_sched_wr_cand),
+      .queue_sched_mrd_cand_i(queue_sched_mrd_cand),
+      .queue_sched_wr_older_i(queue_sched_wr_older),
+      .queue_sched_rd_count_i(queue_sched_rd_count),
+      .queue_sched_wr_count_i(queue_sched_wr_count),
+      .rdp_sched_ret_free_i  (rdp_sched_ret_free),
+      .ref_sched_req_i       (ref_sched_req),
+      .sched_ref_done_o      (sched_ref_done),
+      .sched_queue_issue_o   (sched_issue),
+      .sched_phy_cmd_o       (sched_phy_cmd)
+  );
+
+  mch_refresh u_refresh (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs_ref_cfg_i     (regs_sub_refresh_i),
+      .tick_ref_refresh_i (tick_sub_refresh_i),
+      .phy_ref_init_done_i(phy_init_done),
+      .queue_ref_idle_i   (queue_ref_idle),
+      .sched_ref_done_i   (sched_ref_done),
+      .ref_sched_req_o    (ref_sched_req),
+      .ref_regs_debt_o    (ref_regs_debt)
+  );
+
+  mch_phy_seq u_phy_seq (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .regs_phy_timing_i       (regs_sub_timing_i),
+      .regs_phy_replay_window_i(regs_sub_replay_window_i),
+      .regs_phy_init_start_i   (regs_sub_init_start_i),
+      .regs_phy_init_length_i  (regs_sub_init_length_i),
+      .phy_regs_init_index_o   (sub_regs_init_index_o),
+      .regs_phy_init_entry_i   (regs_sub_init_entry_i),
+      .sched_phy_cmd_i         (sched_phy_cmd),
+      .wrp_phy_burst_i         (wrp_phy_burst),
+      .phy_rdp_half_o          (phy_rdp_half),
+      .phy_retire_o            (phy_retire),
+      .phy_init_done_o         (phy_init_done),
+      .phy_error_o             (phy_error),
+      .seq_dfi_cmd_o           (sub_phy_cmd_o),
+      .seq_dfi_wrdata_o        (sub_phy_wrdata_o),
+      .seq_dfi_wrdata_en_o     (sub_phy_wrdata_en_o),
+      .dfi_seq_rddata_i        (phy_sub_rddata_i),
+      .dfi_seq_rddata_valid_i  (phy_sub_rddata_valid_i),
+      .dfi_seq_alert_n_i       (phy_sub_alert_n_i),
+      .dfi_seq_init_complete_i (phy_sub_init_complete_i)
+  );
+
+  mch_write_path #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_write_path (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .arb_wrp_insert_i       (arb_sub_insert_i),
+      .arb_wrp_wdata_i        (arb_sub_wdata_i),
+      .arb_wrp_wmask_i        (arb_sub_wmask_i),
+      .queue_wrp_alloc_i      (queue_wrp_alloc),
+      .sched_wrp_issue_i      (sched_issue),
+      .queue_wrp_merge_req_i  (queue_wrp_merge_req),
+      .wrp_queue_merge_ready_o(wrp_queue_merge_ready),
+      .wrp_queue_merge_done_o (wrp_queue_merge_done),
+      .rdp_wrp_merge_line_i   (rdp_wrp_merge_line),
+      .wrp_rdp_merge_ready_o  (wrp_rdp_merge_ready),
+      .rdp_wrp_fwd_rd_i       (rdp_wrp_fwd_rd),
+      .wrp_rdp_fwd_rd_ready_o (wrp_rdp_fwd_rd_ready),
+      .wrp_rdp_fwd_line_o     (wrp_rdp_fwd_line),
+      .wrp_phy_burst_o        (wrp_phy_burst),
+      .wrp_arb_wr_block_o     (sub_arb_wr_block_o)
+  );
+
+  mch_read_path u_read_path (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .regs_rdp_failed_chip_i(regs_sub_failed_chip_i),
+      .phy_rdp_half_i        (phy_rdp_half),
+      .phy_rdp_retire_i      (phy_retire),
+      .queue_rdp_ret_alloc_i (queue_rdp_ret_alloc),
+      .queue_rdp_fwd_req_i   (queue_rdp_fwd_req),
+      .rdp_queue_fwd_ready_o (rdp_queue_fwd_ready),
+      .rdp_queue_fwd_done_o  (rdp_queue_fwd_done),
+      .rdp_sched_ret_free_o  (rdp_sched_ret_free),
+      .rdp_wrp_merge_line_o  (rdp_wrp_merge_line),
+      .wrp_rdp_merge_ready_i (wrp_rdp_merge_ready),
+      .rdp_wrp_fwd_rd_o      (rdp_wrp_fwd_rd),
+      .wrp_rdp_fwd_rd_ready_i(wrp_rdp_fwd_rd_ready),
+      .wrp_rdp_fwd_line_i    (wrp_rdp_fwd_line),
+      .rdp_rsp_valid_o       (sub_rsp_valid_o),
+      .rdp_rsp_o             (sub_rsp_o),
+      .rdp_rsp_line_o        (sub_rsp_line_o),
+      .rsp_rdp_ready_i       (rsp_sub_ready_i)
+  );
+
+  assign sub_regs_status_o = '{
+          init_done: phy_init_done,
+          idle: queue_ref_idle,
+          refresh_debt: ref_regs_debt,
+          phy_error: phy_error
+      };
+
+endmodule

@@ -1,0 +1,271 @@
+// Machala-MC top level: one host port per channel, pool check and address
+// decode at ingress, one arbiter per channel feeding its two subchannels, and
+// one response unit per port. Everything runs on clk with one asynchronous
+// active-low reset.
+module mch_top
+  import mch_pkg::*;
+#(
+    parameter int NUM_HOSTS    = 16,
+    parameter int NUM_CHANNELS = 2,
+    parameter int QUEUE_DEPTH  = 32,
+    parameter int RH_ENTRIES   = 16,
+    localparam int NUM_PORTS   = NUM_CHANNELS,
+    localparam int NUM_SUBCH   = NUM_CHANNELS * SUBCH_PER_CHANNEL
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Host requests
+    input  logic     [NUM_PORTS-1:0]                host_mc_req_valid_i,
+    input  mch_req_t [NUM_PORTS-1:0]                host_mc_req_i,
+    input  logic     [NUM_PORTS-1:0][   LINE_W-1:0] host_mc_req_data_i,
+    input  logic     [NUM_PORTS-1:0][   MASK_W-1:0] host_mc_req_byte_en_i,
+    output logic     [NUM_PORTS-1:0][NUM_HOSTS-1:0] mc_host_credit_o,
+
+    // Data responses
+    output logic     [NUM_PORTS-1:0]             mc_host_rsp_data_valid_o,
+    output mch_rsp_t [NUM_PORTS-1:0]             mc_host_rsp_data_o,
+    output logic     [NUM_PORTS-1:0][LINE_W-1:0] mc_host_rsp_data_line_o,
+    input  logic     [NUM_PORTS-1:0]             host_mc_rsp_data_ready_i,
+
+    // No-data responses
+    output logic     [NUM_PORTS-1:0] mc_host_rsp_nodata_valid_o,
+    output mch_rsp_t [NUM_PORTS-1:0] mc_host_rsp_nodata_o,
+    input  logic     [NUM_PORTS-1:0] host_mc_rsp_nodata_ready_i,
+
+    // APB
+    input  logic                  apb_psel_i,
+    input  logic                  apb_penable_i,
+    input  logic                  apb_pwrite_i,
+    input  logic [APB_ADDR_W-1:0] apb_paddr_i,
+    input  logic [APB_DATA_W-1:0] apb_pwdata_i,
+    output logic [APB_DATA_W-1:0] apb_prdata_o,
+    output logic                  apb_pready_o,
+    output logic                  apb_pslverr_o,
+    output logic                  mc_cpu_irq_o,
+
+    // PHY, one interface per subchannel
+    output mch_dfi_slots_t [NUM_SUBCH-1:0]                      mc_phy_cmd_o,
+    output mch_dfi_beats_t [NUM_SUBCH-1:0]                      mc_phy_wrdata_o,
+    output logic           [NUM_SUBCH-1:0][BEATS_PER_CYCLE-1:0] mc_phy_wrdata_en_o,
+    input  mch_dfi_beats_t [NUM_SUBCH-1:0]                      phy_mc_rddata_i,
+    input  logic           [NUM_SUBCH-1:0][BEATS_PER_CYCLE-1:0] phy_mc_rddata_valid_i,
+    input  logic           [NUM_SUBCH-1:0]                      phy_mc_alert_n_i,
+    input  logic           [NUM_SUBCH-1:0]                      phy_mc_init_complete_i
+);
+
+  // Configuration
+  mch_timing_cfg_t                                                     regs_timing;
+  mch_map_cfg_t                                                        regs_map;
+  mch_pool_cfg_t                                                       regs_pool;
+  mch_ingress_cfg_t                                                    regs_ingress;
+  mch_arb_cfg_t                                                        regs_arb;
+  mch_sched_cfg_t                                                      regs_sched;
+  mch_refresh_cfg_t                                                    regs_refresh;
+  logic             [             7:0]                                 regs_replay_window;
+  logic                                                                regs_init_start;
+  logic             [    INIT_IDX_W:0]                                 regs_init_length;
+  mch_failed_chip_t [   NUM_SUBCH-1:0]                                 regs_failed_chip;
+  logic             [   NUM_SUBCH-1:0][  INIT_IDX_W-1:0]               sub_regs_init_index;
+  mch_init_entry_t  [   NUM_SUBCH-1:0]                                 regs_sub_init_entry;
+  mch_sub_status_t  [   NUM_SUBCH-1:0]                                 sub_regs_status;
+  logic             [   NUM_PORTS-1:0][   MAX_HOSTS-1:0][CREDIT_W-1:0] ingress_regs_pending;
+  logic                                                                tick_refresh;
+
+  // Ingress to arbiters
+  mch_ingress_new_t [   NUM_PORTS-1:0]                                 ingress_arb_new;
+  mch_slot_sel_t    [NUM_CHANNELS-1:0][   NUM_PORTS-1:0]               arb_ingress_grant;
+  mch_ingress_hdr_t [   NUM_PORTS-1:0][NUM_CHANNELS-1:0]               ingress_arb_hdr;
+  logic             [   NUM_PORTS-1:0][NUM_CHANNELS-1:0][  LINE_W-1:0] ingress_arb_data;
+  logic             [   NUM_PORTS-1:0][NUM_CHANNELS-1:0][  MASK_W-1:0] ingress_arb_mask;
+  mch_slot_sel_t    [   NUM_PORTS-1:0][NUM_CHANNELS-1:0]               arb_ingress_grant_by_port;
+
+  // Ingress errors to responses
+  logic             [   NUM_PORTS-1:0]                                 ingress_rsp_err_valid;
+  mch_rsp_t         [   NUM_PORTS-1:0]                                 ingress_rsp_err;
+  logic             [   NUM_PORTS-1:0]                                 rsp_ingress_err_ready;
+
+  // Arbiters to subchannels and responses
+  mch_insert_t      [   NUM_SUBCH-1:0]                                 arb_sub_insert;
+  logic             [NUM_CHANNELS-1:0][      LINE_W-1:0]               arb_sub_wdata;
+  logic             [NUM_CHANNELS-1:0][      MASK_W-1:0]               arb_sub_wmask;
+  mch_release_t     [   NUM_SUBCH-1:0]                                 sub_arb_release;
+  logic             [   NUM_SUBCH-1:0]                                 sub_arb_wr_block;
+  logic             [NUM_CHANNELS-1:0]                                 arb_rsp_cpl_valid;
+  mch_rsp_t         [NUM_CHANNELS-1:0]                                 arb_rsp_cpl;
+  logic             [NUM_CHANNELS-1:0]                                 rsp_arb_cpl_release;
+
+  // Subchannel data responses
+  logic             [   NUM_SUBCH-1:0]                                 sub_rsp_valid;
+  mch_rsp_t         [   NUM_SUBCH-1:0]                                 sub_rsp;
+  logic             [   NUM_SUBCH-1:0][      LINE_W-1:0]               sub_rsp_line;
+  logic             [   NUM_SUBCH-1:0]                                 rsp_sub_ready;
+
+  mch_regs #(
+      .NUM_HOSTS   (NUM_HOSTS),
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_regs (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .apb_psel_i            (apb_psel_i),
+      .apb_penable_i         (apb_penable_i),
+      .apb_pwrite_i          (apb_pwrite_i),
+      .apb_paddr_i           (apb_paddr_i),
+      .apb_pwdata_i          (apb_pwdata_i),
+      .apb_prdata_o          (apb_prdata_o),
+      .apb_pready_o          (apb_pready_o),
+      .apb_pslverr_o         (apb_pslverr_o),
+      .regs_cpu_irq_o        (mc_cpu_irq_o),
+      .regs_timing_o         (regs_timing),
+      .regs_map_o            (regs_map),
+      .regs_pool_o           (regs_pool),
+      .regs_ingress_o        (regs_ingress),
+      .regs_arb_o            (regs_arb),
+      .regs_sched_o          (regs_sched),
+      .regs_refresh_o        (regs_refresh),
+      .regs_replay_window_o  (regs_replay_window),
+      .regs_failed_chip_o    (regs_failed_chip),
+      .regs_init_start_o     (regs_init_start),
+      .regs_init_length_o    (regs_init_length),
+      .sub_regs_init_index_i (sub_regs_init_index),
+      .regs_sub_init_entry_o (regs_sub_init_entry),
+      .sub_regs_status_i     (sub_regs_status),
+      .ingress_regs_pending_i(ingress_regs_pending)
+  );
+
+  mch_refresh_tick u_refresh_tick (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .regs_tick_t_refi_i(regs_timing.t_refi),
+      .regs_tick_enable_i(regs_refresh.enable),
+      .tick_sub_refresh_o(tick_refresh)
+  );
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_grant
+      assign arb_ingress_grant_by_port[port][channel] = arb_ingress_grant[channel][port];
+    end
+
+    mch_ingress #(
+        .NUM_HOSTS   (NUM_HOSTS),
+        .NUM_CHANNELS(NUM_CHANNELS)
+    ) u_ingress (
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .host_ingress_valid_i   (host_mc_req_valid_i[port]),
+        .host_ingress_req_i     (host_mc_req_i[port]),
+        .host_ingress_data_i    (host_mc_req_data_i[port]),
+        .host_ingress_byte_en_i (host_mc_req_byte_en_i[port]),
+        .ingress_host_credit_o  (mc_host_credit_o[port]),
+        .regs_ingress_pool_i    (regs_pool),
+        .regs_ingress_map_i     (regs_map),
+        .regs_ingress_cfg_i     (regs_ingress),
+        .ingress_arb_new_o      (ingress_arb_new[port]),
+        .arb_ingress_grant_i    (arb_ingress_grant_by_port[port]),
+        .ingress_arb_hdr_o      (ingress_arb_hdr[port]),
+        .ingress_arb_data_o     (ingress_arb_data[port]),
+        .ingress_arb_mask_o     (ingress_arb_mask[port]),
+        .ingress_rsp_err_valid_o(ingress_rsp_err_valid[port]),
+        .ingress_rsp_err_o      (ingress_rsp_err[port]),
+        .rsp_ingress_err_ready_i(rsp_ingress_err_ready[port]),
+        .ingress_regs_pending_o (ingress_regs_pending[port])
+    );
+  end
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel
+    mch_ingress_hdr_t [NUM_PORTS-1:0]             channel_hdr;
+    logic             [NUM_PORTS-1:0][LINE_W-1:0] channel_data;
+    logic             [NUM_PORTS-1:0][MASK_W-1:0] channel_mask;
+
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_copy
+      assign channel_hdr[port]  = ingress_arb_hdr[port][channel];
+      assign channel_data[port] = ingress_arb_data[port][channel];
+      assign channel_mask[port] = ingress_arb_mask[port][channel];
+    end
+
+    mch_host_arbiter #(
+        .NUM_HOSTS  (NUM_HOSTS),
+        .NUM_PORTS  (NUM_PORTS),
+        .QUEUE_DEPTH(QUEUE_DEPTH),
+        .CHANNEL    (channel)
+    ) u_arbiter (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .regs_arb_cfg_i       (regs_arb),
+        .ingress_arb_new_i    (ingress_arb_new),
+        .arb_ingress_grant_o  (arb_ingress_grant[channel]),
+        .ingress_arb_hdr_i    (channel_hdr),
+        .ingress_arb_data_i   (channel_data),
+        .ingress_arb_mask_i   (channel_mask),
+        .arb_sub_insert_o     (arb_sub_insert[SUBCH_PER_CHANNEL*channel+:SUBCH_PER_CHANNEL]),
+        .arb_sub_wdata_o      (arb_sub_wdata[channel]),
+        .arb_sub_wmask_o      (arb_sub_wmask[channel]),
+        .sub_arb_release_i    (sub_arb_release[SUBCH_PER_CHANNEL*channel+:SUBCH_PER_CHANNEL]),
+        .sub_arb_wr_block_i   (sub_arb_wr_block[SUBCH_PER_CHANNEL*channel+:SUBCH_PER_CHANNEL]),
+        .arb_rsp_cpl_valid_o  (arb_rsp_cpl_valid[channel]),
+        .arb_rsp_cpl_o        (arb_rsp_cpl[channel]),
+        .rsp_arb_cpl_release_i(rsp_arb_cpl_release[channel])
+    );
+
+    for (genvar sub = 0; sub < SUBCH_PER_CHANNEL; sub++) begin : g_sub
+      localparam int S = SUBCH_PER_CHANNEL * channel + sub;
+
+      mch_subchannel #(
+          .QUEUE_DEPTH(QUEUE_DEPTH)
+      ) u_subchannel (
+          .clk                     (clk),
+          .rst_n                   (rst_n),
+          .arb_sub_insert_i        (arb_sub_insert[S]),
+          .arb_sub_wdata_i         (arb_sub_wdata[channel]),
+          .arb_sub_wmask_i         (arb_sub_wmask[channel]),
+          .sub_arb_release_o       (sub_arb_release[S]),
+          .sub_arb_wr_block_o      (sub_arb_wr_block[S]),
+          .sub_rsp_valid_o         (sub_rsp_valid[S]),
+          .sub_rsp_o               (sub_rsp[S]),
+          .sub_rsp_line_o          (sub_rsp_line[S]),
+          .rsp_sub_ready_i         (rsp_sub_ready[S]),
+          .regs_sub_timing_i       (regs_timing),
+          .regs_sub_sched_i        (regs_sched),
+          .regs_sub_refresh_i      (regs_refresh),
+          .regs_sub_failed_chip_i  (regs_failed_chip[S]),
+          .regs_sub_replay_window_i(regs_replay_window),
+          .regs_sub_init_start_i   (regs_init_start),
+          .regs_sub_init_length_i  (regs_init_length),
+          .sub_regs_init_index_o   (sub_regs_init_index[S]),
+          .regs_sub_init_entry_i   (regs_sub_init_entry[S]),
+          .tick_sub_refresh_i      (tick_refresh),
+          .sub_regs_status_o       (sub_regs_status[S]),
+          .sub_phy_cmd_o           (mc_phy_cmd_o[S]),
+          .sub_phy_wrdata_o        (mc_phy_wrdata_o[S]),
+          .sub_phy_wrdata_en_o     (mc_phy_wrdata_en_o[S]),
+          .phy_sub_rddata_i        (phy_mc_rddata_i[S]),
+          .phy_sub_rddata_valid_i  (phy_mc_rddata_valid_i[S]),
+          .phy_sub_alert_n_i       (phy_mc_alert_n_i[S]),
+          .phy_sub_init_complete_i (phy_mc_init_complete_i[S])
+      );
+    end
+
+    mch_response u_response (
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .sub_rsp_valid_i        (sub_rsp_valid[SUBCH_PER_CHANNEL*channel+:SUBCH_PER_CHANNEL]),
+        .sub_rsp_i              (sub_rsp[SUBCH_PER_CHANNEL*channel+:SUBCH_PER_CHANNEL]),
+        .sub_rsp_line_i         (sub_rsp_line[SUBCH_PER_CHANNEL*channel+:SUBCH_PER_CHANNEL]),
+        .rsp_sub_ready_o        (rsp_sub_ready[SUBCH_PER_CHANNEL*channel+:SUBCH_PER_CHANNEL]),
+        .arb_rsp_cpl_valid_i    (arb_rsp_cpl_valid[channel]),
+        .arb_rsp_cpl_i          (arb_rsp_cpl[channel]),
+        .rsp_arb_cpl_release_o  (rsp_arb_cpl_release[channel]),
+        .ingress_rsp_err_valid_i(ingress_rsp_err_valid[channel]),
+        .ingress_rsp_err_i      (ingress_rsp_err[channel]),
+        .rsp_ingress_err_ready_o(rsp_ingress_err_ready[channel]),
+        .rsp_host_data_valid_o  (mc_host_rsp_data_valid_o[channel]),
+        .rsp_host_data_o        (mc_host_rsp_data_o[channel]),
+        .rsp_host_data_line_o   (mc_host_rsp_data_line_o[channel]),
+        .host_rsp_data_ready_i  (host_mc_rsp_data_ready_i[channel]),
+        .rsp_host_nodata_valid_o(mc_host_rsp_nodata_valid_o[channel]),
+        .rsp_host_nodata_o      (mc_host_rsp_nodata_o[channel]),
+        .host_rsp_nodata_ready_i(host_mc_rsp_nodata_ready_i[channel])
+    );
+  end
+
+endmodule
