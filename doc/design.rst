@@ -1,0 +1,182 @@
+Design
+======
+
+This document describes how the controller is built inside: the units, the
+signals between them and the timing that each side may rely on. What is seen
+at the ports and registers is specified in the Interface Specification. The
+structs named here are defined in the shared package (``mch_pkg``).
+
+Block structure
+---------------
+
+.. code-block:: text
+
+   port 0 ──► ingress 0 ─┐                    ┌─► subchannel 0 ─► PHY 0
+                         ├─► arbiter ch 0 ────┤
+   port 1 ──► ingress 1 ─┤                    └─► subchannel 1 ─► PHY 1
+                         └─► arbiter ch 1 ────┬─► subchannel 2 ─► PHY 2
+                                              └─► subchannel 3 ─► PHY 3
+   response 0 ◄── subchannels 0, 1, arbiter 0 completions, ingress 0 errors
+   response 1 ◄── subchannels 2, 3, arbiter 1 completions, ingress 1 errors
+   registers ──► configuration structs to every unit
+
+Each ingress checks a request against the pool table, decodes its address
+and parks it in one of 32 slots. Both arbiters see every slot whose request
+targets their channel, and each grants at most one request per cycle into one
+of its two subchannels. A subchannel holds the read and write queues, the
+scheduler with the bank and timing tracker, the refresh engine, the PHY
+sequencer, the write path (write buffer, read-modify-write merge, RS encoder)
+and the read path (syndromes, decoder, read return buffer).
+
+Conventions
+-----------
+
+* One clock (``clk``), one active-low asynchronous reset (``rst_n``). Every
+  control flop is reset. Data flops with no reset are allowed where a valid
+  flag guards them.
+* A ``valid`` field or signal qualifies a struct for exactly one cycle unless
+  the boundary has a ``ready``. With ``ready``, the payload holds until the
+  cycle in which both are high.
+* ``mch_ram_1r1w`` is the only way to build an array over 4,096 bits. Its read
+  data appears the cycle after ``rd_en_i``. A read and a write of the same
+  address in one cycle return the old data.
+
+Host side
+---------
+
+Ingress to arbiter
+~~~~~~~~~~~~~~~~~~
+
+When a request passes the pool check, its ingress writes the header and line
+into the slot's entry of the RAM copy for the request's channel and drives
+``ingress_arb_new_o`` (``mch_ingress_new_t``) for one cycle. Both arbiters see
+it, and only the arbiter of ``channel`` keeps it. From the next cycle on the
+arbiter may grant the slot.
+
+A grant is ``arb_ingress_grant_o[port]`` (``mch_slot_sel_t``) valid for one
+cycle. The ingress reads its RAM copy for that channel in the same cycle and
+drives ``ingress_arb_hdr_o``, ``ingress_arb_data_o`` and ``ingress_arb_mask_o``
+in the next cycle. The grant also frees the slot, and the ingress returns the
+host's credit. An arbiter never grants the same slot twice.
+
+Arbiter to subchannel
+~~~~~~~~~~~~~~~~~~~~~
+
+The arbiter presents the granted request to its subchannel as
+``arb_sub_insert_o`` (``mch_insert_t``) exactly ``ARB_INSERT_LAT`` (2) cycles
+after the grant, with the line and byte mask on ``arb_sub_wdata_o`` and
+``arb_sub_wmask_o`` in the same cycle for a write. Both subchannels of a
+channel share the data bus, since at most one insert happens per channel per
+cycle. The insert cannot fail: the arbiter counts free entries of each queue
+and the entries each host holds, and increments its counts on
+``sub_arb_release_i`` (``mch_release_t``). A subchannel releases at most one
+read entry and one write entry per cycle. The write queue keeps one entry for
+the scrubber, so the arbiter starts from ``QUEUE_DEPTH`` free read entries and
+``QUEUE_DEPTH - 1`` free write entries.
+
+``sub_arb_wr_block_i`` high in cycle *t* bars a write insert to that
+subchannel in cycle *t* + ``WR_BLOCK_LEAD`` (3). The write path raises it for
+the cycle in which a merge write-back owns the write buffer's write port.
+
+At the insert of a write the arbiter also pushes its completion
+(``arb_rsp_cpl_o``, status OK) into the response unit of its port. The
+response unit holds ``NODATA_POOL`` (32) completions, and the arbiter counts
+reserved places, grants a write only while one is free, and frees one on
+``rsp_arb_cpl_release_i``.
+
+Subchannel
+----------
+
+Queues
+~~~~~~
+
+``mch_queues`` holds the read queue and the write queue of ``QUEUE_DEPTH``
+entries each, compares every insert with both queues on the line address
+(``mch_dram_addr_t``), and applies the same-line rules of the Interface
+Specification. A write entry's index is also its write buffer line, and
+``queue_wrp_alloc_o`` gives it in the cycle of the insert so that the write
+path stores the line in that cycle.
+
+To the scheduler the queues present, registered, one ``mch_sched_cand_t`` per
+entry for host reads (``rd_cand``), for writes whose WR may issue
+(``wr_cand``) and for partial writes that need a DRAM read to merge
+(``mrd_cand``). ``ready`` means the command may issue now as far as ordering
+goes, and once set it stays set until the entry's command issues. ``aged``
+means the entry has waited at least the age cap. The older matrices give, for
+each entry *i*, the set of valid entries older than *i* (bit *j* of row *i*).
+The counts are the valid entries of each queue.
+
+An issue (``sched_queue_issue_o``, ``mch_col_issue_t``) names the source and
+entry of the column command that the scheduler placed in that cycle. For a RD
+the queues answer in the same cycle with ``queue_rdp_ret_alloc_o``
+(``mch_ret_alloc_t``), which tells the read path who owns the return slot.
+
+A read entry is released when its RD retires or its forward is done. A write
+entry is released when its WR has retired and no forward or merge still
+depends on its line (DR-4).
+
+Scheduler and tracker
+~~~~~~~~~~~~~~~~~~~~~
+
+``mch_scheduler`` contains the bank and timing tracker (``mch_bank_tracker``).
+It places at most one column command and one other command per cycle and
+drives them on ``sched_phy_cmd_o`` together with the issue to the queues, in
+the same cycle. The PHY sequencer drives them on the DFI one cycle later, so a
+command placed in slot *k* with the issue in cycle *t* reaches the DRAM at
+DRAM clock 4(*t* + 1) + *k*. A two-slot command (ACT, RD, WR, MRW) starts in
+slots 0 to 2 and its second slot stays empty.
+
+A RD names a free return slot taken from ``rdp_sched_ret_free_i``. A slot shown
+free in cycle *t* may be named by an issue in cycle *t* + 1 or *t* + 2, and the
+scheduler names at most one per cycle and none twice.
+
+Refresh
+~~~~~~~
+
+``mch_refresh`` adds one to its debt on every tick of ``mch_refresh_tick``,
+which is common to all subchannels, and asks the scheduler for a refresh with
+``ref_sched_req_o`` (``mch_ref_req_t``). ``force_now`` means the debt has
+reached its limit. While it is set the scheduler places no ACT and no column
+command to a bank that the refresh must close, so that the PRE becomes legal
+within a bounded time. ``sched_ref_done_i`` pulses when the REF is placed.
+
+PHY sequencer
+~~~~~~~~~~~~~
+
+``mch_phy_seq`` registers the scheduler's commands into the four slots,
+launches write data at the WR's DRAM clock plus ``t_cwl``, and aligns read
+beats into half bursts by each RD's expected return clock (``t_cl`` after the
+RD). Encoded bursts arrive on ``wrp_phy_burst_i`` in WR issue order at most
+four cycles after the WR's issue, which is why ``t_cwl`` must be at least 16.
+The two halves of a burst leave on ``phy_rdp_half_o`` in consecutive cycles,
+half 0 first. ``phy_retire_o`` reports every column command, in issue order,
+once the replay window has passed over it. Before ``phy_init_done_o`` the
+sequencer plays the init table and the scheduler is held.
+
+Write path
+~~~~~~~~~~
+
+``mch_write_path`` holds the write buffer, the merge unit and the RS encoder.
+The write buffer stores line, byte mask and poison per write entry. Its write
+port takes the insert's line (mask forced to all ones for a full write) and
+merge write-backs, which have priority and are announced on
+``wrp_arb_wr_block_o``. Its read port serves, in order of priority, the line
+of a WR (read in the issue cycle), merge reads and forward reads. A merge takes
+its old line from the read path (``rdp_wrp_merge_line_i``) or from another
+write buffer line (``queue_wrp_merge_req_i``), merges under the byte mask,
+writes the full line back, and reports ``wrp_queue_merge_done_o``. An
+uncorrectable old line or a poisoned source makes the merged line poisoned.
+
+Read path
+~~~~~~~~~
+
+``mch_read_path`` holds the syndrome stage, the decoder and the read return
+buffer of ``RET_SLOTS`` (16) lines. Each half burst's syndromes are computed as
+it arrives, and the decoder is a fixed-latency pipeline at four codewords per
+cycle. The failed chip is latched at half 0 of each burst. A return slot is
+consumed only after its RD has retired: a host read leaves as a data response,
+a merge line goes to the write path. Forwards take a free slot, read the write
+buffer through ``rdp_wrp_fwd_rd_o`` and report ``rdp_queue_fwd_done_o`` once
+the line is in the slot. A slot used for a forward is removed from
+``rdp_sched_ret_free_o`` at least three cycles before the write buffer read,
+so it can never meet an RD issue.

@@ -1,0 +1,753 @@
+Interface Specification
+=======================
+
+Machala-MC is a two-channel DDR5-3200 memory controller for a pooled-memory
+CXL device. Hosts reach it through one request port per channel. Each request
+is checked against the pool table, decoded to a channel, subchannel, bank and
+row, and queued in its subchannel. Each subchannel drives one 40-bit DDR5
+subchannel (one rank of ten x4 chips) through a DFI-style 1:4 PHY interface
+and protects every line with a Reed-Solomon code that corrects any one failed
+chip. This document specifies what is seen at the ports and registers, fully
+enough to build a reference model from.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Default
+     - Meaning
+   * - ``NUM_HOSTS``
+     - 1 to 16
+     - 16
+     - Hosts served. Host IDs run from 0 to ``NUM_HOSTS`` - 1.
+   * - ``NUM_CHANNELS``
+     - 1 or 2
+     - 2
+     - Channels. There are ``NUM_CHANNELS`` ports and 2 x ``NUM_CHANNELS``
+       subchannels.
+   * - ``QUEUE_DEPTH``
+     - 8 to 32
+     - 32
+     - Read entries and write entries per subchannel.
+   * - ``RH_ENTRIES``
+     - 4 to 16
+     - 16
+     - Rows tracked per bank by the row-hammer tracker.
+
+Clock and reset
+---------------
+
+Everything runs on ``clk`` at 400 MHz, one quarter of the 1,600 MHz DRAM
+clock. ``rst_n`` is asynchronous and active low, and its release must be
+synchronous to ``clk``. There is one clock domain, so there is no partial
+reset. Reset drops every queued request, credit and response, and forgets the
+DRAM state, so software must run the init table again before traffic.
+
+While ``rst_n`` is low no port accepts a transfer: no credit is returned, no
+response is valid, and ``apb_pready_o`` is low. The APB accepts an access
+from the first cycle after ``rst_n`` rises. The first credits are returned in
+the second cycle after ``rst_n`` rises.
+
+Ports
+-----
+
+``P`` is the port index (0 to ``NUM_CHANNELS`` - 1) and ``S`` the subchannel
+index (0 to 2 x ``NUM_CHANNELS`` - 1). Subchannels 2c and 2c + 1 belong to
+channel c. Struct types are defined in ``mch_pkg``.
+
+.. list-table:: Host request ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``host_mc_req_valid_i[P]``
+     - in
+     - 1
+     - A request is presented. It is taken in that cycle (there is no ready).
+   * - ``host_mc_req_i[P]``
+     - in
+     - ``mch_req_t``
+     - ``host`` (4), ``tag`` (16), ``addr`` (34, line address, device byte
+       address bits 39:6), ``opcode`` (2), ``poison`` (1).
+   * - ``host_mc_req_data_i[P]``
+     - in
+     - 512
+     - Write line, byte *b* in bits 8b+7:8b. Ignored for reads.
+   * - ``host_mc_req_byte_en_i[P]``
+     - in
+     - 64
+     - Byte enables of a partial write. Ignored for reads and full writes.
+   * - ``mc_host_credit_o[P]``
+     - out
+     - ``NUM_HOSTS``
+     - Bit *h* high for one cycle returns one credit for host *h* on port P.
+
+.. list-table:: Response ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``mc_host_rsp_data_valid_o[P]``
+     - out
+     - 1
+     - A read response is presented.
+   * - ``mc_host_rsp_data_o[P]``
+     - out
+     - ``mch_rsp_t``
+     - ``host``, ``tag``, ``status`` (OK or POISON).
+   * - ``mc_host_rsp_data_line_o[P]``
+     - out
+     - 512
+     - The line, same byte order as the request.
+   * - ``host_mc_rsp_data_ready_i[P]``
+     - in
+     - 1
+     - The link takes the response.
+   * - ``mc_host_rsp_nodata_valid_o[P]``
+     - out
+     - 1
+     - A write completion or an error response is presented.
+   * - ``mc_host_rsp_nodata_o[P]``
+     - out
+     - ``mch_rsp_t``
+     - ``host``, ``tag``, ``status`` (OK or ERROR).
+   * - ``host_mc_rsp_nodata_ready_i[P]``
+     - in
+     - 1
+     - The link takes the response.
+
+.. list-table:: Register and interrupt ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``
+     - in
+     - 1
+     - APB (AMBA 3) control.
+   * - ``apb_paddr_i``
+     - in
+     - 16
+     - Byte address. Bits 1:0 are ignored.
+   * - ``apb_pwdata_i``, ``apb_prdata_o``
+     - in, out
+     - 32
+     - Write and read data.
+   * - ``apb_pready_o``
+     - out
+     - 1
+     - High in every access phase outside reset (no wait states).
+   * - ``apb_pslverr_o``
+     - out
+     - 1
+     - High in the access phase of an access to an unmapped address.
+   * - ``mc_cpu_irq_o``
+     - out
+     - 1
+     - Level interrupt, ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+
+.. list-table:: PHY ports, one set per subchannel
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``mc_phy_cmd_o[S]``
+     - out
+     - ``mch_dfi_slots_t``
+     - Four command slots, slot *k* at DRAM clock 4c + *k* of cycle c.
+   * - ``mc_phy_wrdata_o[S]``
+     - out
+     - 8 x 40
+     - Write beats of the cycle.
+   * - ``mc_phy_wrdata_en_o[S]``
+     - out
+     - 8
+     - Bit *b* high when beat *b* carries write data.
+   * - ``phy_mc_rddata_i[S]``
+     - in
+     - 8 x 40
+     - Read beats of the cycle.
+   * - ``phy_mc_rddata_valid_i[S]``
+     - in
+     - 8
+     - Bit *b* high when beat *b* carries read data.
+   * - ``phy_mc_alert_n_i[S]``
+     - in
+     - 1
+     - Command-address parity alert from the RDIMM, active low.
+   * - ``phy_mc_init_complete_i[S]``
+     - in
+     - 1
+     - The PHY has finished its own training and the DIMM is powered up.
+
+Requests
+--------
+
+Opcodes are ``OP_READ`` (0), ``OP_WRITE`` (1, full line) and
+``OP_WRITE_PARTIAL`` (2, bytes whose enable is set). Opcode 3 is answered with
+ERROR like a failed pool check. The ``poison`` bit of a write stores the line
+as poisoned. It is ignored on a read.
+
+Credits
+~~~~~~~
+
+Flow control is by credits per host and port. The link may send a request for
+host *h* on port P only while it holds a credit for *h* on P, and each request
+uses one. Each port has 32 request slots. ``HOST_CREDITS[h]`` sets how many
+credits host *h* owns on each port, counting credits held by the link and
+slots held by the host's requests. The controller returns at most one credit
+per host and port per cycle, while the host owns fewer than
+``HOST_CREDITS[h]`` and the port has a slot that is neither held nor promised.
+A slot is freed when its request is granted into a subchannel or when its
+error response is taken. After reset the credits are handed out one per cycle
+per host. Raising ``HOST_CREDITS[h]`` hands out more credits. Lowering it
+withholds credits until the host owns fewer. The sum of ``HOST_CREDITS`` may
+exceed 32, but a host then may have to wait for slots that others hold.
+
+A host may have at most one outstanding request with a given tag. Requests of
+one host keep their arrival order, cycle first and port index second, for each
+line (see Ordering). The order between hosts is the grant order, which is free.
+
+Pool check
+~~~~~~~~~~
+
+The pool table has 64 extents (``POOL_EXTENT``). An extent covers granules
+``BASE`` to ``LIMIT`` inclusive, where a granule is 2^22 lines (256 MiB) and
+the granule of a request is ``addr[33:22]``. A request passes when some valid
+extent has its host and covers its granule, and, for a write, no such covering
+extent is read-only. A request from a host with no valid extent, outside all
+of its extents, or writing where its covering extent is read-only fails. When
+two extents of one host overlap, the request passes if any covering extent
+allows it.
+
+A failed request holds its slot, never reaches a queue or the DRAM, and is
+answered with status ERROR on the no-data channel of the port it entered.
+Its slot is freed when the response is taken.
+
+A change to an extent applies to every request that is accepted after the APB
+write to it completes. Requests accepted earlier finish normally.
+``HOST_PENDING[h]`` counts host *h*'s requests that have been accepted on
+either port and not yet granted into a subchannel or answered with ERROR.
+When an extent is removed from host A and its addresses are given to host B,
+software must wait for ``HOST_PENDING[A]`` to read zero after removing the
+extent and before it creates B's extent. Otherwise a write of A that was
+checked earlier can be granted after B's writes and overwrite them.
+
+Address map
+~~~~~~~~~~~
+
+Each DRAM address bit is taken from one bit of the line address, selected by
+a 6-bit field of ``MAP_SEL``. Fields are numbered as in the table. A select of
+34 or more reads as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - DRAM bit
+     - Reset select
+   * - 0
+     - channel
+     - 0
+   * - 1
+     - subchannel
+     - 1
+   * - 2 to 4
+     - bank group bits 0 to 2
+     - 2 to 4
+   * - 5 to 6
+     - bank bits 0 to 1
+     - 12 to 13
+   * - 7 to 22
+     - row bits 0 to 15
+     - 14 to 29
+   * - 23 to 29
+     - column (burst index) bits 0 to 6
+     - 5 to 11
+
+With one channel the channel field is ignored. The map must be a one-to-one
+function on the lines used. The reset map sends consecutive lines to
+alternating channels, then subchannels, then bank groups, so a sequential
+stream keeps every bank group of every subchannel busy within one row.
+
+Arbitration
+~~~~~~~~~~~
+
+Each channel grants at most one request per cycle. A request is eligible when
+it is its host's oldest waiting request for its subchannel, its subchannel
+queue of the right kind has room, and its host holds fewer entries of that
+kind in that subchannel than ``HOST_CAP`` allows. Among eligible hosts the
+grant follows deficit-weighted round robin with ``HOST_QUANTUM[h]`` lines per
+round. A request that has waited more than ``ARB_AGE_LIMIT`` cycles is granted
+ahead of the round-robin order, oldest first. With every host backlogged,
+each host receives a share of the grants proportional to its quantum.
+
+Responses
+---------
+
+A read is answered on the data channel of the port of its channel (port c for
+channel c), whichever port it entered. Writes are completed with status OK on
+the no-data channel of the port of their channel. Error responses leave on the
+no-data channel of the port the request entered. Every accepted request gets
+exactly one response. Responses leave in any order. Valid and payload hold
+until ready.
+
+A write is completed once it is in its subchannel's write queue. Every read
+accepted after the completion was sent sees the write or a later one.
+
+A read response has status OK with the stored line, or POISON when the line
+was written poisoned, holds a chip error that cannot be corrected, or was
+merged from such a line. The data of a POISON response is undefined. A line
+never leaves with status OK unless it is the stored line.
+
+Ordering
+--------
+
+For one host and one line, requests take effect in arrival order. Between
+hosts, requests to one line take effect in grant order. The rules below give
+the outcome where requests meet on one line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Read after a write of the same line (any host, write granted first)
+     - The read returns the write's data, merged with older data for a partial
+       write, or POISON if the write was poisoned.
+   * - Write after a write of the same line
+     - The younger write's bytes win. A partial write keeps the bytes of the
+       older writes that it does not enable.
+   * - Write after a read of the same line
+     - The read returns the data from before the write, also when a command
+       parity alert makes the controller replay the read.
+   * - Partial write to a poisoned line
+     - The line stays poisoned.
+   * - Full write to a poisoned line
+     - The line is clean again.
+   * - Read, partial write and patrol scrub of one line at once
+     - The host requests behave as if the scrub were absent. A scrub never
+       changes the data of a line except to correct it.
+   * - Two requests of different hosts accepted in the same cycle
+     - Order free.
+   * - Register write while requests are queued
+     - Pool extents, see Pool check. ``FAILED_CHIP`` applies to bursts whose
+       first beat arrives after the write. Every other configuration register
+       may be written only while ``STATUS.IDLE`` is set and no request is
+       being sent, otherwise the outcome is undefined.
+
+To make the controller idle, software stops the link from sending requests
+and waits for ``STATUS.IDLE``, which is set when no request is held in any
+slot or queue and no response is waiting.
+
+PHY interface
+-------------
+
+Commands
+~~~~~~~~
+
+Each cycle carries four slots. Slot *k* of cycle c is at DRAM clock 4c + *k*.
+A slot holds one ``mch_dfi_cmd_t`` with ``cmd`` encoded as below, ``rank``
+(always 0), ``bg``, ``bank``, ``row`` (ACT), ``col`` (burst index, RD and WR),
+``mr_addr`` and ``mr_op`` (MRW). ACT, RD, WR and MRW are two-clock commands.
+They start in slots 0 to 2 and the next slot is NOP.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Command
+     - Code
+     - Command
+   * - 0
+     - NOP
+     - 6
+     - PREsb (bank index ``bank`` in every bank group)
+   * - 1
+     - ACT
+     - 7
+     - REFab
+   * - 2
+     - RD (BL16)
+     - 8
+     - REFsb (bank index ``bank`` in every bank group)
+   * - 3
+     - WR (BL16)
+     - 9
+     - RFMab
+   * - 4
+     - PRE (one bank)
+     - 10
+     - RFMsb
+   * - 5
+     - PREab
+     - 11
+     - MRW
+
+Data beats
+~~~~~~~~~~
+
+A BL16 burst is 16 beats of 40 bits, two beats per DRAM clock. Beat *b* of a
+cycle c on ``mc_phy_wrdata_o`` or ``phy_mc_rddata_i`` is at DRAM clock
+4c + *b*/2 (rounded down), the even beat first. The beats of a WR at DRAM
+clock D are at DRAM clocks D + ``T_CWL`` to D + ``T_CWL`` + 7, and the DIMM
+returns the beats of a RD at DRAM clock D at DRAM clocks D + ``T_CL`` to
+D + ``T_CL`` + 7. The enable and valid bits are set exactly for the beats of
+a burst. Chip *i* (0 to 9) drives bits 4i+3:4i of every beat.
+
+The code
+~~~~~~~~
+
+Each burst carries eight RS(10,8) codewords over GF(2^8). The code is the
+galois instance ``galois.ReedSolomon(255, 253)`` shortened to eight message
+symbols: the field is GF(2^8) with polynomial x^8 + x^4 + x^3 + x^2 + 1,
+alpha = 2, the generator is (x - alpha)(x - alpha^2), and ``rs.encode`` of
+eight symbols gives the codeword [m0, ..., m7, p0, p1]. Symbol *i* is the
+coefficient of x^(9-i) and is carried by chip *i*, so chips 0 to 7 carry data
+and chips 8 and 9 the check symbols.
+
+Line byte *b* is data symbol *b* mod 8 of codeword *b* div 8. Codeword *k* is
+on beats 2k and 2k + 1, the low nibble of each symbol on beat 2k and the high
+nibble on beat 2k + 1.
+
+On a read the controller corrects any error confined to one chip: a line is
+returned with status OK when every codeword with a nonzero syndrome locates a
+single error and all of them name the same chip. Otherwise the line is
+uncorrectable and leaves with POISON. With a chip marked failed in
+``FAILED_CHIP``, that chip is decoded as an erasure in every codeword and the
+second syndrome checks the result, so any error in a second chip of a
+codeword makes the line uncorrectable.
+
+A poisoned line is written with all data symbols zero and the check symbols
+of codeword *k* replaced by the pair given in the poison table below. The
+pairs were chosen so that a poisoned line stays uncorrectable with any one
+chip stuck at 0 or 1, with or without a failed chip.
+
+.. list-table:: Poison table
+   :header-rows: 1
+
+   * - Codeword
+     - Chip 8
+     - Chip 9
+   * - 0 to 7
+     - see below
+     - see below
+
+Initialization
+~~~~~~~~~~~~~~
+
+After ``phy_mc_init_complete_i[S]`` is high and software writes
+``CTRL.INIT_START``, subchannel S plays entries 0 to ``INIT_LENGTH`` - 1 of the
+init table. Each entry's command goes out in slot 0 of one cycle with its
+``bg``, ``bank``, ``mr_addr`` and ``mr_op``, and the next entry follows
+``WAIT`` cycles later. The table's contents are firmware's. When the last entry
+has waited, ``STATUS.INIT_DONE[S]`` is set and traffic may flow. Requests
+accepted before then wait in their queues. A start written before init
+complete is remembered.
+
+Timing
+~~~~~~
+
+Every timing parameter is a register in DRAM clocks (nCK). No command breaks
+a programmed timing. Two commands of a cycle never share a bank. Read data is
+returned by the DIMM model at ``T_CL`` and write data is expected at
+``T_CWL``. Both must be at least 16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Minimum distance in nCK
+   * - ``T_RCD``
+     - ACT to RD or WR, same bank
+   * - ``T_RP``
+     - PRE, PREsb or PREab to ACT or REF of a bank it closed
+   * - ``T_RAS``
+     - ACT to PRE, same bank
+   * - ``T_RC``
+     - ACT to ACT, same bank
+   * - ``T_RRD_S``, ``T_RRD_L``
+     - ACT to ACT, different or same bank group
+   * - ``T_FAW``
+     - at most four ACTs in any window of ``T_FAW`` clocks
+   * - ``T_CCD_S``
+     - RD to RD or WR to WR, different bank group
+   * - ``T_CCD_L``
+     - RD to RD, same bank group
+   * - ``T_CCD_L_WR``
+     - WR to WR, same bank group
+   * - ``T_WTR_S``, ``T_WTR_L``
+     - WR to RD, different or same bank group: ``T_CWL`` + 8 + ``T_WTR_x``
+   * - ``T_RTW``
+     - RD to WR, any bank
+   * - ``T_RTP``
+     - RD to PRE, same bank
+   * - ``T_WR``
+     - WR to PRE, same bank: ``T_CWL`` + 8 + ``T_WR``
+   * - ``T_MRD``
+     - MRW to any other command
+   * - ``T_MRW``
+     - MRW to MRW
+   * - ``T_RFC``
+     - REFab or RFMab to any command
+   * - ``T_RFCSB``
+     - REFsb or RFMsb to ACT or refresh of the same bank index
+   * - ``T_REFSBRD``
+     - REFsb or RFMsb to ACT of another bank index or to the next REFsb
+   * - ``T_REFI``
+     - average refresh interval, see Refresh
+
+A column command needs its bank open. ACT needs its bank closed. REFab needs
+every bank closed, REFsb every bank of its index. The DIMM model checks each
+rule and counts a breach as a failure.
+
+Refresh
+-------
+
+With ``CTRL.REFRESH_EN`` set, every ``T_REFI`` DRAM clocks adds one refresh to
+the debt of every subchannel. While a subchannel's queues hold requests its
+refreshes are postponed, up to ``REFRESH_DEBT_LIMIT`` (1 to 8, a write of 0 or
+more than 8 is taken as 8). While the queues are idle the debt is paid back
+one refresh at a time, with the queues checked again before each. When the
+debt reaches the limit, one refresh is forced ahead of all traffic. A refresh
+is one REFab, or with ``CTRL.REFRESH_SAME_BANK`` set, four REFsb, one per bank
+index. The debt never exceeds the limit, and a subchannel never goes more
+than (limit + 1) x ``T_REFI`` without a refresh. The current debt is in
+``REFRESH_DEBT``.
+
+Registers
+---------
+
+All registers are 32 bits wide. Fields not listed read as zero and ignore
+writes. Writes to read-only registers are ignored. An access to an address
+not in the table is answered with ``apb_pslverr_o``, reads zero and changes
+nothing. The software header ``sw/mch_regs.h`` gives the same map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields and reset value
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x4D430001
+   * - 0x0004
+     - ``CTRL``
+     - RW
+     - bit 0 ``INIT_START`` (write 1 starts init in every subchannel, reads
+       0), bit 1 ``REFRESH_EN`` (0), bit 2 ``REFRESH_SAME_BANK`` (0)
+   * - 0x0008
+     - ``STATUS``
+     - RO
+     - bits 3:0 ``INIT_DONE`` per subchannel, bit 8 ``IDLE``, bits 15:12
+       ``PHY_ERROR`` per subchannel
+   * - 0x000C
+     - ``IRQ_STATUS``
+     - W1C
+     - bit 0 ``PHY_ERROR`` (set when any subchannel reports a PHY error) (0)
+   * - 0x0010
+     - ``IRQ_ENABLE``
+     - RW
+     - bit 0 (0). ``mc_cpu_irq_o`` is the OR of ``IRQ_STATUS`` and
+       ``IRQ_ENABLE``
+   * - 0x0014
+     - ``INIT_LENGTH``
+     - RW
+     - bits 5:0, entries to play, 0 to 32 (0)
+   * - 0x0018
+     - ``REPLAY_WINDOW``
+     - RW
+     - bits 7:0, cycles a column command stays replayable (16)
+   * - 0x001C
+     - ``REFRESH_DEBT_LIMIT``
+     - RW
+     - bits 3:0 (8)
+   * - 0x0020
+     - ``WRITE_WATERMARK``
+     - RW
+     - bits 5:0 ``HIGH`` (24), bits 13:8 ``LOW`` (8), in write entries
+   * - 0x0024
+     - ``SCHED_AGE_CAP``
+     - RW
+     - bits 15:0, cycles (512)
+   * - 0x0028
+     - ``ARB_AGE_LIMIT``
+     - RW
+     - bits 15:0, cycles (1024)
+   * - 0x002C
+     - ``REFRESH_DEBT``
+     - RO
+     - 4 bits per subchannel, subchannel S in bits 4S+3:4S
+   * - 0x0040 + 4S
+     - ``FAILED_CHIP[S]``
+     - RW
+     - bits 3:0 ``CHIP`` (0 to 9), bit 4 ``VALID`` (0)
+   * - 0x0100 + 4i
+     - timing
+     - RW
+     - bits 9:0 (bits 15:0 for ``T_REFI``), in the order and with the reset
+       values of the timing table below
+   * - 0x0200 + 4i
+     - ``MAP_SEL[i]``, i = 0 to 7
+     - RW
+     - field 4i + j in bits 8j+5:8j, reset as in Address map
+   * - 0x0300 + 4h
+     - ``HOST_QUANTUM[h]``
+     - RW
+     - bits 7:0, lines per round (4)
+   * - 0x0340 + 4h
+     - ``HOST_CAP[h]``
+     - RW
+     - bits 5:0 ``READ`` (8), bits 13:8 ``WRITE`` (8), entries per subchannel
+   * - 0x0380 + 4h
+     - ``HOST_CREDITS[h]``
+     - RW
+     - bits 5:0, credits per port (32 / ``NUM_HOSTS``, rounded down)
+   * - 0x03C0 + 4h
+     - ``HOST_PENDING[h]``
+     - RO
+     - bits 6:0, requests accepted and not yet granted or rejected
+   * - 0x0800 + 4e
+     - ``POOL_EXTENT[e]``, e = 0 to 63
+     - RW
+     - bits 11:0 ``BASE``, bits 23:12 ``LIMIT``, bits 27:24 ``HOST``, bit 30
+       ``READ_ONLY``, bit 31 ``VALID`` (0)
+   * - 0x1000 + 8i
+     - ``INIT_CMD[i]``, i = 0 to 31
+     - RW
+     - bits 3:0 ``CMD``, bits 6:4 ``BG``, bits 9:8 ``BANK``, bits 23:16
+       ``MR_ADDR``, bits 31:24 ``MR_OP`` (0)
+   * - 0x1004 + 8i
+     - ``INIT_WAIT[i]``
+     - RW
+     - bits 15:0, cycles after the entry (0)
+
+Registers of subchannels, hosts or ports that the build does not have are
+unmapped. The timing registers, from offset 0x0100 in steps of 4, with their
+reset values in nCK (the test plan's timing set, DDR5-3200AN with 16 Gb x4
+parts):
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - Name
+     - Reset
+     - i
+     - Name
+     - Reset
+   * - 0
+     - ``T_CL``
+     - 26
+     - 12
+     - ``T_WTR_S``
+     - 4
+   * - 1
+     - ``T_CWL``
+     - 24
+     - 13
+     - ``T_WTR_L``
+     - 16
+   * - 2
+     - ``T_RCD``
+     - 26
+     - 14
+     - ``T_RTW``
+     - 12
+   * - 3
+     - ``T_RP``
+     - 26
+     - 15
+     - ``T_RTP``
+     - 12
+   * - 4
+     - ``T_RAS``
+     - 52
+     - 16
+     - ``T_WR``
+     - 48
+   * - 5
+     - ``T_RC``
+     - 78
+     - 17
+     - ``T_MRD``
+     - 23
+   * - 6
+     - ``T_RRD_S``
+     - 8
+     - 18
+     - ``T_MRW``
+     - 8
+   * - 7
+     - ``T_RRD_L``
+     - 8
+     - 19
+     - ``T_RFC``
+     - 472
+   * - 8
+     - ``T_FAW``
+     - 32
+     - 20
+     - ``T_RFCSB``
+     - 208
+   * - 9
+     - ``T_CCD_S``
+     - 8
+     - 21
+     - ``T_REFSBRD``
+     - 48
+   * - 10
+     - ``T_CCD_L``
+     - 8
+     - 22
+     - ``T_REFI``
+     - 6240
+   * - 11
+     - ``T_CCD_L_WR``
+     - 32
+     -
+     -
+     -
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What the requester sees
+   * - Host without a valid extent, address outside its extents, write to a
+       read-only extent, opcode 3
+     - ERROR on the no-data channel of the entry port
+   * - Line with a chip error that cannot be corrected, or written poisoned
+     - POISON on the data channel
+   * - Unmapped APB address
+     - ``apb_pslverr_o``
+   * - Read beat missing or unexpected at the PHY
+     - ``STATUS.PHY_ERROR`` and ``IRQ_STATUS.PHY_ERROR``
+
+Not yet built
+-------------
+
+The following parts of the controller are specified by the requirements and
+the architecture but are not in the RTL yet. They are listed with the known
+issues in the README. Alert replay (``phy_mc_alert_n_i`` is not acted on), the
+patrol scrubber and the error log with its per-chip counters and record queue,
+the row-hammer tracker (``RH_ENTRIES`` has no effect yet), and the rolling
+activation counters with RFM.
