@@ -1,0 +1,23 @@
+#!/usr/bin/env bash
+# Runs one cocotb test module on the team simulator.
+# usage: run_cocotb.sh BUILD_DIR TOPLEVEL TEST_MODULE SEED [simulator source arguments...]
+# PYTHONPATH must already hold the test module's folder.
+set -euo pipefail
+build=$1 top=$2 module=$3 seed=$4
+shift 4
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+rm -f "$build/results.xml"
+export COCOTB_TEST_MODULES=$module
+export COCOTB_TOPLEVEL=$top
+export COCOTB_RANDOM_SEED=$seed
+export COCOTB_RESULTS_FILE=$build/results.xml
+export PYGPI_PYTHON_BIN=$(cocotb-config --python-bin)
+export GPI_USERS="$(cocotb-config --libpython);$(cocotb-config --pygpi-entry-point)"
+export TMPDIR=${TMPDIR:-/tmp}
+cd "$build"
+poppy sim "$@" --top "$top" --timescale 1ns/1ps --seed "$seed" \
+  -vpi "$(cocotb-config --lib-name-path vpi icarus)" > "$build/sim.log" 2>&1 || {
+  echo "simulator exited non-zero, see $build/sim.log" >&2
+}
+python3 "$(dirname "$0")/../scripts/cocotb_results.py" "$build/results.xml"

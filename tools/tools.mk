@@ -1,0 +1,12 @@
+# Simulator, synthesis and equivalence commands used by the Makefile
+
+TOOLS_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+
+# Simulator: one cocotb module per call, results checked by scripts/cocotb_results.py
+COCOTB_RUN := $(TOOLS_DIR)run_cocotb.sh
+
+# Elaboration check: no latch, loop, undriven or multiply driven net
+ELAB_RUN = gatesyn lint --rules chip --no-latches --top mch_top
+
+# Synthesis of the full-size design for timing
+SYNTH_RUN = gatesyn
