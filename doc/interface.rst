@@ -527,6 +527,24 @@ index. The debt never exceeds the limit, and a subchannel never goes more
 than (limit + 1) x ``T_REFI`` without a refresh. The current debt is in
 ``REFRESH_DEBT``.
 
+Row-hammer tracking
+-------------------
+
+This part is not built yet. Each bank keeps a table of ``RH_ENTRIES`` rows
+with an activation count per row (space-saving: a row that is not in the table
+replaces the entry with the smallest count and takes that count plus one).
+Each entry also keeps the count it had when it entered the table or when its
+last RFM was issued. A row is hot when its count has risen by the limit since
+then, not when the count passes the limit. ACTs to a hot row are held, its
+bank gets an RFM, the host of the triggering request is logged, and after the
+RFM the entry's reference count is set to its current count. Setting the
+count itself back is not allowed, because it would break the bound that an
+estimated count is at least the true count. With the count kept, a host that
+cycles through more rows than the table holds raises every count to the limit
+over time, and if the trigger were the count alone every later ACT in the bank
+would cost an RFM. Rows that are evicted again and again are covered by the
+rolling activation count of the bank.
+
 Registers
 ---------
 
