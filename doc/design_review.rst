@@ -1,0 +1,159 @@
+Design Review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it, working concrete cases through the plan. A second review of the plan
+added the R-cases. Each finding below held for the plan, and its fix is in
+the design. The last column names the test or run that covers it, or says
+that none does yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 40 30 20
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-1
+     - high
+     - The scheduler selected on tracker state two cycles old. A RD at slot 0
+       of one cycle was followed by a RD at slot 0 of the next (4 nCK, breaking
+       tCCD_S), an entry could be picked twice, and an ACT could go to a bank
+       opened the cycle before.
+     - Three stages. The select stage masks picked entries, computes column
+       and ACT spacing from the last placed commands, and masks banks with a
+       command in flight.
+     - not covered yet
+   * - DR-2
+     - high
+     - A RD and an ACT both legal at slot 0 were both placed there.
+     - The column command takes its earliest slot, the other command the
+       earliest slot that does not overlap it, or the next cycle.
+     - not covered yet
+   * - DR-3
+     - high
+     - Full write W1, partial P2 (not merged), read R, partial P3 to one line:
+       R was forwarded from W1 and missed P2, and P3 merged from W1 and lost
+       P2's bytes.
+     - A read or partial write matches the youngest older host write of any
+       kind and waits for its merge.
+     - not covered yet
+   * - DR-4
+     - high
+     - A forward held by response back-pressure outlived its source write,
+       whose entry was reused, so the read returned another line as OK.
+     - A count of pending forwards and merges per write entry. The entry is
+       released only after its WR retired and the count is zero.
+     - not covered yet
+   * - DR-5
+     - high
+     - Both arbiters granted writes from one port in one cycle and needed two
+       reads of a one-read-port ingress RAM.
+     - One ingress RAM copy per port and channel.
+     - not covered yet
+   * - DR-6
+     - high
+     - After an RFM lowered hot row X to 0, a decoy row replaced X with count
+       1 although its true count was 101.
+     - After the RFM a row keeps its count and only its reference count moves
+       (see R-3), so the space-saving bound holds.
+     - not built yet
+   * - DR-7
+     - high
+     - A merge RD lost to a parity error returned garbage as uncorrectable
+       before the alert arrived, and the merge stored the line poisoned.
+     - Read data is consumed only after its RD has retired from the replay
+       window.
+     - not covered yet
+   * - DR-8
+     - high
+     - A second alert during a replay replayed only the replayed commands and
+       lost the unreplayed tail.
+     - The window is a FIFO of unretired commands, retirement stops during
+       recovery, and every alert replays from the oldest unretired command.
+     - not built yet
+   * - DR-9
+     - medium
+     - A read waited on an unmerged scrub of its line, a host write cancelled
+       the scrub, and the read was never answered.
+     - The scrub is invisible to forwarding and merge matching. A host write
+       cancels a scrub only before its RD issued.
+     - not built yet
+   * - DR-10
+     - medium
+     - With both subchannels of a channel in read mode one port had to carry
+       1.0 read line plus 0.27 completions per cycle.
+     - A data and a no-data response channel per port, and a 32-entry
+       completion pool reserved at the write grant.
+     - not covered yet
+   * - DR-11
+     - medium
+     - A forced REFab blocked each host's oldest request, and in-order grants
+       per host then starved the other subchannels.
+     - Grant order per host and subchannel, and one refresh tick for all
+       subchannels.
+     - not covered yet
+   * - DR-12
+     - medium
+     - Paying back a debt of eight at once blocked a subchannel for 2.36 us.
+     - Pay back one refresh at a time and force exactly one at the limit.
+     - not covered yet
+   * - DR-13
+     - medium
+     - A run of partial writes needed more than one write per cycle on the
+       write buffer's single write port.
+     - Merge write-backs have priority and the arbiter skips a write grant
+       for the cycle one is due.
+     - not covered yet
+   * - DR-14
+     - high
+     - One host port caps 2:1 traffic at 75% of the data buses.
+     - One host port per channel.
+     - not covered yet
+   * - R-1
+     - high
+     - Host A's checked write waits at its cap, A's extent is removed and the
+       addresses given to B, B writes and is completed, then A's write is
+       granted and overwrites B's data. Software cannot see when A's checked
+       requests have drained.
+     - ``HOST_PENDING`` per host. Software waits for it to read zero before
+       reassigning the addresses.
+     - not covered yet
+   * - R-2
+     - high
+     - A read of X, then a write of X. The write waited only until the RD
+       issued, so after a parity alert the replayed RD read the new data.
+     - A write waits until every older read of its line has retired.
+     - not covered yet
+   * - R-3
+     - medium
+     - With more hot rows than table entries every count reaches the limit,
+       and from then on every ACT in the bank costs an RFM.
+     - Each entry keeps a reference count, and a row is hot when its count
+       has risen by the limit since then.
+     - not built yet
+   * - R-4
+     - high
+     - Row hits every tCCD_L restart tRTP, so the PRE of a forced refresh
+       never becomes legal and the debt passes its limit.
+     - While a refresh is forced, no new column command goes to a bank that
+       it must close.
+     - not covered yet
+   * - R-5
+     - high
+     - With poison as one fixed check offset, a chip stuck at a suitable value
+       makes all eight codewords locate one chip, and the poisoned line leaves
+       as clean data.
+     - Poison is stored as zero data with a different check pair per codeword,
+       chosen by exhaustive search against every stuck chip.
+     - not covered yet
+   * - R-6
+     - high
+     - A merge from a write buffer line has no RD to time its write-back from,
+       and its reads wait behind WR data, so the write-back met a host write's
+       copy on the write port and the copy was lost.
+     - The merge reserves the write port when its last buffer read is granted,
+       three cycles ahead, and the arbiter skips a write insert in that cycle.
+     - not covered yet
