@@ -1,0 +1,37 @@
+# Machala-MC build and check targets
+
+include tools/tools.mk
+
+BUILD_DIR ?= build
+JOBS ?= $(shell nproc)
+
+.PHONY: all ci lint test elab mutants mutants-draw model synth clean
+
+all: lint test elab
+
+ci: lint elab test mutants
+
+lint:
+	scripts/lint.sh
+
+test:
+	scripts/run_tests.py --jobs $(JOBS)
+
+elab:
+	mkdir -p $(BUILD_DIR)/elab
+	$(ELAB_RUN) -f rtl/mch.f > $(BUILD_DIR)/elab/default.log 2>&1 || { cat $(BUILD_DIR)/elab/default.log; exit 1; }
+	$(ELAB_RUN) -G NUM_HOSTS=1 -G NUM_CHANNELS=1 -G QUEUE_DEPTH=8 -G RH_ENTRIES=4 \
+	  -f rtl/mch.f > $(BUILD_DIR)/elab/small.log 2>&1 || { cat $(BUILD_DIR)/elab/small.log; exit 1; }
+	@echo "elab: both builds clean"
+
+mutants:
+	scripts/mutants.py run --jobs $(JOBS)
+
+mutants-draw:
+	scripts/mutants.py draw
+
+model:
+	scripts/model.sh $(BUILD_DIR)/model
+
+clean:
+	rm -rf $(BUILD_DIR)

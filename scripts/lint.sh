@@ -1,0 +1,24 @@
+#!/usr/bin/env bash
+# Verilator -Wall and slang on the default build and on the small end of every parameter.
+set -euo pipefail
+cd "$(dirname "$0")/.."
+builds=(
+  "NUM_HOSTS=16 NUM_CHANNELS=2 QUEUE_DEPTH=32 RH_ENTRIES=16"
+  "NUM_HOSTS=1 NUM_CHANNELS=1 QUEUE_DEPTH=8 RH_ENTRIES=4"
+)
+status=0
+for build in "${builds[@]}"; do
+  vparams=() sparams=()
+  for setting in $build; do
+    vparams+=("-G${setting}")
+    sparams+=("-G" "${setting}")
+  done
+  echo "== lint: $build"
+  if ! verilator --lint-only -Wall -Irtl lint/verilator.vlt -f rtl/mch.f --top-module mch_top "${vparams[@]}"; then
+    status=1
+  fi
+  if ! slang --quiet -f rtl/mch.f --top mch_top "${sparams[@]}"; then
+    status=1
+  fi
+done
+exit $status

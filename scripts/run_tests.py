@@ -1,0 +1,120 @@
+#!/usr/bin/env python3
+"""Run the test list in parallel and print one pass/fail summary."""
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+import yaml
+
+ROOT = Path(__file__).resolve().parent.parent
+BUILD = ROOT / "build" / "test"
+
+
+def cocotb_cases(module_file):
+    text = module_file.read_text()
+    return re.findall(r"@cocotb\.test\([^)]*\)\s*\n\s*async def (\w+)", text)
+
+
+def expand(entry):
+    """One job per test case for split cocotb entries, else one per entry."""
+    if entry["kind"] == "cocotb" and entry.get("split"):
+        module_file = ROOT / entry["pythonpath"][-1] / (entry["module"] + ".py")
+        return [dict(entry, case=case, job=f"{entry['name']}.{case}")
+                for case in cocotb_cases(module_file)]
+    return [dict(entry, job=entry["name"])]
+
+
+def run_job(job):
+    build = BUILD / job["job"]
+    build.mkdir(parents=True, exist_ok=True)
+    env = dict(os.environ)
+    env["PYTHONPATH"] = os.pathsep.join(str(ROOT / p) for p in job.get("pythonpath", []))
+    for key, value in job.get("env", {}).items():
+        env[key] = str(value)
+    log = build / "run.log"
+    results = build / "results.xml"
+    if results.exists():
+        results.unlink()
+    if job["kind"] == "pytest":
+        cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+               f"--junitxml={results}", str(ROOT / job["path"])]
+    else:
+        if "case" in job:
+            env["COCOTB_TEST_FILTER"] = f"^{job['case']}$"
+        params = []
+        for name, value in job.get("params", {}).items():
+            params.append(f"-G{name}={value}")
+            env[f"MCH_{name}"] = str(value)
+        sources = [s if s.startswith("-") else str(ROOT / s) for s in job["sources"]]
+        cmd = [str(ROOT / "tools" / "run_cocotb.sh"), str(build / "sim"), job["top"],
+               job["module"], str(job.get("seed", 1))] + sources + params
+        results = build / "sim" / "results.xml"
+    with open(log, "w") as out:
+        try:
+            subprocess.run(cmd, cwd=ROOT, env=env, stdout=out, stderr=subprocess.STDOUT,
+                           timeout=job.get("timeout", 1200))
+        except subprocess.TimeoutExpired:
+            out.write("\nwall-clock time-out\n")
+    return job, read_results(results, job), log
+
+
+def read_results(path, job):
+    """Map test case name to 'pass' or 'fail'; a missing or empty file is a failure."""
+    outcome = {}
+    try:
+        root = ET.parse(path).getroot()
+    except (OSError, ET.ParseError):
+        return {job["job"] + " (no results)": "fail"}
+    for case in root.iter("testcase"):
+        name = f"{job['name']}.{case.get('name')}"
+        bad = case.find("failure") is not None or case.find("error") is not None \
+            or case.find("skipped") is not None
+        outcome[name] = "fail" if bad else "pass"
+    if not outcome:
+        outcome[job["job"] + " (no test ran)"] = "fail"
+    return outcome
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--only", action="append", default=[], help="entry names to run")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    args = parser.parse_args()
+
+    entries = yaml.safe_load((ROOT / "dv" / "tests.yaml").read_text())
+    known = yaml.safe_load((ROOT / "dv" / "known_failures.yaml").read_text()) or {}
+    if args.only:
+        entries = [e for e in entries if e["name"] in args.only]
+        if not entries:
+            print("no test matches", args.only)
+            return 1
+    jobs = [job for entry in entries for job in expand(entry)]
+
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for job, outcome, log in pool.map(run_job, jobs):
+            for name, state in outcome.items():
+                results[name] = state
+                if state == "fail" and name not in known:
+                    print(f"FAIL {name} (log: {log.relative_to(ROOT)})", flush=True)
+
+    passed = sum(1 for s in results.values() if s == "pass")
+    failed = [n for n, s in results.items() if s == "fail" and n not in known]
+    known_failed = [n for n, s in results.items() if s == "fail" and n in known]
+    known_passed = [n for n in known if results.get(n) == "pass"]
+    for name in known_failed:
+        print(f"KNOWN ISSUE {name}: {known[name]}")
+    for name in known_passed:
+        print(f"NOW PASSES (listed as a known issue) {name}")
+    print(f"{len(known_failed)} known-issue failures, listed in the README")
+    print(f"{passed} passed, {len(failed)} failed")
+    return 0 if results and not failed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
