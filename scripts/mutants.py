@@ -1,0 +1,181 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults and run each one against the test named for it.
+
+The faults are deliberate test bugs. Each is applied to a copy of the
+repository under build/mutants and never to the product.
+"""
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants.tsv"
+BUILD = ROOT / "build" / "mutants"
+FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "in_ci"]
+HEADER = ("# Deliberate test bugs (mutants). Each row is one-line fault applied to a copy\n"
+          "# of the RTL and run against the named test, which must fail for the fault\n"
+          "# to count as caught. Rows are only added; a row leaves only if its line is\n"
+          "# gone or it does not build.\n")
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" >= ", " > "),
+    (" > ", " >= "),
+    (" < ", " <= "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" ^ ", " | "),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("(!", "("),
+    ("~", ""),
+]
+CONTROL = re.compile(r"\b(if|case|state)\b|==|!=|&&|\|\||1'b")
+SKIP_FILES = {"mch_pkg.sv", "mch_top.sv", "mch_subchannel.sv", "mch_rs_tables_pkg.sv"}
+
+# Unit file -> test list entry that exercises it
+UNIT_TESTS = {
+    "mch_rs_decoder.sv": "rs_decoder",
+    "mch_rs_syndrome.sv": "rs_decoder",
+}
+DEFAULT_TEST = "top_default"
+
+
+def candidate_lines():
+    rows = []
+    for path in sorted((ROOT / "rtl").glob("mch_*.sv")):
+        if path.name in SKIP_FILES:
+            continue
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            code = text.split("//")[0]
+            if not code.strip() or code.strip().startswith(("import", "module", "localparam", "parameter")):
+                continue
+            if any(old in code for old, _ in OPERATORS):
+                kind = "control" if CONTROL.search(code) else "data"
+                rows.append((path.name, number, kind, text))
+    return rows
+
+
+def shuf(lines, count, seed):
+    source = f"<(yes {seed})"
+    result = subprocess.run(["bash", "-c", f"shuf -n {count} --random-source={source}"],
+                            input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def mutate(text):
+    for old, new in OPERATORS:
+        code = text.split("//")[0]
+        if old in code:
+            return old, new, text.replace(old, new, 1)
+    return None
+
+
+def draw(args):
+    existing = read_table() if TABLE.exists() else []
+    if existing and not args.add:
+        print("table exists; use --add N to draw more rows")
+        return 1
+    taken = {(r["file"], int(r["line"])) for r in existing}
+    pool = [c for c in candidate_lines() if (c[0], c[1]) not in taken]
+    wanted = args.add or args.count
+    picked = []
+    for kind, count in (("control", wanted - wanted // 2), ("data", wanted // 2)):
+        keys = [f"{f}:{n}" for f, n, k, _ in pool if k == kind]
+        picked += shuf(keys, count, f"{args.seed}-{kind}-{len(existing)}")
+    by_key = {f"{f}:{n}": (f, n, k, t) for f, n, k, t in pool}
+    rows = list(existing)
+    for key in picked:
+        name, number, kind, text = by_key[key]
+        old, new, _ = mutate(text)
+        rows.append({"id": f"M{len(rows) + 1:02d}", "file": f"rtl/{name}", "line": number,
+                     "kind": kind, "old": text.strip(), "new": mutate(text)[2].strip(),
+                     "test": UNIT_TESTS.get(name, DEFAULT_TEST), "in_ci": "no"})
+    write_table(rows)
+    print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
+    return 0
+
+
+def read_table():
+    lines = [l for l in TABLE.read_text().splitlines() if not l.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def write_table(rows):
+    with open(TABLE, "w", newline="") as out:
+        out.write(HEADER)
+        writer = csv.DictWriter(out, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def run_one(row):
+    work = BUILD / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for folder in ("rtl", "dv", "tools", "scripts", "lint"):
+        shutil.copytree(ROOT / folder, work / folder, ignore=shutil.ignore_patterns("__pycache__"))
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    build = subprocess.run(["slang", "--quiet", "-f", "rtl/mch.f", "--top", "mch_top"],
+                           cwd=work, capture_output=True, text=True)
+    if build.returncode != 0:
+        return row, "does not build"
+    test = subprocess.run([sys.executable, "scripts/run_tests.py", "--only", row["test"], "--jobs", "4"],
+                          cwd=work, capture_output=True, text=True)
+    (work / "test.log").write_text(test.stdout + test.stderr)
+    if "wall-clock time-out" in "".join(p.read_text() for p in work.glob("build/test/*/run.log")):
+        return row, "survived (wall-clock time-out is no kill)"
+    return row, "killed" if test.returncode != 0 else "survived"
+
+
+def run(args):
+    rows = [r for r in read_table() if r["in_ci"] == "yes" or args.all]
+    if not rows:
+        print("no mutant is enabled for this run")
+        return 1
+    survivors = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 4)) as pool:
+        for row, outcome in pool.map(run_one, rows):
+            print(f"{row['id']} {row['file']}:{row['line']} {outcome}")
+            if outcome != "killed":
+                survivors += 1
+    print(f"{len(rows) - survivors} passed, {survivors} failed")
+    return 0 if survivors == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    d = sub.add_parser("draw")
+    d.add_argument("--count", type=int, default=30)
+    d.add_argument("--add", type=int, default=0)
+    d.add_argument("--seed", default="machala")
+    r = sub.add_parser("run")
+    r.add_argument("--jobs", type=int, default=os.cpu_count())
+    r.add_argument("--all", action="store_true")
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
