@@ -48,9 +48,10 @@ reset. Reset drops every queued request, credit and response, and forgets the
 DRAM state, so software must run the init table again before traffic.
 
 While ``rst_n`` is low no port accepts a transfer: no credit is returned, no
-response is valid, and ``apb_pready_o`` is low. The APB accepts an access
-from the first cycle after ``rst_n`` rises. The first credits are returned in
-the second cycle after ``rst_n`` rises.
+response is valid, and ``apb_pready_o`` is low. The setup phase of an APB
+access may be in the first cycle after ``rst_n`` rises, so the earliest access
+phase is in the second. The first credits are returned in the second cycle
+after ``rst_n`` rises.
 
 Ports
 -----
@@ -212,7 +213,8 @@ per host and port per cycle, while the host owns fewer than
 ``HOST_CREDITS[h]`` and the port has a slot that is neither held nor promised.
 A slot is freed when its request is granted into a subchannel or when its
 error response is taken. After reset the credits are handed out one per cycle
-per host. Raising ``HOST_CREDITS[h]`` hands out more credits. Lowering it
+per host. When fewer slots are free than hosts waiting for a credit, which
+host gets the next one is free. Raising ``HOST_CREDITS[h]`` hands out more credits. Lowering it
 withholds credits until the host owns fewer. The sum of ``HOST_CREDITS`` may
 exceed 32, but a host then may have to wait for slots that others hold.
 
@@ -236,8 +238,9 @@ A failed request holds its slot, never reaches a queue or the DRAM, and is
 answered with status ERROR on the no-data channel of the port it entered.
 Its slot is freed when the response is taken.
 
-A change to an extent applies to every request that is accepted after the APB
-write to it completes. Requests accepted earlier finish normally.
+A change to an extent applies to every request that is accepted in or after
+the cycle of the APB write's access phase. Requests accepted earlier finish
+normally.
 ``HOST_PENDING[h]`` counts host *h*'s requests that have been accepted on
 either port and not yet granted into a subchannel or answered with ERROR.
 When an extent is removed from host A and its addresses are given to host B,
@@ -348,9 +351,9 @@ the outcome where requests meet on one line.
        may be written only while ``STATUS.IDLE`` is set and no request is
        being sent, otherwise the outcome is undefined.
 
-To make the controller idle, software stops the link from sending requests
-and waits for ``STATUS.IDLE``, which is set when no request is held in any
-slot or queue and no response is waiting.
+To make the controller idle, software stops the link from sending requests,
+waits until every request has been answered, and then waits for
+``STATUS.IDLE``, which is set when no request is held in any slot or queue.
 
 PHY interface
 -------------
@@ -573,20 +576,21 @@ nothing. The software header ``sw/mch_regs.h`` gives the same map.
      - ``STATUS``
      - RO
      - bits 3:0 ``INIT_DONE`` per subchannel, bit 8 ``IDLE``, bits 15:12
-       ``PHY_ERROR`` per subchannel
+       ``PHY_ERROR`` per subchannel (sticky until reset)
    * - 0x000C
      - ``IRQ_STATUS``
      - W1C
-     - bit 0 ``PHY_ERROR`` (set when any subchannel reports a PHY error) (0)
+     - bit 0 ``PHY_ERROR``, set when a subchannel's ``STATUS.PHY_ERROR``
+       becomes set (0)
    * - 0x0010
      - ``IRQ_ENABLE``
      - RW
-     - bit 0 (0). ``mc_cpu_irq_o`` is the OR of ``IRQ_STATUS`` and
-       ``IRQ_ENABLE``
+     - bit 0 (0). ``mc_cpu_irq_o`` is high while any bit is set in both
+       ``IRQ_STATUS`` and ``IRQ_ENABLE``
    * - 0x0014
      - ``INIT_LENGTH``
      - RW
-     - bits 5:0, entries to play, 0 to 32 (0)
+     - bits 5:0, entries to play, 0 to 32, larger values are not allowed (0)
    * - 0x0018
      - ``REPLAY_WINDOW``
      - RW
@@ -614,7 +618,8 @@ nothing. The software header ``sw/mch_regs.h`` gives the same map.
    * - 0x0040 + 4S
      - ``FAILED_CHIP[S]``
      - RW
-     - bits 3:0 ``CHIP`` (0 to 9), bit 4 ``VALID`` (0)
+     - bits 3:0 ``CHIP`` (0 to 9, larger values are not allowed), bit 4
+       ``VALID`` (0)
    * - 0x0100 + 4i
      - timing
      - RW
