@@ -1,0 +1,125 @@
+// Checker for mch_regs
+module mch_regs_chk
+  import mch_pkg::*;
+#(
+    parameter int NUM_HOSTS = 16,
+    parameter int NUM_CHANNELS = 2,
+    localparam int NUM_SUBCH = NUM_CHANNELS * SUBCH_PER_CHANNEL
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              apb_psel_i,
+    input logic                              apb_penable_i,
+    input logic                              apb_pwrite_i,
+    input logic             [APB_ADDR_W-1:0] apb_paddr_i,
+    input logic             [APB_DATA_W-1:0] apb_pwdata_i,
+    input logic             [APB_DATA_W-1:0] apb_prdata_o,
+    input logic                              apb_pready_o,
+    input logic                              apb_pslverr_o,
+    input logic                              regs_cpu_irq_o,
+    input mch_refresh_cfg_t                  regs_refresh_o,
+    input logic                              regs_init_start_o,
+    input logic             [  INIT_IDX_W:0] regs_init_length_o,
+    input mch_sub_status_t  [ NUM_SUBCH-1:0] sub_regs_status_i
+);
+
+  // Register map, written from the table of offsets
+  function automatic logic mapped(logic [APB_ADDR_W-1:0] address);
+    int offset;
+    offset = int'({address[APB_ADDR_W-1:2], 2'b00});
+    if (offset <= 'h02C) return 1'b1;
+    if (offset >= 'h040 && offset < 'h040 + 4 * NUM_SUBCH) return 1'b1;
+    if (offset >= 'h100 && offset <= 'h158) return 1'b1;
+    if (offset >= 'h200 && offset <= 'h21C) return 1'b1;
+    for (int group = 0; group < 4; group++) begin
+      if (offset >= 'h300 + 'h40 * group && offset < 'h300 + 'h40 * group + 4 * NUM_HOSTS) begin
+        return 1'b1;
+      end
+    end
+    if (offset >= 'h800 && offset <= 'h8FC) return 1'b1;
+    if (offset >= 'h1000 && offset <= 'h10FC) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  logic apb_setup;
+  logic apb_access;
+
+  assign apb_setup  = apb_psel_i && !apb_penable_i;
+  assign apb_access = apb_psel_i && apb_penable_i;
+
+  // APB protocol
+  enable_needs_select_a :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_penable_i |-> apb_psel_i);
+
+  setup_then_access_a :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_setup |=> apb_access);
+
+  request_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_setup |=> $stable(
+      apb_paddr_i
+  ) && $stable(
+      apb_pwrite_i
+  ) && (!apb_pwrite_i || $stable(
+      apb_pwdata_i
+  )));
+
+  no_wait_states_a :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_access && $past(
+      apb_setup
+  ) |-> apb_pready_o);
+
+  not_ready_in_reset_a :
+  assert property (@(posedge clk) disable iff (rst_n) apb_pready_o !== 1'b1);
+
+  error_in_access_only_a :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr_o |-> apb_access);
+
+  error_on_unmapped_a :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_access && $past(
+      apb_setup
+  ) |-> apb_pslverr_o == !mapped(
+      apb_paddr_i
+  ));
+
+  unmapped_reads_zero_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_access && !apb_pwrite_i && apb_pslverr_o |-> apb_prdata_o == '0);
+
+  // Delivered configuration
+  init_start_pulse_a :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_init_start_o |=> !regs_init_start_o);
+
+  debt_limit_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_refresh_o.debt_limit >= DEBT_W'(1)
+    && regs_refresh_o.debt_limit <= DEBT_W'(MAX_REFRESH_DEBT));
+
+  init_length_written_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      regs_init_length_o
+  ) |-> $past(
+      apb_access && apb_pwrite_i
+  ));
+
+  // Interrupt follows a subchannel error unless software clears it
+  logic [NUM_SUBCH-1:0] phy_error;
+
+  for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_phy_error
+    assign phy_error[sub] = sub_regs_status_i[sub].phy_error;
+  end
+
+  irq_needs_cause_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      regs_cpu_irq_o
+  ) |-> $past(
+      phy_error != '0
+  ) || $past(
+      apb_access && apb_pwrite_i
+  ));
+
+endmodule
+
+bind mch_regs mch_regs_chk #(
+    .NUM_HOSTS   (NUM_HOSTS),
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_chk (.*);

@@ -1,0 +1,634 @@
+// APB register file, init command table and interrupt. Every access completes
+// without wait states. We decode read data and the slave error in the setup
+// phase and register them, so the access phase drives them from flops, and
+// writes land at the end of the access phase. Configuration leaves as the
+// packed structs of mch_pkg, and each subchannel reads the init table through
+// its own combinational port.
+module mch_regs
+  import mch_pkg::*;
+#(
+    parameter int NUM_HOSTS = 16,
+    parameter int NUM_CHANNELS = 2,
+    localparam int NUM_PORTS = NUM_CHANNELS,
+    localparam int NUM_SUBCH = NUM_CHANNELS * SUBCH_PER_CHANNEL
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB
+    input  logic                  apb_psel_i,
+    input  logic                  apb_penable_i,
+    input  logic                  apb_pwrite_i,
+    input  logic [APB_ADDR_W-1:0] apb_paddr_i,
+    input  logic [APB_DATA_W-1:0] apb_pwdata_i,
+    output logic [APB_DATA_W-1:0] apb_prdata_o,
+    output logic                  apb_pready_o,
+    output logic                  apb_pslverr_o,
+    output logic                  regs_cpu_irq_o,
+
+    // Configuration
+    output mch_timing_cfg_t                                  regs_timing_o,
+    output mch_map_cfg_t                                     regs_map_o,
+    output mch_pool_cfg_t                                    regs_pool_o,
+    output mch_ingress_cfg_t                                 regs_ingress_o,
+    output mch_arb_cfg_t                                     regs_arb_o,
+    output mch_sched_cfg_t                                   regs_sched_o,
+    output mch_refresh_cfg_t                                 regs_refresh_o,
+    output logic             [          7:0]                 regs_replay_window_o,
+    output mch_failed_chip_t [NUM_SUBCH-1:0]                 regs_failed_chip_o,
+    output logic                                             regs_init_start_o,
+    output logic             [ INIT_IDX_W:0]                 regs_init_length_o,
+    input  logic             [NUM_SUBCH-1:0][INIT_IDX_W-1:0] sub_regs_init_index_i,
+    output mch_init_entry_t  [NUM_SUBCH-1:0]                 regs_sub_init_entry_o,
+
+    // Status
+    input mch_sub_status_t [NUM_SUBCH-1:0] sub_regs_status_i,
+    input logic [NUM_PORTS-1:0][MAX_HOSTS-1:0][CREDIT_W-1:0] ingress_regs_pending_i
+);
+
+  localparam int WORD_W = APB_ADDR_W - 2;
+  localparam int TIMING_REGS = 23;
+  localparam int TIMING_NCK_REGS = TIMING_REGS - 1;
+  localparam int MAP_FIELDS_PER_REG = 4;
+  localparam int PENDING_W = CREDIT_W + 1;
+  localparam int HOST_INDEX_W = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1;
+  localparam int SUBCH_INDEX_W = $clog2(NUM_SUBCH);
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4D43_0001;
+
+  // Word offsets (byte offset / 4)
+  localparam logic [WORD_W-1:0] ID_WORD = WORD_W'('h000 >> 2);
+  localparam logic [WORD_W-1:0] CTRL_WORD = WORD_W'('h004 >> 2);
+  localparam logic [WORD_W-1:0] STATUS_WORD = WORD_W'('h008 >> 2);
+  localparam logic [WORD_W-1:0] IRQ_STATUS_WORD = WORD_W'('h00C >> 2);
+  localparam logic [WORD_W-1:0] IRQ_ENABLE_WORD = WORD_W'('h010 >> 2);
+  localparam logic [WORD_W-1:0] INIT_LENGTH_WORD = WORD_W'('h014 >> 2);
+  localparam logic [WORD_W-1:0] REPLAY_WINDOW_WORD = WORD_W'('h018 >> 2);
+  localparam logic [WORD_W-1:0] DEBT_LIMIT_WORD = WORD_W'('h01C >> 2);
+  localparam logic [WORD_W-1:0] WATERMARK_WORD = WORD_W'('h020 >> 2);
+  localparam logic [WORD_W-1:0] SCHED_AGE_CAP_WORD = WORD_W'('h024 >> 2);
+  localparam logic [WORD_W-1:0] ARB_AGE_LIMIT_WORD = WORD_W'('h028 >> 2);
+  localparam logic [WORD_W-1:0] REFRESH_DEBT_WORD = WORD_W'('h02C >> 2);
+  localparam int FAILED_CHIP_BASE = 'h040 >> 2;
+  localparam int TIMING_BASE = 'h100 >> 2;
+  localparam int MAP_SEL_BASE = 'h200 >> 2;
+  localparam int QUANTUM_BASE = 'h300 >> 2;
+  localparam int CAP_BASE = 'h340 >> 2;
+  localparam int CREDITS_BASE = 'h380 >> 2;
+  localparam int PENDING_BASE = 'h3C0 >> 2;
+  localparam int POOL_BASE = 'h800 >> 2;
+  localparam int INIT_BASE = 'h1000 >> 2;
+
+  // Reset values
+  localparam logic [NCK_W-1:0] TIMING_RESET[TIMING_NCK_REGS] = '{
+      26,  // T_CL
+      24,  // T_CWL
+      26,  // T_RCD
+      26,  // T_RP
+      52,  // T_RAS
+      78,  // T_RC
+      8,  // T_RRD_S
+      8,  // T_RRD_L
+      32,  // T_FAW
+      8,  // T_CCD_S
+      8,  // T_CCD_L
+      32,  // T_CCD_L_WR
+      4,  // T_WTR_S
+      16,  // T_WTR_L
+      12,  // T_RTW
+      12,  // T_RTP
+      48,  // T_WR
+      23,  // T_MRD
+      8,  // T_MRW
+      472,  // T_RFC
+      208,  // T_RFCSB
+      48  // T_REFSBRD
+  };
+  localparam logic [REFI_W-1:0] REFI_RESET = 16'd6240;
+  localparam logic [7:0] REPLAY_WINDOW_RESET = 8'd16;
+  localparam logic [DEBT_W-1:0] DEBT_LIMIT_RESET = DEBT_W'(MAX_REFRESH_DEBT);
+  localparam logic [QIDX_W:0] WR_HIGH_RESET = 6'd24;
+  localparam logic [QIDX_W:0] WR_LOW_RESET = 6'd8;
+  localparam logic [AGE_W-1:0] SCHED_AGE_CAP_RESET = 16'd512;
+  localparam logic [AGE_W-1:0] ARB_AGE_LIMIT_RESET = 16'd1024;
+  localparam logic [7:0] QUANTUM_RESET = 8'd4;
+  localparam logic [CREDIT_W-1:0] CAP_RESET = 6'd8;
+  localparam logic [CREDIT_W-1:0] CREDITS_RESET = CREDIT_W'(INGRESS_SLOTS / NUM_HOSTS);
+
+  // The reset map takes channel, subchannel and bank group from address bits
+  // 0 to 4, the column from bits 5 to 11, and bank and row from bit 12 up
+  function automatic logic [MAP_SEL_W-1:0] map_reset(int field);
+    if (field < MAP_BANK) begin
+      return MAP_SEL_W'(field);
+    end else if (field < MAP_COL) begin
+      return MAP_SEL_W'(field + 7);
+    end
+    return MAP_SEL_W'(field - 18);
+  endfunction
+
+  // APB phases
+  logic                  apb_ready_q;
+  logic                  apb_setup;
+  logic                  apb_write;
+  logic [    WORD_W-1:0] apb_word;
+  logic [APB_DATA_W-1:0] wdata;
+  logic                  unused_byte_bits;
+
+  assign apb_setup        = apb_psel_i && !apb_penable_i;
+  assign apb_write        = apb_psel_i && apb_penable_i && apb_pwrite_i && apb_ready_q;
+  assign apb_word         = apb_paddr_i[APB_ADDR_W-1:2];
+  assign wdata            = apb_pwdata_i;
+  assign unused_byte_bits = ^apb_paddr_i[1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_ready_q <= 1'b0;
+    end else if (!apb_ready_q) begin
+      apb_ready_q <= 1'b1;
+    end
+  end
+
+  assign apb_pready_o = apb_ready_q;
+
+  // Address decode
+  logic                     hit_failed_chip;
+  logic                     hit_timing;
+  logic                     hit_map_sel;
+  logic                     hit_quantum;
+  logic                     hit_cap;
+  logic                     hit_credits;
+  logic                     hit_pending;
+  logic                     hit_pool;
+  logic                     hit_init_cmd;
+  logic                     hit_init_wait;
+  logic [SUBCH_INDEX_W-1:0] failed_chip_index;
+  logic [              4:0] timing_index;
+  logic [              2:0] map_sel_index;
+  logic [ HOST_INDEX_W-1:0] host_index;
+  logic [ EXTENT_IDX_W-1:0] extent_index;
+  logic [   INIT_IDX_W-1:0] init_index;
+
+  assign failed_chip_index = apb_word[SUBCH_INDEX_W-1:0];
+  assign timing_index = apb_word[4:0];
+  assign map_sel_index = apb_word[2:0];
+  assign host_index = apb_word[HOST_INDEX_W-1:0];
+  assign extent_index = apb_word[EXTENT_IDX_W-1:0];
+  assign init_index = apb_word[INIT_IDX_W:1];
+
+  assign hit_failed_chip = ((apb_word >> 2) == WORD_W'(FAILED_CHIP_BASE >> 2))
+                           && (int'(apb_word[1:0]) < NUM_SUBCH);
+  assign hit_timing = ((apb_word >> 5) == WORD_W'(TIMING_BASE >> 5))
+                      && (int'(apb_word[4:0]) < TIMING_REGS);
+  assign hit_map_sel = ((apb_word >> 3) == WORD_W'(MAP_SEL_BASE >> 3));
+  assign hit_quantum = ((apb_word >> 4) == WORD_W'(QUANTUM_BASE >> 4))
+                       && (int'(apb_word[3:0]) < NUM_HOSTS);
+  assign hit_cap = ((apb_word >> 4) == WORD_W'(CAP_BASE >> 4)) && (int'(apb_word[3:0]) < NUM_HOSTS);
+  assign hit_credits = ((apb_word >> 4) == WORD_W'(CREDITS_BASE >> 4))
+                       && (int'(apb_word[3:0]) < NUM_HOSTS);
+  assign hit_pending = ((apb_word >> 4) == WORD_W'(PENDING_BASE >> 4))
+                       && (int'(apb_word[3:0]) < NUM_HOSTS);
+  assign hit_pool = ((apb_word >> EXTENT_IDX_W) == WORD_W'(POOL_BASE >> EXTENT_IDX_W));
+  assign hit_init_cmd = ((apb_word >> (INIT_IDX_W + 1)) == WORD_W'(INIT_BASE >> (INIT_IDX_W + 1)))
+                        && !apb_word[0];
+  assign hit_init_wait = ((apb_word >> (INIT_IDX_W + 1)) == WORD_W'(INIT_BASE >> (INIT_IDX_W + 1)))
+                         && apb_word[0];
+
+  // Register state
+  logic                             refresh_enable_q;
+  logic                             refresh_same_bank_q;
+  logic                             init_start_q;
+  logic                             irq_status_q;
+  logic                             irq_enable_q;
+  logic             [ INIT_IDX_W:0] init_length_q;
+  logic             [          7:0] replay_window_q;
+  logic             [   DEBT_W-1:0] debt_limit_q;
+  logic             [     QIDX_W:0] wr_high_q;
+  logic             [     QIDX_W:0] wr_low_q;
+  logic             [    AGE_W-1:0] sched_age_cap_q;
+  logic             [    AGE_W-1:0] arb_age_limit_q;
+  mch_failed_chip_t [NUM_SUBCH-1:0] failed_chip_q;
+  logic             [    NCK_W-1:0] timing_q            [TIMING_NCK_REGS];
+  logic             [   REFI_W-1:0] refi_q;
+  logic             [MAP_SEL_W-1:0] map_sel_q           [     MAP_FIELDS];
+  logic             [          7:0] quantum_q           [      NUM_HOSTS];
+  logic             [ CREDIT_W-1:0] cap_read_q          [      NUM_HOSTS];
+  logic             [ CREDIT_W-1:0] cap_write_q         [      NUM_HOSTS];
+  logic             [ CREDIT_W-1:0] credits_q           [      NUM_HOSTS];
+  mch_extent_t                      pool_q              [   POOL_EXTENTS];
+  mch_init_entry_t                  init_table_q        [   INIT_ENTRIES];
+  logic             [NUM_SUBCH-1:0] phy_error_seen_q;
+
+  // Control and scalar registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refresh_enable_q    <= 1'b0;
+      refresh_same_bank_q <= 1'b0;
+    end else if (apb_write && apb_word == CTRL_WORD) begin
+      refresh_enable_q    <= wdata[1];
+      refresh_same_bank_q <= wdata[2];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_start_q <= 1'b0;
+    end else if (init_start_q || apb_write) begin
+      init_start_q <= apb_write && apb_word == CTRL_WORD && wdata[0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_enable_q <= 1'b0;
+    end else if (apb_write && apb_word == IRQ_ENABLE_WORD) begin
+      irq_enable_q <= wdata[0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_length_q <= '0;
+    end else if (apb_write && apb_word == INIT_LENGTH_WORD) begin
+      init_length_q <= wdata[INIT_IDX_W:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_window_q <= REPLAY_WINDOW_RESET;
+    end else if (apb_write && apb_word == REPLAY_WINDOW_WORD) begin
+      replay_window_q <= wdata[7:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      debt_limit_q <= DEBT_LIMIT_RESET;
+    end else if (apb_write && apb_word == DEBT_LIMIT_WORD) begin
+      debt_limit_q <= wdata[DEBT_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_high_q <= WR_HIGH_RESET;
+      wr_low_q  <= WR_LOW_RESET;
+    end else if (apb_write && apb_word == WATERMARK_WORD) begin
+      wr_high_q <= wdata[QIDX_W:0];
+      wr_low_q  <= wdata[8+:QIDX_W+1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_age_cap_q <= SCHED_AGE_CAP_RESET;
+    end else if (apb_write && apb_word == SCHED_AGE_CAP_WORD) begin
+      sched_age_cap_q <= wdata[AGE_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_age_limit_q <= ARB_AGE_LIMIT_RESET;
+    end else if (apb_write && apb_word == ARB_AGE_LIMIT_WORD) begin
+      arb_age_limit_q <= wdata[AGE_W-1:0];
+    end
+  end
+
+  for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_failed_chip
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        failed_chip_q[sub] <= '0;
+      end else if (apb_write && hit_failed_chip && int'(failed_chip_index) == sub) begin
+        failed_chip_q[sub] <= '{valid: wdata[CHIP_IDX_W], chip: wdata[CHIP_IDX_W-1:0]};
+      end
+    end
+  end
+
+  // Interrupt. A subchannel's error sets the status on its rising edge, so
+  // software can clear the bit while the error level stays up.
+  logic [NUM_SUBCH-1:0] phy_error;
+  logic                 irq_set;
+  logic                 irq_clear;
+
+  for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_phy_error
+    assign phy_error[sub] = sub_regs_status_i[sub].phy_error;
+  end
+
+  assign irq_set   = |(phy_error & ~phy_error_seen_q);
+  assign irq_clear = apb_write && apb_word == IRQ_STATUS_WORD && wdata[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phy_error_seen_q <= '0;
+    end else if (phy_error != phy_error_seen_q) begin
+      phy_error_seen_q <= phy_error;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= 1'b0;
+    end else if (irq_set || irq_clear) begin
+      irq_status_q <= irq_set;
+    end
+  end
+
+  assign regs_cpu_irq_o = irq_status_q && irq_enable_q;
+
+  // Timing and address map
+  for (genvar index = 0; index < TIMING_NCK_REGS; index++) begin : g_timing
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        timing_q[index] <= TIMING_RESET[index];
+      end else if (apb_write && hit_timing && int'(timing_index) == index) begin
+        timing_q[index] <= wdata[NCK_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refi_q <= REFI_RESET;
+    end else if (apb_write && hit_timing && int'(timing_index) == TIMING_NCK_REGS) begin
+      refi_q <= wdata[REFI_W-1:0];
+    end
+  end
+
+  for (genvar field = 0; field < MAP_FIELDS; field++) begin : g_map_sel
+    localparam int REG = field / MAP_FIELDS_PER_REG;
+    localparam int LANE = field % MAP_FIELDS_PER_REG;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        map_sel_q[field] <= map_reset(field);
+      end else if (apb_write && hit_map_sel && int'(map_sel_index) == REG) begin
+        map_sel_q[field] <= wdata[8*LANE+:MAP_SEL_W];
+      end
+    end
+  end
+
+  // Per-host registers
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_host
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        quantum_q[host] <= QUANTUM_RESET;
+      end else if (apb_write && hit_quantum && int'(host_index) == host) begin
+        quantum_q[host] <= wdata[7:0];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cap_read_q[host]  <= CAP_RESET;
+        cap_write_q[host] <= CAP_RESET;
+      end else if (apb_write && hit_cap && int'(host_index) == host) begin
+        cap_read_q[host]  <= wdata[CREDIT_W-1:0];
+        cap_write_q[host] <= wdata[8+:CREDIT_W];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        credits_q[host] <= CREDITS_RESET;
+      end else if (apb_write && hit_credits && int'(host_index) == host) begin
+        credits_q[host] <= wdata[CREDIT_W-1:0];
+      end
+    end
+  end
+
+  // Pool table and init table
+  for (genvar extent = 0; extent < POOL_EXTENTS; extent++) begin : g_pool
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pool_q[extent] <= '0;
+      end else if (apb_write && hit_pool && int'(extent_index) == extent) begin
+        pool_q[extent] <= '{
+            valid: wdata[31],
+            read_only: wdata[30],
+            host: wdata[24+:HOST_W],
+            limit: wdata[12+:GRANULE_W],
+            base: wdata[0+:GRANULE_W]
+        };
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < INIT_ENTRIES; entry++) begin : g_init
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        init_table_q[entry].cmd     <= CMD_NOP;
+        init_table_q[entry].bg      <= '0;
+        init_table_q[entry].bank    <= '0;
+        init_table_q[entry].mr_addr <= '0;
+        init_table_q[entry].mr_op   <= '0;
+      end else if (apb_write && hit_init_cmd && int'(init_index) == entry) begin
+        init_table_q[entry].cmd     <= mch_cmd_e'(wdata[3:0]);
+        init_table_q[entry].bg      <= wdata[4+:BG_W];
+        init_table_q[entry].bank    <= wdata[8+:BANK_W];
+        init_table_q[entry].mr_addr <= wdata[16+:MR_W];
+        init_table_q[entry].mr_op   <= wdata[24+:MR_W];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        init_table_q[entry].wait_cycles <= '0;
+      end else if (apb_write && hit_init_wait && int'(init_index) == entry) begin
+        init_table_q[entry].wait_cycles <= wdata[WAIT_W-1:0];
+      end
+    end
+  end
+
+  for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_init_read
+    assign regs_sub_init_entry_o[sub] = init_table_q[sub_regs_init_index_i[sub]];
+  end
+
+  // Status
+  logic [MAX_HOSTS-1:0][PENDING_W-1:0] host_pending;
+  logic                                ingress_empty;
+  logic [NUM_SUBCH-1:0]                sub_idle;
+
+  always_comb begin
+    host_pending = '0;
+    for (int host = 0; host < MAX_HOSTS; host++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        host_pending[host] = host_pending[host] + PENDING_W'(ingress_regs_pending_i[port][host]);
+      end
+    end
+  end
+
+  assign ingress_empty = (ingress_regs_pending_i == '0);
+
+  for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_idle
+    assign sub_idle[sub] = sub_regs_status_i[sub].idle;
+  end
+
+  // Read mux
+  logic [APB_DATA_W-1:0] read_value;
+  logic                  read_mapped;
+
+  always_comb begin
+    read_value  = '0;
+    read_mapped = 1'b1;
+    unique case (1'b1)
+      apb_word == ID_WORD:            read_value = ID_VALUE;
+      apb_word == CTRL_WORD:          read_value[2:1] = {refresh_same_bank_q, refresh_enable_q};
+      apb_word == STATUS_WORD: begin
+        for (int sub = 0; sub < NUM_SUBCH; sub++) begin
+          read_value[sub]    = sub_regs_status_i[sub].init_done;
+          read_value[12+sub] = sub_regs_status_i[sub].phy_error;
+        end
+        read_value[8] = (&sub_idle) && ingress_empty;
+      end
+      apb_word == IRQ_STATUS_WORD:    read_value[0] = irq_status_q;
+      apb_word == IRQ_ENABLE_WORD:    read_value[0] = irq_enable_q;
+      apb_word == INIT_LENGTH_WORD:   read_value[INIT_IDX_W:0] = init_length_q;
+      apb_word == REPLAY_WINDOW_WORD: read_value[7:0] = replay_window_q;
+      apb_word == DEBT_LIMIT_WORD:    read_value[DEBT_W-1:0] = debt_limit_q;
+      apb_word == WATERMARK_WORD: begin
+        read_value[QIDX_W:0]    = wr_high_q;
+        read_value[8+:QIDX_W+1] = wr_low_q;
+      end
+      apb_word == SCHED_AGE_CAP_WORD: read_value[AGE_W-1:0] = sched_age_cap_q;
+      apb_word == ARB_AGE_LIMIT_WORD: read_value[AGE_W-1:0] = arb_age_limit_q;
+      apb_word == REFRESH_DEBT_WORD: begin
+        for (int sub = 0; sub < NUM_SUBCH; sub++) begin
+          read_value[DEBT_W*sub+:DEBT_W] = sub_regs_status_i[sub].refresh_debt;
+        end
+      end
+      hit_failed_chip: begin
+        read_value[CHIP_IDX_W-1:0] = failed_chip_q[failed_chip_index].chip;
+        read_value[CHIP_IDX_W]     = failed_chip_q[failed_chip_index].valid;
+      end
+      hit_timing: begin
+        if (int'(timing_index) == TIMING_NCK_REGS) begin
+          read_value[REFI_W-1:0] = refi_q;
+        end else begin
+          read_value[NCK_W-1:0] = timing_q[timing_index];
+        end
+      end
+      hit_map_sel: begin
+        for (int lane = 0; lane < MAP_FIELDS_PER_REG; lane++) begin
+          if (int'(map_sel_index) * MAP_FIELDS_PER_REG + lane < MAP_FIELDS) begin
+            read_value[8*lane+:MAP_SEL_W] = map_sel_q[int'(map_sel_index)*MAP_FIELDS_PER_REG+lane];
+          end
+        end
+      end
+      hit_quantum:                    read_value[7:0] = quantum_q[host_index];
+      hit_cap: begin
+        read_value[CREDIT_W-1:0] = cap_read_q[host_index];
+        read_value[8+:CREDIT_W]  = cap_write_q[host_index];
+      end
+      hit_credits:                    read_value[CREDIT_W-1:0] = credits_q[host_index];
+      hit_pending:                    read_value[PENDING_W-1:0] = host_pending[host_index];
+      hit_pool: begin
+        read_value[31]            = pool_q[extent_index].valid;
+        read_value[30]            = pool_q[extent_index].read_only;
+        read_value[24+:HOST_W]    = pool_q[extent_index].host;
+        read_value[12+:GRANULE_W] = pool_q[extent_index].limit;
+        read_value[0+:GRANULE_W]  = pool_q[extent_index].base;
+      end
+      hit_init_cmd: begin
+        read_value[3:0]       = init_table_q[init_index].cmd;
+        read_value[4+:BG_W]   = init_table_q[init_index].bg;
+        read_value[8+:BANK_W] = init_table_q[init_index].bank;
+        read_value[16+:MR_W]  = init_table_q[init_index].mr_addr;
+        read_value[24+:MR_W]  = init_table_q[init_index].mr_op;
+      end
+      hit_init_wait:                  read_value[WAIT_W-1:0] = init_table_q[init_index].wait_cycles;
+      default:                        read_mapped = 1'b0;
+    endcase
+  end
+
+  // Read data and slave error are captured in the setup phase
+  logic [APB_DATA_W-1:0] prdata_q;
+  logic                  pslverr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prdata_q <= '0;
+    end else if (apb_setup) begin
+      prdata_q <= apb_pwrite_i ? '0 : read_value;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pslverr_q <= 1'b0;
+    end else if (apb_setup || pslverr_q) begin
+      pslverr_q <= apb_setup && !read_mapped;
+    end
+  end
+
+  assign apb_prdata_o = prdata_q;
+  assign apb_pslverr_o = pslverr_q;
+
+  // Configuration out
+  assign regs_timing_o = '{
+          t_cl: timing_q[0],
+          t_cwl: timing_q[1],
+          t_rcd: timing_q[2],
+          t_rp: timing_q[3],
+          t_ras: timing_q[4],
+          t_rc: timing_q[5],
+          t_rrd_s: timing_q[6],
+          t_rrd_l: timing_q[7],
+          t_faw: timing_q[8],
+          t_ccd_s: timing_q[9],
+          t_ccd_l: timing_q[10],
+          t_ccd_l_wr: timing_q[11],
+          t_wtr_s: timing_q[12],
+          t_wtr_l: timing_q[13],
+          t_rtw: timing_q[14],
+          t_rtp: timing_q[15],
+          t_wr: timing_q[16],
+          t_mrd: timing_q[17],
+          t_mrw: timing_q[18],
+          t_rfc: timing_q[19],
+          t_rfcsb: timing_q[20],
+          t_refsbrd: timing_q[21],
+          t_refi: refi_q
+      };
+
+  always_comb begin
+    for (int field = 0; field < MAP_FIELDS; field++) begin
+      regs_map_o.sel[field] = map_sel_q[field];
+    end
+    for (int extent = 0; extent < POOL_EXTENTS; extent++) begin
+      regs_pool_o[extent] = pool_q[extent];
+    end
+  end
+
+  always_comb begin
+    regs_ingress_o = '0;
+    regs_arb_o     = '0;
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      regs_ingress_o.credits[host] = credits_q[host];
+      regs_arb_o.quantum[host]     = quantum_q[host];
+      regs_arb_o.cap_rd[host]      = cap_read_q[host];
+      regs_arb_o.cap_wr[host]      = cap_write_q[host];
+    end
+    regs_arb_o.age_limit = arb_age_limit_q;
+  end
+
+  assign regs_sched_o = '{wr_high: wr_high_q, wr_low: wr_low_q, age_cap: sched_age_cap_q};
+
+  // A debt limit of zero or above the maximum is delivered as the maximum
+  assign regs_refresh_o = '{
+          enable: refresh_enable_q,
+          same_bank: refresh_same_bank_q,
+          debt_limit:
+          (
+          debt_limit_q == '0 || debt_limit_q > DEBT_LIMIT_RESET
+          ) ?
+          DEBT_LIMIT_RESET
+          :
+          debt_limit_q
+      };
+
+  assign regs_replay_window_o = replay_window_q;
+  assign regs_failed_chip_o = failed_chip_q;
+  assign regs_init_start_o = init_start_q;
+  assign regs_init_length_o = init_length_q;
+
+endmodule

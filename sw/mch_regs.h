@@ -1,0 +1,229 @@
+/* Machala-MC register map: byte offsets, field shifts and masks, reset values */
+#ifndef MCH_REGS_H
+#define MCH_REGS_H
+
+/* Build limits. Registers of hosts or subchannels that a build lacks are
+ * unmapped and answer with a slave error. */
+#define MCH_MAX_HOSTS 16u
+#define MCH_MAX_SUBCH 4u
+#define MCH_POOL_EXTENTS 64u
+#define MCH_INIT_ENTRIES 32u
+
+/* Identification */
+#define MCH_ID 0x0000u
+#define MCH_ID_RESET 0x4D430001u
+
+/* Control */
+#define MCH_CTRL 0x0004u
+#define MCH_CTRL_RESET 0x00000000u
+#define MCH_CTRL_INIT_START_SHIFT 0u
+#define MCH_CTRL_INIT_START_MASK 0x00000001u
+#define MCH_CTRL_REFRESH_EN_SHIFT 1u
+#define MCH_CTRL_REFRESH_EN_MASK 0x00000002u
+#define MCH_CTRL_REFRESH_SAME_BANK_SHIFT 2u
+#define MCH_CTRL_REFRESH_SAME_BANK_MASK 0x00000004u
+
+/* Status, read only */
+#define MCH_STATUS 0x0008u
+#define MCH_STATUS_INIT_DONE_SHIFT 0u
+#define MCH_STATUS_INIT_DONE_MASK 0x0000000Fu
+#define MCH_STATUS_IDLE_SHIFT 8u
+#define MCH_STATUS_IDLE_MASK 0x00000100u
+#define MCH_STATUS_PHY_ERROR_SHIFT 12u
+#define MCH_STATUS_PHY_ERROR_MASK 0x0000F000u
+
+/* Interrupt, IRQ_STATUS is write-one-to-clear */
+#define MCH_IRQ_STATUS 0x000Cu
+#define MCH_IRQ_STATUS_RESET 0x00000000u
+#define MCH_IRQ_ENABLE 0x0010u
+#define MCH_IRQ_ENABLE_RESET 0x00000000u
+#define MCH_IRQ_PHY_ERROR_SHIFT 0u
+#define MCH_IRQ_PHY_ERROR_MASK 0x00000001u
+
+/* Init table length, 0 to 32 entries */
+#define MCH_INIT_LENGTH 0x0014u
+#define MCH_INIT_LENGTH_RESET 0x00000000u
+#define MCH_INIT_LENGTH_SHIFT 0u
+#define MCH_INIT_LENGTH_MASK 0x0000003Fu
+
+/* Replay window in cycles */
+#define MCH_REPLAY_WINDOW 0x0018u
+#define MCH_REPLAY_WINDOW_RESET 0x00000010u
+#define MCH_REPLAY_WINDOW_SHIFT 0u
+#define MCH_REPLAY_WINDOW_MASK 0x000000FFu
+
+/* Refresh debt limit, 1 to 8. A write of 0 or above 8 reads back as written
+ * and acts as 8. */
+#define MCH_REFRESH_DEBT_LIMIT 0x001Cu
+#define MCH_REFRESH_DEBT_LIMIT_RESET 0x00000008u
+#define MCH_REFRESH_DEBT_LIMIT_SHIFT 0u
+#define MCH_REFRESH_DEBT_LIMIT_MASK 0x0000000Fu
+
+/* Write drain watermarks in write entries */
+#define MCH_WRITE_WATERMARK 0x0020u
+#define MCH_WRITE_WATERMARK_RESET 0x00000818u
+#define MCH_WRITE_WATERMARK_HIGH_SHIFT 0u
+#define MCH_WRITE_WATERMARK_HIGH_MASK 0x0000003Fu
+#define MCH_WRITE_WATERMARK_LOW_SHIFT 8u
+#define MCH_WRITE_WATERMARK_LOW_MASK 0x00003F00u
+
+/* Age limits in cycles */
+#define MCH_SCHED_AGE_CAP 0x0024u
+#define MCH_SCHED_AGE_CAP_RESET 0x00000200u
+#define MCH_SCHED_AGE_CAP_MASK 0x0000FFFFu
+#define MCH_ARB_AGE_LIMIT 0x0028u
+#define MCH_ARB_AGE_LIMIT_RESET 0x00000400u
+#define MCH_ARB_AGE_LIMIT_MASK 0x0000FFFFu
+
+/* Refresh debt per subchannel, read only */
+#define MCH_REFRESH_DEBT 0x002Cu
+#define MCH_REFRESH_DEBT_SHIFT(s) (4u * (s))
+#define MCH_REFRESH_DEBT_MASK(s) (0xFu << MCH_REFRESH_DEBT_SHIFT(s))
+
+/* Failed chip per subchannel */
+#define MCH_FAILED_CHIP(s) (0x0040u + 4u * (s))
+#define MCH_FAILED_CHIP_RESET 0x00000000u
+#define MCH_FAILED_CHIP_CHIP_SHIFT 0u
+#define MCH_FAILED_CHIP_CHIP_MASK 0x0000000Fu
+#define MCH_FAILED_CHIP_VALID_SHIFT 4u
+#define MCH_FAILED_CHIP_VALID_MASK 0x00000010u
+
+/* DRAM timing in nCK, bits 9:0 except T_REFI in bits 15:0 */
+#define MCH_TIMING(i) (0x0100u + 4u * (i))
+#define MCH_TIMING_MASK 0x000003FFu
+#define MCH_T_CL MCH_TIMING(0)
+#define MCH_T_CL_RESET 26u
+#define MCH_T_CWL MCH_TIMING(1)
+#define MCH_T_CWL_RESET 24u
+#define MCH_T_RCD MCH_TIMING(2)
+#define MCH_T_RCD_RESET 26u
+#define MCH_T_RP MCH_TIMING(3)
+#define MCH_T_RP_RESET 26u
+#define MCH_T_RAS MCH_TIMING(4)
+#define MCH_T_RAS_RESET 52u
+#define MCH_T_RC MCH_TIMING(5)
+#define MCH_T_RC_RESET 78u
+#define MCH_T_RRD_S MCH_TIMING(6)
+#define MCH_T_RRD_S_RESET 8u
+#define MCH_T_RRD_L MCH_TIMING(7)
+#define MCH_T_RRD_L_RESET 8u
+#define MCH_T_FAW MCH_TIMING(8)
+#define MCH_T_FAW_RESET 32u
+#define MCH_T_CCD_S MCH_TIMING(9)
+#define MCH_T_CCD_S_RESET 8u
+#define MCH_T_CCD_L MCH_TIMING(10)
+#define MCH_T_CCD_L_RESET 8u
+#define MCH_T_CCD_L_WR MCH_TIMING(11)
+#define MCH_T_CCD_L_WR_RESET 32u
+#define MCH_T_WTR_S MCH_TIMING(12)
+#define MCH_T_WTR_S_RESET 4u
+#define MCH_T_WTR_L MCH_TIMING(13)
+#define MCH_T_WTR_L_RESET 16u
+#define MCH_T_RTW MCH_TIMING(14)
+#define MCH_T_RTW_RESET 12u
+#define MCH_T_RTP MCH_TIMING(15)
+#define MCH_T_RTP_RESET 12u
+#define MCH_T_WR MCH_TIMING(16)
+#define MCH_T_WR_RESET 48u
+#define MCH_T_MRD MCH_TIMING(17)
+#define MCH_T_MRD_RESET 23u
+#define MCH_T_MRW MCH_TIMING(18)
+#define MCH_T_MRW_RESET 8u
+#define MCH_T_RFC MCH_TIMING(19)
+#define MCH_T_RFC_RESET 472u
+#define MCH_T_RFCSB MCH_TIMING(20)
+#define MCH_T_RFCSB_RESET 208u
+#define MCH_T_REFSBRD MCH_TIMING(21)
+#define MCH_T_REFSBRD_RESET 48u
+#define MCH_T_REFI MCH_TIMING(22)
+#define MCH_T_REFI_RESET 6240u
+#define MCH_T_REFI_MASK 0x0000FFFFu
+
+/* Address map. MAP_SEL[i] holds fields 4i to 4i + 3, field 4i + j in bits
+ * 8j + 5:8j. A select of 34 or more reads as zero. */
+#define MCH_MAP_SEL(i) (0x0200u + 4u * (i))
+#define MCH_MAP_SEL_REGS 8u
+#define MCH_MAP_SEL_FIELD_SHIFT(j) (8u * (j))
+#define MCH_MAP_SEL_FIELD_MASK(j) (0x3Fu << MCH_MAP_SEL_FIELD_SHIFT(j))
+#define MCH_MAP_FIELD_CHANNEL 0u
+#define MCH_MAP_FIELD_SUBCH 1u
+#define MCH_MAP_FIELD_BG(b) (2u + (b))
+#define MCH_MAP_FIELD_BANK(b) (5u + (b))
+#define MCH_MAP_FIELD_ROW(b) (7u + (b))
+#define MCH_MAP_FIELD_COL(b) (23u + (b))
+#define MCH_MAP_SEL0_RESET 0x03020100u
+#define MCH_MAP_SEL1_RESET 0x0E0D0C04u
+#define MCH_MAP_SEL2_RESET 0x1211100Fu
+#define MCH_MAP_SEL3_RESET 0x16151413u
+#define MCH_MAP_SEL4_RESET 0x1A191817u
+#define MCH_MAP_SEL5_RESET 0x051D1C1Bu
+#define MCH_MAP_SEL6_RESET 0x09080706u
+#define MCH_MAP_SEL7_RESET 0x00000B0Au
+
+/* Per host */
+#define MCH_HOST_QUANTUM(h) (0x0300u + 4u * (h))
+#define MCH_HOST_QUANTUM_RESET 0x00000004u
+#define MCH_HOST_QUANTUM_MASK 0x000000FFu
+
+#define MCH_HOST_CAP(h) (0x0340u + 4u * (h))
+#define MCH_HOST_CAP_RESET 0x00000808u
+#define MCH_HOST_CAP_READ_SHIFT 0u
+#define MCH_HOST_CAP_READ_MASK 0x0000003Fu
+#define MCH_HOST_CAP_WRITE_SHIFT 8u
+#define MCH_HOST_CAP_WRITE_MASK 0x00003F00u
+
+#define MCH_HOST_CREDITS(h) (0x0380u + 4u * (h))
+#define MCH_HOST_CREDITS_RESET(num_hosts) (32u / (num_hosts))
+#define MCH_HOST_CREDITS_MASK 0x0000003Fu
+
+/* Requests accepted on either port and not yet granted or rejected, read only */
+#define MCH_HOST_PENDING(h) (0x03C0u + 4u * (h))
+#define MCH_HOST_PENDING_MASK 0x0000007Fu
+
+/* Pool extents, granules of 2^22 lines */
+#define MCH_POOL_EXTENT(e) (0x0800u + 4u * (e))
+#define MCH_POOL_EXTENT_RESET 0x00000000u
+#define MCH_POOL_EXTENT_BASE_SHIFT 0u
+#define MCH_POOL_EXTENT_BASE_MASK 0x00000FFFu
+#define MCH_POOL_EXTENT_LIMIT_SHIFT 12u
+#define MCH_POOL_EXTENT_LIMIT_MASK 0x00FFF000u
+#define MCH_POOL_EXTENT_HOST_SHIFT 24u
+#define MCH_POOL_EXTENT_HOST_MASK 0x0F000000u
+#define MCH_POOL_EXTENT_READ_ONLY_SHIFT 30u
+#define MCH_POOL_EXTENT_READ_ONLY_MASK 0x40000000u
+#define MCH_POOL_EXTENT_VALID_SHIFT 31u
+#define MCH_POOL_EXTENT_VALID_MASK 0x80000000u
+
+/* Init command table */
+#define MCH_INIT_CMD(i) (0x1000u + 8u * (i))
+#define MCH_INIT_CMD_RESET 0x00000000u
+#define MCH_INIT_CMD_CMD_SHIFT 0u
+#define MCH_INIT_CMD_CMD_MASK 0x0000000Fu
+#define MCH_INIT_CMD_BG_SHIFT 4u
+#define MCH_INIT_CMD_BG_MASK 0x00000070u
+#define MCH_INIT_CMD_BANK_SHIFT 8u
+#define MCH_INIT_CMD_BANK_MASK 0x00000300u
+#define MCH_INIT_CMD_MR_ADDR_SHIFT 16u
+#define MCH_INIT_CMD_MR_ADDR_MASK 0x00FF0000u
+#define MCH_INIT_CMD_MR_OP_SHIFT 24u
+#define MCH_INIT_CMD_MR_OP_MASK 0xFF000000u
+
+#define MCH_INIT_WAIT(i) (0x1004u + 8u * (i))
+#define MCH_INIT_WAIT_RESET 0x00000000u
+#define MCH_INIT_WAIT_MASK 0x0000FFFFu
+
+/* Init table command codes */
+#define MCH_CMD_NOP 0u
+#define MCH_CMD_ACT 1u
+#define MCH_CMD_RD 2u
+#define MCH_CMD_WR 3u
+#define MCH_CMD_PRE 4u
+#define MCH_CMD_PREAB 5u
+#define MCH_CMD_PRESB 6u
+#define MCH_CMD_REFAB 7u
+#define MCH_CMD_REFSB 8u
+#define MCH_CMD_RFMAB 9u
+#define MCH_CMD_RFMSB 10u
+#define MCH_CMD_MRW 11u
+
+#endif /* MCH_REGS_H */
