@@ -1,0 +1,164 @@
+// Responses of one port. The data channel takes read lines from the two
+// subchannels of the channel in round-robin order. The no-data channel merges
+// write completions, parked in a pool of NODATA_POOL entries that the arbiter
+// reserves at the grant, with the port's error responses, also round robin.
+// Each channel leaves through a two-entry output queue, so the link sees
+// valid and payload straight from flops and a held response never changes.
+module mch_response
+  import mch_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Subchannel read lines
+    input  logic     [SUBCH_PER_CHANNEL-1:0]             sub_rsp_valid_i,
+    input  mch_rsp_t [SUBCH_PER_CHANNEL-1:0]             sub_rsp_i,
+    input  logic     [SUBCH_PER_CHANNEL-1:0][LINE_W-1:0] sub_rsp_line_i,
+    output logic     [SUBCH_PER_CHANNEL-1:0]             rsp_sub_ready_o,
+
+    // Write completions
+    input  logic     arb_rsp_cpl_valid_i,
+    input  mch_rsp_t arb_rsp_cpl_i,
+    output logic     rsp_arb_cpl_release_o,
+
+    // Ingress errors
+    input  logic     ingress_rsp_err_valid_i,
+    input  mch_rsp_t ingress_rsp_err_i,
+    output logic     rsp_ingress_err_ready_o,
+
+    // Link
+    output logic                  rsp_host_data_valid_o,
+    output mch_rsp_t              rsp_host_data_o,
+    output logic     [LINE_W-1:0] rsp_host_data_line_o,
+    input  logic                  host_rsp_data_ready_i,
+    output logic                  rsp_host_nodata_valid_o,
+    output mch_rsp_t              rsp_host_nodata_o,
+    input  logic                  host_rsp_nodata_ready_i
+);
+
+  localparam int RSP_W = $bits(mch_rsp_t);
+  localparam int OUT_DEPTH = 2;
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int POOL_COUNT_W = $clog2(NODATA_POOL + 1);
+  localparam int SUBCH_INDEX_W = $clog2(SUBCH_PER_CHANNEL);
+  localparam int SOURCE_CPL = 0;
+  localparam int SOURCE_ERR = 1;
+
+  // Data channel
+  logic [SUBCH_PER_CHANNEL-1:0] data_grant;
+  logic                         data_grant_valid;
+  logic [    SUBCH_INDEX_W-1:0] data_index;
+  logic                         data_push_ready;
+  logic                         data_push;
+  logic [      OUT_COUNT_W-1:0] unused_data_count;
+
+  mch_rr_pick #(
+      .N(SUBCH_PER_CHANNEL)
+  ) u_data_pick (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_i        (sub_rsp_valid_i),
+      .advance_i    (data_push),
+      .grant_o      (data_grant),
+      .grant_valid_o(data_grant_valid),
+      .grant_index_o(data_index)
+  );
+
+  assign data_push       = data_grant_valid && data_push_ready;
+  assign rsp_sub_ready_o = data_push_ready ? data_grant : '0;
+
+  mch_fifo #(
+      .WIDTH(RSP_W + LINE_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_data_out (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(data_grant_valid),
+      .push_data_i ({sub_rsp_i[data_index], sub_rsp_line_i[data_index]}),
+      .push_ready_o(data_push_ready),
+      .pop_valid_o (rsp_host_data_valid_o),
+      .pop_data_o  ({rsp_host_data_o, rsp_host_data_line_o}),
+      .pop_ready_i (host_rsp_data_ready_i),
+      .count_o     (unused_data_count)
+  );
+
+  // Completion pool. The arbiter grants a write only with a place reserved
+  // here, so a push always finds room and the pool has no ready.
+  logic                        unused_cpl_push_ready;
+  logic                        cpl_valid;
+  mch_rsp_t                    cpl_head;
+  logic                        cpl_pop;
+  logic     [POOL_COUNT_W-1:0] unused_cpl_count;
+  logic                        release_q;
+
+  mch_fifo #(
+      .WIDTH(RSP_W),
+      .DEPTH(NODATA_POOL)
+  ) u_cpl_pool (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(arb_rsp_cpl_valid_i),
+      .push_data_i (arb_rsp_cpl_i),
+      .push_ready_o(unused_cpl_push_ready),
+      .pop_valid_o (cpl_valid),
+      .pop_data_o  (cpl_head),
+      .pop_ready_i (cpl_pop),
+      .count_o     (unused_cpl_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_q <= 1'b0;
+    end else if (release_q || cpl_pop) begin
+      release_q <= cpl_pop;
+    end
+  end
+
+  assign rsp_arb_cpl_release_o = release_q;
+
+  // No-data channel
+  logic     [            1:0] nodata_request;
+  logic     [            1:0] nodata_grant;
+  logic                       nodata_grant_valid;
+  logic                       nodata_index;
+  logic                       nodata_push_ready;
+  logic                       nodata_push;
+  mch_rsp_t                   nodata_rsp;
+  logic     [OUT_COUNT_W-1:0] unused_nodata_count;
+
+  assign nodata_request[SOURCE_CPL] = cpl_valid;
+  assign nodata_request[SOURCE_ERR] = ingress_rsp_err_valid_i;
+
+  mch_rr_pick #(
+      .N(2)
+  ) u_nodata_pick (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_i        (nodata_request),
+      .advance_i    (nodata_push),
+      .grant_o      (nodata_grant),
+      .grant_valid_o(nodata_grant_valid),
+      .grant_index_o(nodata_index)
+  );
+
+  assign nodata_push             = nodata_grant_valid && nodata_push_ready;
+  assign cpl_pop                 = nodata_push && nodata_grant[SOURCE_CPL];
+  assign rsp_ingress_err_ready_o = nodata_push_ready && nodata_grant[SOURCE_ERR];
+  assign nodata_rsp              = (nodata_index == 1'(SOURCE_ERR)) ? ingress_rsp_err_i : cpl_head;
+
+  mch_fifo #(
+      .WIDTH(RSP_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_nodata_out (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(nodata_grant_valid),
+      .push_data_i (nodata_rsp),
+      .push_ready_o(nodata_push_ready),
+      .pop_valid_o (rsp_host_nodata_valid_o),
+      .pop_data_o  (rsp_host_nodata_o),
+      .pop_ready_i (host_rsp_nodata_ready_i),
+      .count_o     (unused_nodata_count)
+  );
+
+endmodule
