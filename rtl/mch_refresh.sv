@@ -1,0 +1,107 @@
+// Refresh debt of one subchannel. Every tick adds a refresh to the debt and
+// every completed refresh (one REFab, or a round of REFsb over the four bank
+// indices) takes one away. While the queues hold requests the debt is left to
+// grow up to the limit, at which point exactly one refresh is forced. While
+// the queues are idle the debt is paid back one refresh at a time.
+module mch_refresh
+  import mch_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  mch_refresh_cfg_t              regs_ref_cfg_i,
+    input  logic                          tick_ref_refresh_i,
+    input  logic                          phy_ref_init_done_i,
+    input  logic                          queue_ref_idle_i,
+    input  logic                          sched_ref_done_i,
+    output mch_ref_req_t                  ref_sched_req_o,
+    output logic             [DEBT_W-1:0] ref_regs_debt_o
+);
+
+  localparam logic [DEBT_W-1:0] DEBT_MAX = DEBT_W'(MAX_REFRESH_DEBT);
+  localparam logic [BANK_W-1:0] LAST_BANK = '1;
+
+  logic         [DEBT_W-1:0] debt_limit;
+  logic                      active;
+  logic                      round_done;
+  logic         [DEBT_W-1:0] debt_paid;
+  logic                      tick_taken;
+  logic         [DEBT_W-1:0] debt_next;
+  logic                      force_next;
+  logic                      request_next;
+  logic         [BANK_W-1:0] bank_next;
+
+  logic         [DEBT_W-1:0] debt_q;
+  logic         [BANK_W-1:0] bank_q;
+  mch_ref_req_t              request_q;
+
+  // A limit of 0 behaves as 1 (no postponement) and one above eight as eight
+  always_comb begin
+    if (regs_ref_cfg_i.debt_limit == '0) begin
+      debt_limit = DEBT_W'(1);
+    end else if (regs_ref_cfg_i.debt_limit > DEBT_MAX) begin
+      debt_limit = DEBT_MAX;
+    end else begin
+      debt_limit = regs_ref_cfg_i.debt_limit;
+    end
+  end
+
+  assign active = regs_ref_cfg_i.enable && phy_ref_init_done_i;
+
+  // Debt update
+  assign round_done = sched_ref_done_i && (!regs_ref_cfg_i.same_bank || (bank_q == LAST_BANK));
+  assign debt_paid = debt_q - DEBT_W'(round_done && (debt_q != '0));
+
+  // A tick that finds the debt at the limit is dropped, so the debt never
+  // passes the limit. The checker flags it, because it means a forced
+  // refresh took longer than tREFI.
+  assign tick_taken = tick_ref_refresh_i && (debt_paid < debt_limit);
+  assign debt_next = debt_paid + DEBT_W'(tick_taken);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      debt_q <= '0;
+    end else if (!active) begin
+      debt_q <= '0;
+    end else if (round_done || tick_taken) begin
+      debt_q <= debt_next;
+    end
+  end
+
+  // REFsb bank index within the round
+  always_comb begin
+    if (!active || !regs_ref_cfg_i.same_bank) begin
+      bank_next = '0;
+    end else begin
+      bank_next = bank_q + BANK_W'(sched_ref_done_i);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_q <= '0;
+    end else begin
+      bank_q <= bank_next;
+    end
+  end
+
+  // Request to the scheduler. It drops for at least the cycle after each
+  // done, so the queues are looked at again before the next refresh.
+  assign force_next = debt_next >= debt_limit;
+  assign request_next = active && !sched_ref_done_i && (debt_next != '0)
+                        && (queue_ref_idle_i || force_next);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_q <= '0;
+    end else begin
+      request_q.valid     <= request_next;
+      request_q.force_now <= request_next && force_next;
+      request_q.all_bank  <= !regs_ref_cfg_i.same_bank;
+      request_q.bank      <= bank_next;
+    end
+  end
+
+  assign ref_sched_req_o = request_q;
+  assign ref_regs_debt_o = debt_q;
+
+endmodule
