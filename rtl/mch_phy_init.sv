@@ -1,0 +1,118 @@
+// Init table player. Once the PHY reports init complete and software has
+// pulsed start, entries 0 to length-1 are read one at a time, each command is
+// handed to the slot formatter for slot 0, and the entry's wait count runs
+// before the next one. Done then stays high until reset.
+module mch_phy_init
+  import mch_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             dfi_init_complete_i,
+    input  logic                             regs_init_start_i,
+    input  logic            [  INIT_IDX_W:0] regs_init_length_i,
+    output logic            [INIT_IDX_W-1:0] init_regs_index_o,
+    input  mch_init_entry_t                  regs_init_entry_i,
+    output mch_dfi_cmd_t                     init_seq_cmd_o,
+    output logic                             init_seq_done_o
+);
+
+  localparam logic [INIT_IDX_W:0] TABLE_SIZE = (INIT_IDX_W + 1)'(INIT_ENTRIES);
+
+  typedef enum logic [1:0] {
+    INIT_IDLE,
+    INIT_ISSUE,
+    INIT_WAIT,
+    INIT_DONE
+  } init_state_e;
+
+  init_state_e                  state_q;
+  init_state_e                  state_next;
+  logic                         start_pending_q;
+  logic        [INIT_IDX_W-1:0] index_q;
+  logic        [    WAIT_W-1:0] wait_q;
+  logic        [  INIT_IDX_W:0] length;
+  logic                         last_entry;
+  logic                         begin_table;
+  logic                         next_entry;
+
+  // Lengths past the table play the whole table
+  assign length = (regs_init_length_i > TABLE_SIZE) ? TABLE_SIZE : regs_init_length_i;
+  assign last_entry = ({1'b0, index_q} + (INIT_IDX_W + 1)'(1)) >= length;
+
+  assign begin_table = (state_q == INIT_IDLE) && dfi_init_complete_i
+                       && (start_pending_q || regs_init_start_i);
+  assign next_entry  = ((state_q == INIT_ISSUE) && (regs_init_entry_i.wait_cycles == '0))
+                       || ((state_q == INIT_WAIT) && (wait_q == WAIT_W'(1)));
+
+  always_comb begin
+    state_next = state_q;
+    unique case (state_q)
+      INIT_IDLE: begin
+        if (begin_table) begin
+          state_next = (length == '0) ? INIT_DONE : INIT_ISSUE;
+        end
+      end
+      INIT_ISSUE, INIT_WAIT: begin
+        if (next_entry) begin
+          state_next = last_entry ? INIT_DONE : INIT_ISSUE;
+        end else begin
+          state_next = INIT_WAIT;
+        end
+      end
+      INIT_DONE: state_next = INIT_DONE;
+      default:   state_next = INIT_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= INIT_IDLE;
+    end else begin
+      state_q <= state_next;
+    end
+  end
+
+  // A start before init complete waits for it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_pending_q <= 1'b0;
+    end else if (state_q != INIT_IDLE) begin
+      start_pending_q <= 1'b0;
+    end else if (regs_init_start_i) begin
+      start_pending_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      index_q <= '0;
+    end else if (next_entry && !last_entry) begin
+      index_q <= index_q + INIT_IDX_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+    end else if (state_q == INIT_ISSUE) begin
+      wait_q <= regs_init_entry_i.wait_cycles;
+    end else if (state_q == INIT_WAIT) begin
+      wait_q <= wait_q - WAIT_W'(1);
+    end
+  end
+
+  always_comb begin
+    init_seq_cmd_o = '0;
+    if (state_q == INIT_ISSUE) begin
+      init_seq_cmd_o.cmd     = regs_init_entry_i.cmd;
+      init_seq_cmd_o.bg      = regs_init_entry_i.bg;
+      init_seq_cmd_o.bank    = regs_init_entry_i.bank;
+      init_seq_cmd_o.mr_addr = regs_init_entry_i.mr_addr;
+      init_seq_cmd_o.mr_op   = regs_init_entry_i.mr_op;
+    end
+  end
+
+  assign init_regs_index_o = index_q;
+  assign init_seq_done_o   = (state_q == INIT_DONE);
+
+endmodule

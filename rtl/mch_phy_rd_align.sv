@@ -1,0 +1,178 @@
+// Read data alignment. Each RD leaves a record of the cycle in which its
+// first eight beats have all arrived, given t_cl and the RD's slot. A half
+// burst is cut from a 16-lane window of this cycle's lanes over last cycle's,
+// at the lane where the burst starts, and the second half follows in the next
+// cycle. Beats that no half takes, and expected beats that are missing, are
+// reported.
+module mch_phy_rd_align
+  import mch_pkg::*;
+#(
+    parameter int TIME_W = 9
+) (
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic           [          NCK_W-1:0] regs_align_t_cl_i,
+    input  logic           [         TIME_W-1:0] seq_align_now_i,
+    input  logic                                 seq_align_issue_i,
+    input  logic           [     SLOT_IDX_W-1:0] seq_align_slot_i,
+    input  logic           [      RET_IDX_W-1:0] seq_align_ret_slot_i,
+    input  mch_dfi_beats_t                       dfi_align_rddata_i,
+    input  logic           [BEATS_PER_CYCLE-1:0] dfi_align_rddata_valid_i,
+    output mch_rd_half_t                         align_rdp_half_o,
+    output logic                                 align_seq_overflow_o,
+    output logic                                 align_seq_unexpected_o,
+    output logic                                 align_seq_missing_o
+);
+
+  typedef struct packed {
+    logic [RET_IDX_W-1:0] ret_slot;
+    logic [TIME_W-1:0]    assemble_cycle;
+    logic [1:0]           offset;
+  } read_record_t;
+
+  localparam int RECORD_W = $bits(read_record_t);
+
+  // A RD holds a return slot until its data is consumed, so there are never
+  // more than RET_SLOTS reads in flight
+  localparam int RECORDS = RET_SLOTS;
+
+  logic           [              NCK_W:0]             data_clock;
+  read_record_t                                       record_in;
+  read_record_t                                       head;
+  logic                                               push_ready;
+  logic                                               head_valid;
+  logic                                               pop;
+  logic           [$clog2(RECORDS+1)-1:0]             unused_record_count;
+
+  logic                                               second_half_q;
+  logic           [  BEATS_PER_CYCLE-1:2][BEAT_W-1:0] previous_q;
+  logic           [  BEATS_PER_CYCLE-1:0]             previous_valid_q;
+  logic           [  BEATS_PER_CYCLE-1:0]             previous_taken_q;
+  logic                                               half_valid_q;
+  logic           [        RET_IDX_W-1:0]             half_ret_slot_q;
+  logic                                               half_second_q;
+  mch_dfi_beats_t                                     half_beats_q;
+
+  logic                                               assemble;
+  mch_dfi_beats_t                                     half_beats;
+  logic           [  BEATS_PER_CYCLE-1:0]             current_used;
+  logic           [  BEATS_PER_CYCLE-1:0]             previous_used;
+
+  // Record per RD. A burst that starts mid-cycle has its first half complete
+  // one cycle after its first beat, so the assembly cycle rounds up.
+  assign data_clock = (NCK_W + 1)'(seq_align_slot_i) + (NCK_W + 1)'(regs_align_t_cl_i);
+
+  always_comb begin
+    record_in.ret_slot = seq_align_ret_slot_i;
+    record_in.assemble_cycle = seq_align_now_i + TIME_W'(1) + TIME_W'(data_clock[NCK_W:2])
+                               + TIME_W'(data_clock[1:0] != 2'd0);
+    record_in.offset = data_clock[1:0];
+  end
+
+  mch_fifo #(
+      .WIDTH(RECORD_W),
+      .DEPTH(RECORDS)
+  ) u_records (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(seq_align_issue_i),
+      .push_data_i (record_in),
+      .push_ready_o(push_ready),
+      .pop_valid_o (head_valid),
+      .pop_data_o  (head),
+      .pop_ready_i (pop),
+      .count_o     (unused_record_count)
+  );
+
+  assign assemble = head_valid && (second_half_q || (head.assemble_cycle == seq_align_now_i));
+  assign pop      = assemble && second_half_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_half_q <= 1'b0;
+    end else if (assemble) begin
+      second_half_q <= !second_half_q;
+    end
+  end
+
+  // Half cut from {this cycle's lanes, last cycle's lanes}
+  always_comb begin
+    unique case (head.offset)
+      2'd0: begin
+        half_beats    = dfi_align_rddata_i;
+        current_used  = 8'hff;
+        previous_used = 8'h00;
+      end
+      2'd1: begin
+        half_beats    = {dfi_align_rddata_i[1:0], previous_q[7:2]};
+        current_used  = 8'h03;
+        previous_used = 8'hfc;
+      end
+      2'd2: begin
+        half_beats    = {dfi_align_rddata_i[3:0], previous_q[7:4]};
+        current_used  = 8'h0f;
+        previous_used = 8'hf0;
+      end
+      default: begin
+        half_beats    = {dfi_align_rddata_i[5:0], previous_q[7:6]};
+        current_used  = 8'h3f;
+        previous_used = 8'hc0;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_valid_q <= '0;
+      previous_taken_q <= '0;
+    end else begin
+      previous_valid_q <= dfi_align_rddata_valid_i;
+      previous_taken_q <= assemble ? current_used : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    previous_q <= dfi_align_rddata_i[BEATS_PER_CYCLE-1:2];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_valid_q <= 1'b0;
+    end else begin
+      half_valid_q <= assemble;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_ret_slot_q <= '0;
+      half_second_q   <= 1'b0;
+    end else if (assemble) begin
+      half_ret_slot_q <= head.ret_slot;
+      half_second_q   <= second_half_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (assemble) begin
+      half_beats_q <= half_beats;
+    end
+  end
+
+  assign align_rdp_half_o = '{
+          valid: half_valid_q,
+          ret_slot: half_ret_slot_q,
+          half: half_second_q,
+          beats: half_beats_q
+      };
+
+  // A lane is unexpected once it has been in the window for both of its
+  // cycles without being taken
+  assign align_seq_overflow_o = seq_align_issue_i && !push_ready;
+  assign align_seq_unexpected_o = |(previous_valid_q & ~previous_taken_q
+                                    & ~(assemble ? previous_used : '0));
+  assign align_seq_missing_o    = assemble
+                                  && (|((current_used & ~dfi_align_rddata_valid_i)
+                                        | (previous_used & ~previous_valid_q)));
+
+endmodule
