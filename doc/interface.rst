@@ -466,7 +466,7 @@ Timing
 Every timing parameter is a register in DRAM clocks (nCK). No command breaks
 a programmed timing. Two commands of a cycle never share a bank. Read data is
 returned by the DIMM model at ``T_CL`` and write data is expected at
-``T_CWL``. Both must be at least 16.
+``T_CWL``. ``T_CL`` must be at least 16 and ``T_CWL`` from 16 to 48.
 
 .. list-table::
    :header-rows: 1
