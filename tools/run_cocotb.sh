@@ -12,6 +12,7 @@ export COCOTB_TEST_MODULES=$module
 export COCOTB_TOPLEVEL=$top
 export COCOTB_RANDOM_SEED=$seed
 export COCOTB_RESULTS_FILE=$build/results.xml
+export COCOTB_REWRITE_ASSERTION_FILES=${COCOTB_REWRITE_ASSERTION_FILES:-test_*.py}
 export PYGPI_PYTHON_BIN=$(cocotb-config --python-bin)
 export GPI_USERS="$(cocotb-config --libpython);$(cocotb-config --pygpi-entry-point)"
 export TMPDIR=${TMPDIR:-/tmp}
