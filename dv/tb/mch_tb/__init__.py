@@ -1,0 +1,1 @@
+"""Testbench components shared by the Machala-MC tests."""
