@@ -1,0 +1,608 @@
+"""DIMM model of one subchannel behind the PHY interface."""
+
+import random
+from collections import deque
+from dataclasses import dataclass
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from . import rs
+from .phy_fields import (
+    BEAT_W,
+    BEATS_PER_CYCLE,
+    BEATS_W,
+    SLOTS_PER_CYCLE,
+    SLOTS_W,
+    TWO_CLOCK_CMDS,
+    Cmd,
+    get_element,
+    pack_beats,
+    set_element,
+    unpack_beats,
+    unpack_slots,
+)
+
+TIMING_REGISTERS = (
+    "T_CL",
+    "T_CWL",
+    "T_RCD",
+    "T_RP",
+    "T_RAS",
+    "T_RC",
+    "T_RRD_S",
+    "T_RRD_L",
+    "T_FAW",
+    "T_CCD_S",
+    "T_CCD_L",
+    "T_CCD_L_WR",
+    "T_WTR_S",
+    "T_WTR_L",
+    "T_RTW",
+    "T_RTP",
+    "T_WR",
+    "T_MRD",
+    "T_MRW",
+    "T_RFC",
+    "T_RFCSB",
+    "T_REFSBRD",
+    "T_REFI",
+)
+DEFAULT_TIMING = dict(
+    zip(
+        TIMING_REGISTERS,
+        (26, 24, 26, 26, 52, 78, 8, 8, 32, 8, 8, 32, 4, 16, 12, 12, 48, 23, 8, 472, 208, 48, 6240),
+    )
+)
+
+NUM_BANK_GROUPS = 8
+BANKS_PER_GROUP = 4
+ALL_BANKS = frozenset((bg, bank) for bg in range(NUM_BANK_GROUPS) for bank in range(BANKS_PER_GROUP))
+BURST_CLOCKS = rs.BEATS_PER_BURST // 2
+ZERO_BURST = (0,) * rs.BEATS_PER_BURST
+PRECHARGES = frozenset({Cmd.PRE, Cmd.PREAB, Cmd.PRESB})
+ALL_BANK_REFRESHES = frozenset({Cmd.REFAB, Cmd.RFMAB})
+SAME_BANK_REFRESHES = frozenset({Cmd.REFSB, Cmd.RFMSB})
+
+
+@dataclass(frozen=True)
+class DimmError:
+    clock: int
+    message: str
+
+    def __str__(self):
+        return f"DRAM clock {self.clock}: {self.message}"
+
+
+@dataclass
+class _WriteBurst:
+    command: str
+    clock: int
+    location: tuple | None
+    beats: list
+    remaining: int = rs.BEATS_PER_BURST
+
+
+def _beat_slot(clock, beat):
+    """Cycle and beat index on the PHY of beat `beat` of a burst starting at DRAM clock `clock`."""
+    at = clock + beat // 2
+    return at // SLOTS_PER_CYCLE, 2 * (at % SLOTS_PER_CYCLE) + beat % 2
+
+
+class DimmCore:
+    """Timing checker, bank state and storage of one rank, without the simulator."""
+
+    def __init__(self, timing=None, refresh_limit=8, seed=0, name="dimm"):
+        unknown = set(timing or {}) - set(TIMING_REGISTERS)
+        if unknown:
+            raise ValueError(f"unknown timing registers {sorted(unknown)}")
+        self.timing = {**DEFAULT_TIMING, **(timing or {})}
+        if self.timing["T_CL"] < 16 or self.timing["T_CWL"] < 16:
+            raise ValueError("T_CL and T_CWL must be at least 16")
+        self.name = name
+        self.refresh_limit = refresh_limit
+        self.rng = random.Random(seed)
+        self.storage = {}
+        self.errors = []
+        self.faults = []
+        self.powered = False
+        self.refresh_armed = False
+        self.clear_stats()
+        self.reset()
+
+    # State
+
+    def reset(self):
+        """Forget bank state, timing history and bursts in flight. Storage stays."""
+        self.open_rows = {}
+        self.last = {}
+        self.recent_acts = deque(maxlen=4)
+        self.pending_reads = {}
+        self.pending_writes = {}
+        self.second_clock_of = None
+        self.refresh_armed = False
+
+    def clear_stats(self):
+        self.stats = dict.fromkeys(("ACT", "RD", "WR", "PRE", "REF", "RFM", "MRW", "busy_clocks", "clocks"), 0)
+
+    def utilization(self):
+        return self.stats["busy_clocks"] / self.stats["clocks"] if self.stats["clocks"] else 0.0
+
+    def _error(self, clock, message):
+        self.errors.append(DimmError(clock, f"{self.name}: {message}"))
+
+    # Refresh rule
+
+    def arm_refresh_check(self, now_clock, limit=None):
+        """Start checking that every bank index is refreshed within (limit + 1) x T_REFI."""
+        if limit is not None:
+            self.refresh_limit = limit
+        self.refresh_armed = True
+        self.last_refresh = [now_clock] * BANKS_PER_GROUP
+        self.refresh_overdue = [False] * BANKS_PER_GROUP
+
+    def disarm_refresh_check(self):
+        self.refresh_armed = False
+
+    def _check_refresh(self, now):
+        if not self.refresh_armed:
+            return
+        for index in range(BANKS_PER_GROUP):
+            self._refresh_gap(now, index)
+
+    def _refresh_gap(self, now, index):
+        window = (self.refresh_limit + 1) * self.timing["T_REFI"]
+        last = self.last_refresh[index]
+        if now - last > window and not self.refresh_overdue[index]:
+            self.refresh_overdue[index] = True
+            self._error(
+                now,
+                f"bank index {index} not refreshed since DRAM clock {last}, "
+                f"more than (limit {self.refresh_limit} + 1) x T_REFI = {window}",
+            )
+
+    def _refreshed(self, clock, indices):
+        if not self.refresh_armed:
+            return
+        for index in indices:
+            self._refresh_gap(clock, index)
+            self.last_refresh[index] = clock
+            self.refresh_overdue[index] = False
+
+    # Faults, applied to read data only
+
+    def inject_stuck_chip(self, chip, value):
+        rs.check_chip(chip)
+        if value not in (0, 1):
+            raise ValueError("a chip sticks at 0 or 1")
+        self.faults.append(("stuck", (chip, value), True))
+
+    def inject_random_chip(self, chip):
+        rs.check_chip(chip)
+        self.faults.append(("random", (chip,), True))
+
+    def inject_single_bit(self, chip, beat, bit, every_read=False):
+        rs.check_chip(chip)
+        if not 0 <= beat < rs.BEATS_PER_BURST or not 0 <= bit < rs.NIBBLE_W:
+            raise ValueError("bit 0 to 3 of beat 0 to 15")
+        self.faults.append(("bit", (chip, beat, bit), every_read))
+
+    def inject_two_chips(self, chip_a, chip_b):
+        rs.check_chip(chip_a)
+        rs.check_chip(chip_b)
+        if chip_a == chip_b:
+            raise ValueError("two distinct chips")
+        self.faults.append(("two", (chip_a, chip_b), True))
+
+    def clear_faults(self):
+        self.faults = []
+
+    def _apply_faults(self, burst):
+        for kind, args, _ in self.faults:
+            if kind == "stuck":
+                burst = rs.stuck_chip(burst, *args)
+            elif kind == "random":
+                burst = rs.random_chip(burst, *args, self.rng)
+            elif kind == "bit":
+                burst = rs.flip_bit(burst, *args)
+            else:
+                burst = rs.two_chip_error(burst, *args, self.rng)
+        self.faults = [fault for fault in self.faults if fault[2]]
+        return burst
+
+    # Backdoor
+
+    def backdoor_read(self, bg, bank, row, col):
+        burst = self.storage.get((bg, bank, row, col))
+        return list(burst) if burst is not None else None
+
+    def backdoor_write(self, bg, bank, row, col, burst):
+        burst = tuple(burst)
+        if len(burst) != rs.BEATS_PER_BURST or any(beat >> BEAT_W for beat in burst):
+            raise ValueError("a burst is 16 beats of 40 bits")
+        self.storage[(bg, bank, row, col)] = burst
+
+    # One controller cycle
+
+    def observe(self, cycle, slots, wrdata=None, wrdata_en=0):
+        """Take the commands and write beats that the controller drove in `cycle`."""
+        self.stats["clocks"] += SLOTS_PER_CYCLE
+        self._capture_writes(cycle, wrdata or [0] * BEATS_PER_CYCLE, wrdata_en)
+        self._decode(cycle, slots)
+        self._check_refresh(SLOTS_PER_CYCLE * cycle + SLOTS_PER_CYCLE - 1)
+
+    def read_beats(self, cycle):
+        """Read beats and valid bits that the DIMM drives in `cycle`."""
+        beats = [0] * BEATS_PER_CYCLE
+        valid = 0
+        for beat in range(BEATS_PER_CYCLE):
+            value = self.pending_reads.pop((cycle, beat), None)
+            if value is not None:
+                beats[beat] = value
+                valid |= 1 << beat
+        self.stats["busy_clocks"] += sum(1 for pair in range(SLOTS_PER_CYCLE) if (valid >> (2 * pair)) & 3)
+        return beats, valid
+
+    def _capture_writes(self, cycle, wrdata, wrdata_en):
+        busy = set()
+        for beat in range(BEATS_PER_CYCLE):
+            clock = SLOTS_PER_CYCLE * cycle + beat // 2
+            enabled = (wrdata_en >> beat) & 1
+            expected = self.pending_writes.pop((cycle, beat), None)
+            if enabled:
+                busy.add(beat // 2)
+            if expected is None:
+                if enabled:
+                    self._error(clock, f"write beat {beat} of cycle {cycle} enabled without a WR")
+                continue
+            burst, index = expected
+            if enabled and wrdata[beat] is None:
+                self._error(clock, f"write beat {index} of {burst.command} at DRAM clock {burst.clock} unknown")
+            elif enabled:
+                burst.beats[index] = wrdata[beat]
+            else:
+                self._error(clock, f"write beat {index} of {burst.command} at DRAM clock {burst.clock} missing")
+            burst.remaining -= 1
+            if burst.remaining == 0 and burst.location is not None:
+                self.storage[burst.location] = tuple(value or 0 for value in burst.beats)
+        self.stats["busy_clocks"] += len(busy)
+
+    # Commands
+
+    def _decode(self, cycle, slots):
+        banks_of_cycle = set()
+        for slot, command in enumerate(slots):
+            clock = SLOTS_PER_CYCLE * cycle + slot
+            if self.second_clock_of is not None:
+                first = self.second_clock_of
+                self.second_clock_of = None
+                if command.cmd != Cmd.NOP:
+                    self._error(clock, f"{command} in the second clock of {first}")
+                continue
+            if command.cmd == Cmd.NOP:
+                continue
+            if command.cmd > max(Cmd):
+                self._error(clock, f"unknown command code {command.cmd}")
+                continue
+            if command.cmd in TWO_CLOCK_CMDS:
+                self.second_clock_of = command
+                if slot == SLOTS_PER_CYCLE - 1:
+                    self._error(clock, f"{command} starts in slot 3")
+            if not self.powered:
+                self._error(clock, f"{command} before init complete")
+            if command.rank != 0:
+                self._error(clock, f"{command} to rank {command.rank}")
+            banks = self._banks_of(command)
+            shared = banks & banks_of_cycle
+            if shared:
+                self._error(clock, f"{command} shares {self._bank_text(shared)} with another command of its cycle")
+            banks_of_cycle |= banks
+            self._execute(clock, command)
+
+    @staticmethod
+    def _banks_of(command):
+        if command.cmd in (Cmd.ACT, Cmd.RD, Cmd.WR, Cmd.PRE):
+            return {(command.bg, command.bank)}
+        if command.cmd in (Cmd.PRESB, Cmd.REFSB, Cmd.RFMSB):
+            return {(bg, command.bank) for bg in range(NUM_BANK_GROUPS)}
+        if command.cmd in (Cmd.PREAB, Cmd.REFAB, Cmd.RFMAB):
+            return set(ALL_BANKS)
+        return set()
+
+    @staticmethod
+    def _bank_text(banks):
+        return ", ".join(f"bg{bg} bank{bank}" for bg, bank in sorted(banks))
+
+    def _since(self, clock, command, key, minimum, rule):
+        """Check the distance from the last command recorded under `key`."""
+        previous = self.last.get(key)
+        if previous is None:
+            return
+        previous_clock, previous_command = previous
+        if clock - previous_clock < minimum:
+            self._error(
+                clock,
+                f"{rule}: {command} {clock - previous_clock} nCK after {previous_command} "
+                f"at DRAM clock {previous_clock}, needs {minimum}",
+            )
+
+    def _execute(self, clock, command):
+        t = self.timing
+        code = command.cmd
+        text = str(command)
+        record = (clock, text)
+
+        if code != Cmd.MRW:
+            self._since(clock, text, "MRW", t["T_MRD"], "T_MRD")
+        self._since(clock, text, "REFAB", t["T_RFC"], "T_RFC")
+
+        if code == Cmd.ACT:
+            self._activate(clock, command, record)
+        elif code in (Cmd.RD, Cmd.WR):
+            self._column(clock, command, record)
+        elif code in PRECHARGES:
+            self._precharge(clock, command, record)
+        elif code in ALL_BANK_REFRESHES or code in SAME_BANK_REFRESHES:
+            self._refresh(clock, command, record)
+        else:
+            self._since(clock, text, "MRW", t["T_MRW"], "T_MRW")
+            self.last["MRW"] = record
+            self.stats["MRW"] += 1
+
+    def _activate(self, clock, command, record):
+        t = self.timing
+        text = record[1]
+        key = (command.bg, command.bank)
+        if self.open_rows.get(key) is not None:
+            self._error(clock, f"{text} to an open bank (row 0x{self.open_rows[key]:x})")
+        self._since(clock, text, ("CLOSE", key), t["T_RP"], "T_RP")
+        self._since(clock, text, ("ACT", key), t["T_RC"], "T_RC")
+        for bg in range(NUM_BANK_GROUPS):
+            if bg == command.bg:
+                self._since(clock, text, ("ACT_BG", bg), t["T_RRD_L"], "T_RRD_L")
+            else:
+                self._since(clock, text, ("ACT_BG", bg), t["T_RRD_S"], "T_RRD_S")
+        if len(self.recent_acts) == 4 and clock - self.recent_acts[0][0] < t["T_FAW"]:
+            self._error(
+                clock,
+                f"T_FAW: {text} is the fifth ACT since DRAM clock {self.recent_acts[0][0]}, "
+                f"window {t['T_FAW']}",
+            )
+        for index in range(BANKS_PER_GROUP):
+            if index == command.bank:
+                self._since(clock, text, ("REFSB", index), t["T_RFCSB"], "T_RFCSB")
+            else:
+                self._since(clock, text, ("REFSB", index), t["T_REFSBRD"], "T_REFSBRD")
+
+        self.open_rows[key] = command.row
+        self.last[("ACT", key)] = record
+        self.last[("ACT_BG", command.bg)] = record
+        self.recent_acts.append(record)
+        self.stats["ACT"] += 1
+
+    def _column(self, clock, command, record):
+        t = self.timing
+        text = record[1]
+        key = (command.bg, command.bank)
+        row = self.open_rows.get(key)
+        if row is None:
+            self._error(clock, f"{text} to a closed bank")
+        self._since(clock, text, ("ACT", key), t["T_RCD"], "T_RCD")
+        same_group = {bg: bg == command.bg for bg in range(NUM_BANK_GROUPS)}
+
+        if command.cmd == Cmd.RD:
+            for bg, same in same_group.items():
+                self._since(clock, text, ("RD_BG", bg), t["T_CCD_L"] if same else t["T_CCD_S"],
+                            "T_CCD_L" if same else "T_CCD_S")
+                wtr = "T_WTR_L" if same else "T_WTR_S"
+                self._since(clock, text, ("WR_BG", bg), t["T_CWL"] + BURST_CLOCKS + t[wtr], wtr)
+            burst = self.storage.get((command.bg, command.bank, row, command.col), ZERO_BURST)
+            self._schedule_read(clock, text, self._apply_faults(list(burst)))
+            self.last[("RD", key)] = record
+            self.last[("RD_BG", command.bg)] = record
+            self.last["RD"] = record
+            self.stats["RD"] += 1
+        else:
+            for bg, same in same_group.items():
+                self._since(clock, text, ("WR_BG", bg), t["T_CCD_L_WR"] if same else t["T_CCD_S"],
+                            "T_CCD_L_WR" if same else "T_CCD_S")
+            self._since(clock, text, "RD", t["T_RTW"], "T_RTW")
+            location = None if row is None else (command.bg, command.bank, row, command.col)
+            self._schedule_write(clock, text, location)
+            self.last[("WR", key)] = record
+            self.last[("WR_BG", command.bg)] = record
+            self.stats["WR"] += 1
+
+    def _schedule_read(self, clock, text, burst):
+        start = clock + self.timing["T_CL"]
+        for index, value in enumerate(burst):
+            place = _beat_slot(start, index)
+            if place in self.pending_reads or place in self.pending_writes:
+                self._error(clock, f"data bus conflict: beat {index} of {text} at DRAM clock {start + index // 2}")
+            self.pending_reads[place] = value
+
+    def _schedule_write(self, clock, text, location):
+        start = clock + self.timing["T_CWL"]
+        burst = _WriteBurst(text, clock, location, [None] * rs.BEATS_PER_BURST)
+        for index in range(rs.BEATS_PER_BURST):
+            place = _beat_slot(start, index)
+            if place in self.pending_reads or place in self.pending_writes:
+                self._error(clock, f"data bus conflict: beat {index} of {text} at DRAM clock {start + index // 2}")
+            self.pending_writes[place] = (burst, index)
+
+    def _precharge(self, clock, command, record):
+        t = self.timing
+        text = record[1]
+        for key in sorted(self._banks_of(command)):
+            if self.open_rows.get(key) is None:
+                continue
+            self._since(clock, text, ("ACT", key), t["T_RAS"], "T_RAS")
+            self._since(clock, text, ("RD", key), t["T_RTP"], "T_RTP")
+            self._since(clock, text, ("WR", key), t["T_CWL"] + BURST_CLOCKS + t["T_WR"], "T_WR")
+            self.open_rows[key] = None
+            self.last[("CLOSE", key)] = record
+        self.stats["PRE"] += 1
+
+    def _refresh(self, clock, command, record):
+        t = self.timing
+        text = record[1]
+        banks = self._banks_of(command)
+        still_open = {key for key in banks if self.open_rows.get(key) is not None}
+        if still_open:
+            self._error(clock, f"{text} with {self._bank_text(still_open)} open")
+        for key in sorted(banks):
+            self._since(clock, text, ("CLOSE", key), t["T_RP"], "T_RP")
+        indices = sorted({bank for _, bank in banks})
+        for index in range(BANKS_PER_GROUP):
+            if index in indices:
+                self._since(clock, text, ("REFSB", index), t["T_RFCSB"], "T_RFCSB")
+            elif command.cmd in SAME_BANK_REFRESHES:
+                self._since(clock, text, ("REFSB", index), t["T_REFSBRD"], "T_REFSBRD")
+
+        if command.cmd in ALL_BANK_REFRESHES:
+            self.last["REFAB"] = record
+        else:
+            self.last[("REFSB", command.bank)] = record
+        if command.cmd in (Cmd.REFAB, Cmd.REFSB):
+            self._refreshed(clock, indices)
+            self.stats["REF"] += 1
+        else:
+            self.stats["RFM"] += 1
+
+
+class _PhyBus:
+    """The PHY inputs of the top, shared by the models of every subchannel.
+
+    The inputs are packed arrays over all subchannels, so each model updates its
+    own element here and the whole vector is written back every cycle.
+    """
+
+    _buses = {}
+
+    @classmethod
+    def of(cls, dut):
+        bus = cls._buses.get(id(dut))
+        if bus is None or bus.dut is not dut:
+            bus = cls(dut)
+            cls._buses[id(dut)] = bus
+        return bus
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.subchannels = len(dut.mc_phy_cmd_o) // SLOTS_W
+        self.rddata = 0
+        self.rddata_valid = 0
+        self.alert_n = (1 << self.subchannels) - 1
+        self.init_complete = 0
+        self.write()
+
+    def drive(self, index, beats, valid, init_complete):
+        self.rddata = set_element(self.rddata, index, BEATS_W, pack_beats(beats))
+        self.rddata_valid = set_element(self.rddata_valid, index, BEATS_PER_CYCLE, valid)
+        self.init_complete = set_element(self.init_complete, index, 1, int(init_complete))
+        self.write()
+
+    def write(self):
+        self.dut.phy_mc_rddata_i.value = self.rddata
+        self.dut.phy_mc_rddata_valid_i.value = self.rddata_valid
+        self.dut.phy_mc_alert_n_i.value = self.alert_n
+        self.dut.phy_mc_init_complete_i.value = self.init_complete
+
+
+def _element(value, index, width):
+    """Element of a packed array read from the simulator, or None if it holds X or Z."""
+    if value.is_resolvable:
+        return get_element(value.to_unsigned(), index, width)
+    bits = str(value)
+    low = len(bits) - (index + 1) * width
+    element = bits[low : low + width]
+    if any(bit not in "01" for bit in element):
+        return None
+    return int(element, 2)
+
+
+def _beats(value, index):
+    """Write beats of one subchannel, None for a beat that holds X or Z."""
+    element = _element(value, index, BEATS_W)
+    if element is not None:
+        return unpack_beats(element)
+    bits = str(value)
+    low = len(bits) - (index + 1) * BEATS_W
+    element = bits[low : low + BEATS_W]
+    beats = []
+    for beat in range(BEATS_PER_CYCLE):
+        text = element[len(element) - (beat + 1) * BEAT_W : len(element) - beat * BEAT_W]
+        beats.append(int(text, 2) if all(bit in "01" for bit in text) else None)
+    return beats
+
+
+class DimmModel(DimmCore):
+    """DIMM of subchannel `index`, attached to the PHY ports of the top."""
+
+    def __init__(self, dut, index, timing=None, clock_period_ns=2.5, *, init_delay_cycles=16,
+                 refresh_limit=8, seed=None):
+        if seed is None:
+            seed = cocotb.RANDOM_SEED + index
+        super().__init__(timing, refresh_limit, seed, name=f"subchannel {index}")
+        self.dut = dut
+        self.index = index
+        self.clock_period_ns = clock_period_ns
+        self.init_delay_cycles = init_delay_cycles
+        self.bus = _PhyBus.of(dut)
+        if not 0 <= index < self.bus.subchannels:
+            raise ValueError(f"the top has {self.bus.subchannels} subchannels")
+        self.cycle = 0
+        self.cycles_out_of_reset = 0
+        self.task = None
+
+    def start(self):
+        if self.task is None:
+            self.task = cocotb.start_soon(self._run())
+
+    def stop(self):
+        if self.task is not None:
+            self.task.cancel()
+            self.task = None
+
+    def set_init_delay(self, cycles):
+        self.init_delay_cycles = cycles
+
+    def arm_refresh_check(self, limit=None):
+        super().arm_refresh_check(SLOTS_PER_CYCLE * self.cycle, limit)
+
+    def clock_time_ns(self, clock):
+        return clock * self.clock_period_ns / SLOTS_PER_CYCLE
+
+    def error_report(self):
+        return "\n".join(f"{error} ({self.clock_time_ns(error.clock):.2f} ns after start)" for error in self.errors)
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            beats, valid = self.read_beats(self.cycle)
+            self.bus.drive(self.index, beats, valid, self.powered)
+
+            await ReadOnly()
+            if str(dut.rst_n.value) != "1":
+                self.reset()
+                self.powered = False
+                self.cycles_out_of_reset = 0
+            else:
+                self.cycles_out_of_reset += 1
+                if self.cycles_out_of_reset >= self.init_delay_cycles:
+                    self.powered = True
+            self._sample()
+            self.cycle += 1
+
+    def _sample(self):
+        dut = self.dut
+        slots = _element(dut.mc_phy_cmd_o.value, self.index, SLOTS_W)
+        enables = _element(dut.mc_phy_wrdata_en_o.value, self.index, BEATS_PER_CYCLE)
+        wrdata = _beats(dut.mc_phy_wrdata_o.value, self.index)
+        if slots is None or enables is None:
+            if str(dut.rst_n.value) == "1":
+                self._error(SLOTS_PER_CYCLE * self.cycle, "unknown value on the command or write enable outputs")
+            slots = 0
+            enables = 0
+        self.observe(self.cycle, unpack_slots(slots), wrdata, enables)
