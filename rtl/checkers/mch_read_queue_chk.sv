@@ -1,0 +1,145 @@
+// Checker for mch_read_queue
+module mch_read_queue_chk
+  import mch_pkg::*;
+#(
+    parameter  int QUEUE_DEPTH = 32,
+    localparam int INDEX_W     = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input mch_col_issue_t                        sched_queue_issue_i,
+    input mch_fwd_done_t                         rdp_queue_fwd_done_i,
+    input logic           [QUEUE_DEPTH-1:0]      wq_rq_full_i,
+    input logic                                  wq_rq_hit_i,
+    input mch_fwd_req_t                          queue_rdp_fwd_req_o,
+    input logic                                  rdp_queue_fwd_ready_i,
+    input mch_ret_alloc_t                        rq_rdp_ret_alloc_o,
+    input logic                                  rq_arb_release_valid_o,
+    input logic           [       QIDX_W:0]      queue_sched_rd_count_o,
+    input logic           [QUEUE_DEPTH-1:0][2:0] state_q,
+    input logic           [QUEUE_DEPTH-1:0]      ready_q,
+    input logic           [QUEUE_DEPTH-1:0]      free,
+    input logic           [     QIDX_W-1:0]      source_q              [QUEUE_DEPTH],
+    input logic                                  read_insert,
+    input logic           [QUEUE_DEPTH-1:0]      insert_onehot,
+    input logic                                  issue_rd,
+    input logic                                  retire_rd,
+    input logic           [    INDEX_W-1:0]      issue_index,
+    input logic           [    INDEX_W-1:0]      retire_index,
+    input logic           [    INDEX_W-1:0]      forward_done_index,
+    input logic           [QUEUE_DEPTH-1:0]      release_grant,
+    input logic                                  release_grant_valid
+);
+
+  // Encodings of the queue's entry states
+  localparam logic [2:0] RQ_FREE = 3'd0;
+  localparam logic [2:0] RQ_DRAM = 3'd1;
+  localparam logic [2:0] RQ_ISSUED = 3'd2;
+  localparam logic [2:0] RQ_FORWARD = 3'd3;
+  localparam logic [2:0] RQ_FORWARD_SENT = 3'd4;
+  localparam logic [2:0] RQ_RELEASE = 3'd5;
+
+  logic [QIDX_W:0] valid_entries;
+
+  always_comb begin
+    valid_entries = '0;
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      valid_entries = valid_entries + (QIDX_W + 1)'(state_q[k] != RQ_FREE);
+    end
+  end
+
+  // Inserts and entry count
+  insert_has_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) read_insert |-> |free);
+
+  count_matches_entries_a :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_sched_rd_count_o == valid_entries);
+
+  // Issue and retire
+  issued_entry_was_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_rd |-> ready_q[issue_index] && (state_q[issue_index] == RQ_DRAM));
+
+  ret_alloc_with_issue_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_rdp_ret_alloc_o.valid == issue_rd);
+
+  ret_alloc_names_read_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue_rd |-> rq_rdp_ret_alloc_o.kind == RET_HOST_READ
+                 && rq_rdp_ret_alloc_o.slot == sched_queue_issue_i.ret_slot
+                 && rq_rdp_ret_alloc_o.rq_index == sched_queue_issue_i.index);
+
+  retire_of_issued_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire_rd |-> state_q[retire_index] == RQ_ISSUED);
+
+  for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_entry
+    ready_only_when_dram_a :
+    assert property (@(posedge clk) disable iff (!rst_n) ready_q[k] |-> state_q[k] == RQ_DRAM);
+
+    ready_holds_until_issue_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ready_q[k] && !(issue_rd && (issue_index == INDEX_W'(k))) |=> ready_q[k]);
+
+    dram_read_is_ready_a :
+    assert property (@(posedge clk) disable iff (!rst_n) state_q[k] == RQ_DRAM |-> ready_q[k]);
+
+    state_legal_a :
+    assert property (@(posedge clk) disable iff (!rst_n) state_q[k] <= RQ_RELEASE);
+
+    // The release queue is round robin, so a pending release waits at most
+    // one turn of it
+    release_within_a_turn_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      state_q[k] == RQ_RELEASE |-> ##[0:QUEUE_DEPTH] release_grant[k]);
+  end
+
+  // Forwards
+  forward_request_holds_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_rdp_fwd_req_o.valid && !rdp_queue_fwd_ready_i |=> $stable(
+      queue_rdp_fwd_req_o
+  ));
+
+  forward_request_of_sent_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_rdp_fwd_req_o.valid |->
+      state_q[queue_rdp_fwd_req_o.rq_index[INDEX_W-1:0]] == RQ_FORWARD_SENT
+      && source_q[queue_rdp_fwd_req_o.rq_index[INDEX_W-1:0]] == queue_rdp_fwd_req_o.wq_index);
+
+  forward_source_full_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_rdp_fwd_req_o.valid |-> wq_rq_full_i[queue_rdp_fwd_req_o.wq_index[INDEX_W-1:0]]);
+
+  forward_done_of_sent_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rdp_queue_fwd_done_i.valid |->
+      state_q[forward_done_index] == RQ_FORWARD_SENT
+      && source_q[forward_done_index] == rdp_queue_fwd_done_i.wq_index
+      && !(queue_rdp_fwd_req_o.valid
+           && queue_rdp_fwd_req_o.rq_index == rdp_queue_fwd_done_i.rq_index));
+
+  // Releases
+  one_release_per_cycle_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(release_grant));
+
+  release_of_finished_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n) release_grant_valid |-> state_q[$clog2(
+      release_grant
+  )] == RQ_RELEASE);
+
+  release_output_follows_grant_a :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_arb_release_valid_o == $past(
+      release_grant_valid
+  ));
+
+  insert_lands_a :
+  assert property (@(posedge clk) disable iff (!rst_n) read_insert |=> state_q[$clog2(
+      $past(insert_onehot)
+  )] == ($past(
+      wq_rq_hit_i
+  ) ? RQ_FORWARD : RQ_DRAM));
+
+endmodule
+
+bind mch_read_queue mch_read_queue_chk #(.QUEUE_DEPTH(QUEUE_DEPTH)) u_chk (.*);

@@ -1,0 +1,298 @@
+// Read queue of one subchannel. A read that hits a queued host write of its
+// line (the write queue tells us which one) waits until that write holds full
+// data and is then forwarded from the write buffer; any other read goes to
+// DRAM and is ready at once. Entries leave through a release queue, one per
+// cycle, after their RD retired or their forward is done.
+module mch_read_queue
+  import mch_pkg::*;
+#(
+    parameter int QUEUE_DEPTH = 32
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input mch_insert_t                arb_queue_insert_i,
+    input logic           [AGE_W-1:0] regs_queue_age_cap_i,
+    input mch_col_issue_t             sched_queue_issue_i,
+    input mch_retire_t                phy_queue_retire_i,
+    input mch_fwd_done_t              rdp_queue_fwd_done_i,
+
+    // Write queue
+    input  mch_dram_addr_t                   wq_rq_compare_addr_i,
+    input  logic                             wq_rq_hit_i,
+    input  logic           [     QIDX_W-1:0] wq_rq_hit_index_i,
+    input  logic           [QUEUE_DEPTH-1:0] wq_rq_full_i,
+    output logic           [QUEUE_DEPTH-1:0] rq_wq_pending_o,
+    output logic           [QUEUE_DEPTH-1:0] rq_wq_pending_match_o,
+
+    // Scheduler
+    output mch_sched_cand_t [QUEUE_DEPTH-1:0]                  queue_sched_rd_cand_o,
+    output logic            [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] queue_sched_rd_older_o,
+    output logic            [       QIDX_W:0]                  queue_sched_rd_count_o,
+
+    // Read path
+    output mch_ret_alloc_t rq_rdp_ret_alloc_o,
+    output mch_fwd_req_t   queue_rdp_fwd_req_o,
+    input  logic           rdp_queue_fwd_ready_i,
+
+    // Arbiter
+    output logic              rq_arb_release_valid_o,
+    output logic [HOST_W-1:0] rq_arb_release_host_o
+);
+
+  localparam int INDEX_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
+
+  typedef enum logic [2:0] {
+    RQ_FREE,
+    RQ_DRAM,
+    RQ_ISSUED,
+    RQ_FORWARD,
+    RQ_FORWARD_SENT,
+    RQ_RELEASE
+  } read_state_e;
+
+  read_state_e    [QUEUE_DEPTH-1:0] state_q;
+  read_state_e    [QUEUE_DEPTH-1:0] state_next;
+  logic           [QUEUE_DEPTH-1:0] ready_q;
+  logic           [      AGE_W-1:0] age_q               [QUEUE_DEPTH];
+  logic           [     HOST_W-1:0] host_q              [QUEUE_DEPTH];
+  logic           [      TAG_W-1:0] tag_q               [QUEUE_DEPTH];
+  logic           [     QIDX_W-1:0] source_q            [QUEUE_DEPTH];
+  mch_dram_addr_t                   addr_q              [QUEUE_DEPTH];
+
+  logic           [QUEUE_DEPTH-1:0] free;
+  logic           [QUEUE_DEPTH-1:0] alloc_onehot;
+  logic                             read_insert;
+  logic           [QUEUE_DEPTH-1:0] insert_onehot;
+  logic           [QUEUE_DEPTH-1:0] forward_eligible;
+  logic           [QUEUE_DEPTH-1:0] forward_grant;
+  logic                             forward_grant_valid;
+  logic           [    INDEX_W-1:0] forward_grant_index;
+  logic                             forward_load;
+  logic           [QUEUE_DEPTH-1:0] release_request;
+  logic           [QUEUE_DEPTH-1:0] release_grant;
+  logic                             release_grant_valid;
+  logic           [    INDEX_W-1:0] release_grant_index;
+  logic                             issue_rd;
+  logic                             retire_rd;
+  logic           [    INDEX_W-1:0] issue_index;
+  logic           [    INDEX_W-1:0] retire_index;
+  logic           [    INDEX_W-1:0] forward_done_index;
+  logic           [       QIDX_W:0] count_q;
+  mch_fwd_req_t                     forward_request_q;
+  logic                             release_valid_q;
+  logic           [     HOST_W-1:0] release_host_q;
+  logic                             unused_fields;
+
+  // Allocation, lowest free entry first
+  for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_free
+    assign free[k] = (state_q[k] == RQ_FREE);
+  end
+
+  assign alloc_onehot = free & (~free + QUEUE_DEPTH'(1));
+  assign read_insert = arb_queue_insert_i.valid && !arb_queue_insert_i.is_write;
+  assign insert_onehot = read_insert ? alloc_onehot : '0;
+
+  // Scheduler and PHY events
+  assign issue_rd = sched_queue_issue_i.valid && (sched_queue_issue_i.src == SRC_RQ);
+  assign retire_rd = phy_queue_retire_i.valid && (phy_queue_retire_i.src == SRC_RQ);
+  assign issue_index = sched_queue_issue_i.index[INDEX_W-1:0];
+  assign retire_index = phy_queue_retire_i.index[INDEX_W-1:0];
+  assign forward_done_index = rdp_queue_fwd_done_i.rq_index[INDEX_W-1:0];
+
+  // Forward picks
+  assign forward_load = !forward_request_q.valid || rdp_queue_fwd_ready_i;
+
+  for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_forward_eligible
+    assign forward_eligible[k] = (state_q[k] == RQ_FORWARD)
+        && wq_rq_full_i[source_q[k][INDEX_W-1:0]];
+  end
+
+  mch_rr_pick #(
+      .N(QUEUE_DEPTH)
+  ) u_forward_pick (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_i        (forward_eligible),
+      .advance_i    (forward_load),
+      .grant_o      (forward_grant),
+      .grant_valid_o(forward_grant_valid),
+      .grant_index_o(forward_grant_index)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_request_q <= '0;
+    end else if (forward_load) begin
+      forward_request_q.valid <= forward_grant_valid;
+      forward_request_q.rq_index <= QIDX_W'(forward_grant_index);
+      forward_request_q.wq_index <= source_q[forward_grant_index];
+      forward_request_q.host <= host_q[forward_grant_index];
+      forward_request_q.tag <= tag_q[forward_grant_index];
+    end
+  end
+
+  assign queue_rdp_fwd_req_o = forward_request_q;
+
+  // Release queue
+  for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_release_request
+    assign release_request[k] = (state_q[k] == RQ_RELEASE);
+  end
+
+  mch_rr_pick #(
+      .N(QUEUE_DEPTH)
+  ) u_release_pick (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_i        (release_request),
+      .advance_i    (1'b1),
+      .grant_o      (release_grant),
+      .grant_valid_o(release_grant_valid),
+      .grant_index_o(release_grant_index)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid_q <= 1'b0;
+    end else if (release_grant_valid || release_valid_q) begin
+      release_valid_q <= release_grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_grant_valid) begin
+      release_host_q <= host_q[release_grant_index];
+    end
+  end
+
+  assign rq_arb_release_valid_o = release_valid_q;
+  assign rq_arb_release_host_o  = release_host_q;
+
+  // Entries
+  for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_entry
+    logic issue_here;
+    logic retire_here;
+    logic forward_done_here;
+
+    assign issue_here = issue_rd && (issue_index == INDEX_W'(k));
+    assign retire_here = retire_rd && (retire_index == INDEX_W'(k));
+    assign forward_done_here = rdp_queue_fwd_done_i.valid && (forward_done_index == INDEX_W'(k));
+
+    always_comb begin
+      state_next[k] = state_q[k];
+      unique case (state_q[k])
+        RQ_FREE: begin
+          if (insert_onehot[k]) begin
+            state_next[k] = wq_rq_hit_i ? RQ_FORWARD : RQ_DRAM;
+          end
+        end
+        RQ_DRAM: begin
+          if (issue_here) begin
+            state_next[k] = RQ_ISSUED;
+          end
+        end
+        RQ_ISSUED: begin
+          if (retire_here) begin
+            state_next[k] = RQ_RELEASE;
+          end
+        end
+        RQ_FORWARD: begin
+          if (forward_grant[k] && forward_load) begin
+            state_next[k] = RQ_FORWARD_SENT;
+          end
+        end
+        RQ_FORWARD_SENT: begin
+          if (forward_done_here) begin
+            state_next[k] = RQ_RELEASE;
+          end
+        end
+        RQ_RELEASE: begin
+          if (release_grant[k]) begin
+            state_next[k] = RQ_FREE;
+          end
+        end
+        default: state_next[k] = RQ_FREE;
+      endcase
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_q[k] <= RQ_FREE;
+      end else if (state_next[k] != state_q[k]) begin
+        state_q[k] <= state_next[k];
+      end
+    end
+
+    // A DRAM read is ready from the cycle after its insert until its issue
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ready_q[k] <= 1'b0;
+      end else if (insert_onehot[k] || issue_here) begin
+        ready_q[k] <= insert_onehot[k] && !wq_rq_hit_i;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        age_q[k] <= '0;
+      end else if (insert_onehot[k]) begin
+        age_q[k] <= regs_queue_age_cap_i;
+      end else if (age_q[k] != '0) begin
+        age_q[k] <= age_q[k] - AGE_W'(1);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (insert_onehot[k]) begin
+        host_q[k]   <= arb_queue_insert_i.host;
+        tag_q[k]    <= arb_queue_insert_i.tag;
+        addr_q[k]   <= arb_queue_insert_i.dram;
+        source_q[k] <= wq_rq_hit_index_i;
+      end
+    end
+
+    assign queue_sched_rd_cand_o[k] = '{
+            ready: ready_q[k],
+            aged: (state_q[k] != RQ_FREE) && (age_q[k] == '0),
+            dram: addr_q[k]
+        };
+
+    assign rq_wq_pending_o[k] = (state_q[k] == RQ_DRAM) || (state_q[k] == RQ_ISSUED);
+    assign rq_wq_pending_match_o[k] = rq_wq_pending_o[k] && (addr_q[k] == wq_rq_compare_addr_i);
+  end
+
+  mch_age_matrix #(
+      .N(QUEUE_DEPTH)
+  ) u_age (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .insert_i(insert_onehot),
+      .remove_i(release_grant),
+      .older_o (queue_sched_rd_older_o)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else if (read_insert != release_grant_valid) begin
+      count_q <= read_insert ? count_q + (QIDX_W + 1)'(1) : count_q - (QIDX_W + 1)'(1);
+    end
+  end
+
+  assign queue_sched_rd_count_o = count_q;
+
+  // Return slot owner of a host read RD, in its issue cycle
+  always_comb begin
+    rq_rdp_ret_alloc_o          = '0;
+    rq_rdp_ret_alloc_o.valid    = issue_rd;
+    rq_rdp_ret_alloc_o.slot     = sched_queue_issue_i.ret_slot;
+    rq_rdp_ret_alloc_o.kind     = RET_HOST_READ;
+    rq_rdp_ret_alloc_o.host     = host_q[issue_index];
+    rq_rdp_ret_alloc_o.tag      = tag_q[issue_index];
+    rq_rdp_ret_alloc_o.rq_index = sched_queue_issue_i.index;
+  end
+
+  assign unused_fields = ^{arb_queue_insert_i.partial, arb_queue_insert_i.poison,
+      phy_queue_retire_i.ret_slot, rdp_queue_fwd_done_i.wq_index};
+
+endmodule

@@ -1,0 +1,539 @@
+// Write queue of one subchannel, indexed like the write buffer, with the last
+// entry kept for the scrubber. Each line has at most one tail, the youngest
+// host write whose WR has not retired, and every new request of the line links
+// to it: a write waits for the tail's WR, a partial write merges from it, and a
+// read is forwarded from it. Entries are released once their WR has retired
+// and no forward or merge still counts on them.
+module mch_write_queue
+  import mch_pkg::*;
+#(
+    parameter int QUEUE_DEPTH = 32
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input mch_insert_t                 arb_queue_insert_i,
+    input logic            [AGE_W-1:0] regs_queue_age_cap_i,
+    input mch_col_issue_t              sched_queue_issue_i,
+    input mch_retire_t                 phy_queue_retire_i,
+    input mch_fwd_done_t               rdp_queue_fwd_done_i,
+    input mch_merge_done_t             wrp_queue_merge_done_i,
+
+    // Scrubber
+    input  logic           scrub_queue_insert_valid_i,
+    input  mch_dram_addr_t scrub_queue_insert_addr_i,
+    output logic           queue_scrub_insert_ready_o,
+    input  logic           scrub_queue_result_valid_i,
+    input  logic           scrub_queue_result_write_back_i,
+    output logic           queue_scrub_done_valid_o,
+    output logic           queue_scrub_done_cancelled_o,
+
+    // Read queue
+    output mch_dram_addr_t                   wq_rq_compare_addr_o,
+    output logic                             wq_rq_hit_o,
+    output logic           [     QIDX_W-1:0] wq_rq_hit_index_o,
+    output logic           [QUEUE_DEPTH-1:0] wq_rq_full_o,
+    input  logic           [QUEUE_DEPTH-1:0] rq_wq_pending_i,
+    input  logic           [QUEUE_DEPTH-1:0] rq_wq_pending_match_i,
+
+    // Scheduler
+    output mch_sched_cand_t [QUEUE_DEPTH-1:0]                  queue_sched_wr_cand_o,
+    output mch_sched_cand_t [QUEUE_DEPTH-1:0]                  queue_sched_mrd_cand_o,
+    output logic            [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] queue_sched_wr_older_o,
+    output logic            [       QIDX_W:0]                  queue_sched_wr_count_o,
+
+    // Write and read paths
+    output mch_wbuf_idx_t  queue_wrp_alloc_o,
+    output mch_merge_req_t queue_wrp_merge_req_o,
+    input  logic           wrp_queue_merge_ready_i,
+    output mch_ret_alloc_t wq_rdp_ret_alloc_o,
+
+    // Arbiter
+    output logic              wq_arb_release_valid_o,
+    output logic [HOST_W-1:0] wq_arb_release_host_o
+);
+
+  localparam int INDEX_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
+  localparam int SCRUB = QUEUE_DEPTH - 1;
+  localparam int COUNT_W = QIDX_W + 1;
+
+  typedef enum logic [1:0] {
+    WQ_FREE,
+    WQ_WAIT,
+    WQ_ISSUED,
+    WQ_RETIRED
+  } write_state_e;
+
+  typedef enum logic [2:0] {
+    MG_FULL,
+    MG_WAIT_SOURCE,
+    MG_REQUESTED,
+    MG_MRD,
+    MG_MRD_ISSUED
+  } merge_state_e;
+
+  write_state_e   [QUEUE_DEPTH-1:0] state_q;
+  write_state_e   [QUEUE_DEPTH-1:0] state_next;
+  merge_state_e   [QUEUE_DEPTH-1:0] merge_q;
+  merge_state_e   [QUEUE_DEPTH-1:0] merge_next;
+  logic           [QUEUE_DEPTH-1:0] tail_q;
+  logic           [QUEUE_DEPTH-1:0] predecessor_wait_q;
+  logic           [     QIDX_W-1:0] predecessor_q          [QUEUE_DEPTH];
+  logic           [QUEUE_DEPTH-1:0] wait_read_q            [QUEUE_DEPTH];
+  logic           [    COUNT_W-1:0] count_q                [QUEUE_DEPTH];
+  logic           [QUEUE_DEPTH-1:0] wr_ready_q;
+  logic           [QUEUE_DEPTH-1:0] mrd_ready_q;
+  logic           [      AGE_W-1:0] age_q                  [QUEUE_DEPTH];
+  logic           [     HOST_W-1:0] host_q                 [QUEUE_DEPTH];
+  mch_dram_addr_t                   addr_q                 [QUEUE_DEPTH];
+  logic                             scrub_cancelled_q;
+
+  logic           [QUEUE_DEPTH-1:0] valid;
+  logic           [QUEUE_DEPTH-1:0] blocking;
+  logic           [QUEUE_DEPTH-1:0] host_free;
+  logic           [QUEUE_DEPTH-1:0] alloc_onehot;
+  logic           [    INDEX_W-1:0] alloc_index;
+  logic                             host_insert;
+  logic                             host_write;
+  logic                             counts_on_tail;
+  logic           [QUEUE_DEPTH-1:0] line_match;
+  logic           [QUEUE_DEPTH-1:0] tail_hit;
+  logic                             hit;
+  logic           [    INDEX_W-1:0] hit_index;
+  logic                             scrub_accept;
+  logic                             scrub_drop;
+  logic                             scrub_alloc;
+  logic                             scrub_cancel;
+  logic                             scrub_predecessor;
+  logic                             scrub_result_free;
+  logic                             scrub_retired_free;
+  logic           [QUEUE_DEPTH-1:0] insert_onehot;
+  logic           [QUEUE_DEPTH-1:0] remove_onehot;
+  logic                             issue_wr;
+  logic                             issue_mrd;
+  logic                             retire_wr;
+  logic           [    INDEX_W-1:0] issue_index;
+  logic           [    INDEX_W-1:0] retire_index;
+  logic           [QUEUE_DEPTH-1:0] merge_eligible;
+  logic           [QUEUE_DEPTH-1:0] merge_grant;
+  logic                             merge_grant_valid;
+  logic           [    INDEX_W-1:0] merge_grant_index;
+  logic                             merge_load;
+  logic           [QUEUE_DEPTH-1:0] release_request;
+  logic           [QUEUE_DEPTH-1:0] release_grant;
+  logic                             release_grant_valid;
+  logic           [    INDEX_W-1:0] release_grant_index;
+  mch_merge_req_t                   merge_request_q;
+  logic                             release_valid_q;
+  logic           [     HOST_W-1:0] release_host_q;
+  logic                             scrub_done_valid_q;
+  logic                             scrub_done_cancelled_q;
+  logic           [       QIDX_W:0] count_total_q;
+  logic                             count_up;
+  logic           [            1:0] count_down;
+  logic                             unused_fields;
+
+  for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_vectors
+    assign valid[k]    = (state_q[k] != WQ_FREE);
+    assign blocking[k] = (state_q[k] == WQ_WAIT);
+    assign host_free[k] = (k != SCRUB) && !valid[k];
+    assign wq_rq_full_o[k] = valid[k] && (merge_q[k] == MG_FULL);
+  end
+
+  // Host insert and write buffer line
+  assign host_insert = arb_queue_insert_i.valid;
+  assign host_write = host_insert && arb_queue_insert_i.is_write;
+  assign counts_on_tail = host_insert && (!arb_queue_insert_i.is_write || arb_queue_insert_i.partial);
+  assign alloc_onehot = host_free & (~host_free + QUEUE_DEPTH'(1));
+
+  always_comb begin
+    alloc_index = '0;
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      if (alloc_onehot[k]) begin
+        alloc_index = alloc_index | INDEX_W'(k);
+      end
+    end
+  end
+
+  assign queue_wrp_alloc_o = '{valid: host_write, index: QIDX_W'(alloc_index)};
+
+  // Line compare. The scrubber gets the compare port only in cycles without a
+  // host insert.
+  assign queue_scrub_insert_ready_o = !host_insert && !valid[SCRUB];
+  assign scrub_accept = scrub_queue_insert_valid_i && queue_scrub_insert_ready_o;
+  assign wq_rq_compare_addr_o = host_insert ? arb_queue_insert_i.dram : scrub_queue_insert_addr_i;
+
+  for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_compare
+    assign line_match[k] = valid[k] && (addr_q[k] == wq_rq_compare_addr_o);
+  end
+
+  assign tail_hit = line_match & tail_q;
+  assign hit      = |tail_hit;
+
+  always_comb begin
+    hit_index = '0;
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      if (tail_hit[k]) begin
+        hit_index = hit_index | INDEX_W'(k);
+      end
+    end
+  end
+
+  assign wq_rq_hit_o = hit;
+  assign wq_rq_hit_index_o = QIDX_W'(hit_index);
+
+  // Scrub against host writes. A scrub that finds a host write of its line is
+  // dropped, since its write-back could land after that write. A host write
+  // cancels a scrub whose RD has not issued and otherwise waits behind it.
+  assign scrub_drop = scrub_accept && hit;
+  assign scrub_alloc = scrub_accept && !hit;
+  assign scrub_cancel = host_write && line_match[SCRUB] && blocking[SCRUB]
+      && (merge_q[SCRUB] == MG_MRD);
+  assign scrub_predecessor = line_match[SCRUB] && blocking[SCRUB] && !scrub_cancelled_q
+      && (merge_q[SCRUB] != MG_MRD);
+
+  assign insert_onehot = (host_write ? alloc_onehot : '0)
+      | (scrub_alloc ? QUEUE_DEPTH'(1) << SCRUB : '0);
+
+  // Scheduler and PHY events
+  assign issue_wr = sched_queue_issue_i.valid && (sched_queue_issue_i.src == SRC_WQ_WR);
+  assign issue_mrd = sched_queue_issue_i.valid && (sched_queue_issue_i.src == SRC_WQ_MRD);
+  assign retire_wr = phy_queue_retire_i.valid && (phy_queue_retire_i.src == SRC_WQ_WR);
+  assign issue_index = sched_queue_issue_i.index[INDEX_W-1:0];
+  assign retire_index = phy_queue_retire_i.index[INDEX_W-1:0];
+
+  // Merge requests from a buffer source
+  assign merge_load = !merge_request_q.valid || wrp_queue_merge_ready_i;
+
+  for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_merge_eligible
+    assign merge_eligible[k] = valid[k] && (merge_q[k] == MG_WAIT_SOURCE)
+        && wq_rq_full_o[predecessor_q[k][INDEX_W-1:0]];
+  end
+
+  mch_rr_pick #(
+      .N(QUEUE_DEPTH)
+  ) u_merge_pick (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_i        (merge_eligible),
+      .advance_i    (merge_load),
+      .grant_o      (merge_grant),
+      .grant_valid_o(merge_grant_valid),
+      .grant_index_o(merge_grant_index)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_request_q <= '0;
+    end else if (merge_load) begin
+      merge_request_q.valid <= merge_grant_valid;
+      merge_request_q.dst_index <= QIDX_W'(merge_grant_index);
+      merge_request_q.src_index <= predecessor_q[merge_grant_index];
+    end
+  end
+
+  assign queue_wrp_merge_req_o = merge_request_q;
+
+  // Release queue for host entries. The scrub entry is freed on its own.
+  for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_release_request
+    assign release_request[k] = (k != SCRUB) && (state_q[k] == WQ_RETIRED) && (count_q[k] == '0);
+  end
+
+  mch_rr_pick #(
+      .N(QUEUE_DEPTH)
+  ) u_release_pick (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_i        (release_request),
+      .advance_i    (1'b1),
+      .grant_o      (release_grant),
+      .grant_valid_o(release_grant_valid),
+      .grant_index_o(release_grant_index)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid_q <= 1'b0;
+    end else if (release_grant_valid || release_valid_q) begin
+      release_valid_q <= release_grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_grant_valid) begin
+      release_host_q <= host_q[release_grant_index];
+    end
+  end
+
+  assign wq_arb_release_valid_o = release_valid_q;
+  assign wq_arb_release_host_o = release_host_q;
+
+  // Scrub completion. A cancelled scrub still completes the RD that the
+  // scheduler may already have seen ready, but it never writes back.
+  assign scrub_result_free = scrub_queue_result_valid_i
+      && (!scrub_queue_result_write_back_i || scrub_cancelled_q);
+  assign scrub_retired_free = (state_q[SCRUB] == WQ_RETIRED);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_cancelled_q <= 1'b0;
+    end else if (scrub_alloc || scrub_cancel) begin
+      scrub_cancelled_q <= scrub_cancel;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_done_valid_q     <= 1'b0;
+      scrub_done_cancelled_q <= 1'b0;
+    end else if (scrub_drop || scrub_result_free || scrub_retired_free || scrub_done_valid_q) begin
+      scrub_done_valid_q     <= scrub_drop || scrub_result_free || scrub_retired_free;
+      scrub_done_cancelled_q <= scrub_drop || (scrub_result_free && scrub_cancelled_q);
+    end
+  end
+
+  assign queue_scrub_done_valid_o = scrub_done_valid_q;
+  assign queue_scrub_done_cancelled_o = scrub_done_cancelled_q;
+
+  assign remove_onehot = release_grant
+      | ((scrub_result_free || scrub_retired_free) ? QUEUE_DEPTH'(1) << SCRUB : '0);
+
+  // Entries
+  for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_entry
+    logic issue_wr_here;
+    logic issue_mrd_here;
+    logic retire_here;
+    logic merge_done_here;
+    logic tail_counted;
+    logic forward_done_counted;
+    logic merge_done_counted;
+    logic wr_condition;
+    logic mrd_condition;
+
+    assign issue_wr_here = issue_wr && (issue_index == INDEX_W'(k));
+    assign issue_mrd_here = issue_mrd && (issue_index == INDEX_W'(k));
+    assign retire_here = retire_wr && (retire_index == INDEX_W'(k));
+    assign merge_done_here = wrp_queue_merge_done_i.valid
+        && (wrp_queue_merge_done_i.dst_index[INDEX_W-1:0] == INDEX_W'(k));
+
+    always_comb begin
+      state_next[k] = state_q[k];
+      unique case (state_q[k])
+        WQ_FREE: begin
+          if (insert_onehot[k]) begin
+            state_next[k] = WQ_WAIT;
+          end
+        end
+        WQ_WAIT: begin
+          if (issue_wr_here) begin
+            state_next[k] = WQ_ISSUED;
+          end else if ((k == SCRUB) && scrub_result_free) begin
+            state_next[k] = WQ_FREE;
+          end
+        end
+        WQ_ISSUED: begin
+          if (retire_here) begin
+            state_next[k] = WQ_RETIRED;
+          end
+        end
+        WQ_RETIRED: begin
+          if (release_grant[k] || (k == SCRUB)) begin
+            state_next[k] = WQ_FREE;
+          end
+        end
+        default: state_next[k] = WQ_FREE;
+      endcase
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_q[k] <= WQ_FREE;
+      end else if (state_next[k] != state_q[k]) begin
+        state_q[k] <= state_next[k];
+      end
+    end
+
+    always_comb begin
+      merge_next[k] = merge_q[k];
+      if (insert_onehot[k]) begin
+        if ((k == SCRUB) || (arb_queue_insert_i.partial && !hit)) begin
+          merge_next[k] = MG_MRD;
+        end else if (arb_queue_insert_i.partial) begin
+          merge_next[k] = MG_WAIT_SOURCE;
+        end else begin
+          merge_next[k] = MG_FULL;
+        end
+      end else begin
+        unique case (merge_q[k])
+          MG_WAIT_SOURCE: begin
+            if (merge_grant[k] && merge_load) begin
+              merge_next[k] = MG_REQUESTED;
+            end
+          end
+          MG_REQUESTED: begin
+            if (merge_done_here) begin
+              merge_next[k] = MG_FULL;
+            end
+          end
+          MG_MRD: begin
+            if (issue_mrd_here) begin
+              merge_next[k] = MG_MRD_ISSUED;
+            end
+          end
+          MG_MRD_ISSUED: begin
+            if ((k == SCRUB) ? (scrub_queue_result_valid_i && !scrub_result_free)
+                             : merge_done_here) begin
+              merge_next[k] = MG_FULL;
+            end
+          end
+          default: merge_next[k] = merge_q[k];
+        endcase
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        merge_q[k] <= MG_FULL;
+      end else if (merge_next[k] != merge_q[k]) begin
+        merge_q[k] <= merge_next[k];
+      end
+    end
+
+    // Tail of the line until a younger host write arrives or the WR retires
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tail_q[k] <= 1'b0;
+      end else if (insert_onehot[k] || retire_here || (host_write && tail_hit[k])) begin
+        tail_q[k] <= insert_onehot[k] && (k != SCRUB);
+      end
+    end
+
+    // Older write of the line whose WR must go first. The wait is checked as
+    // a level on the predecessor, which cannot be freed within a cycle of its
+    // WR issue.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        predecessor_wait_q[k] <= 1'b0;
+      end else if (insert_onehot[k]) begin
+        predecessor_wait_q[k] <= (k != SCRUB) && (hit || scrub_predecessor);
+      end else if (predecessor_wait_q[k] && !blocking[predecessor_q[k][INDEX_W-1:0]]) begin
+        predecessor_wait_q[k] <= 1'b0;
+      end
+    end
+
+    // Older DRAM reads of the line, each cleared once it has retired
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_read_q[k] <= '0;
+      end else if (insert_onehot[k]) begin
+        wait_read_q[k] <= rq_wq_pending_match_i;
+      end else if (|wait_read_q[k]) begin
+        wait_read_q[k] <= wait_read_q[k] & rq_wq_pending_i;
+      end
+    end
+
+    // Forwards and merges that rely on this entry
+    assign tail_counted = counts_on_tail && tail_hit[k];
+    assign forward_done_counted = rdp_queue_fwd_done_i.valid
+        && (rdp_queue_fwd_done_i.wq_index[INDEX_W-1:0] == INDEX_W'(k));
+    assign merge_done_counted = wrp_queue_merge_done_i.valid && wrp_queue_merge_done_i.src_is_buffer
+        && (wrp_queue_merge_done_i.src_index[INDEX_W-1:0] == INDEX_W'(k));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q[k] <= '0;
+      end else if (tail_counted || forward_done_counted || merge_done_counted) begin
+        count_q[k] <= count_q[k] + COUNT_W'(tail_counted) - COUNT_W'(forward_done_counted)
+            - COUNT_W'(merge_done_counted);
+      end
+    end
+
+    // Ready flags hold until the command issues
+    assign wr_condition = blocking[k] && (merge_q[k] == MG_FULL) && !predecessor_wait_q[k]
+        && (wait_read_q[k] == '0);
+    assign mrd_condition = blocking[k] && (merge_q[k] == MG_MRD) && !predecessor_wait_q[k];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_ready_q[k] <= 1'b0;
+      end else if (issue_wr_here || (wr_condition && !wr_ready_q[k])) begin
+        wr_ready_q[k] <= !issue_wr_here;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mrd_ready_q[k] <= 1'b0;
+      end else if (issue_mrd_here || (mrd_condition && !mrd_ready_q[k])) begin
+        mrd_ready_q[k] <= !issue_mrd_here;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        age_q[k] <= '0;
+      end else if (insert_onehot[k]) begin
+        age_q[k] <= regs_queue_age_cap_i;
+      end else if (age_q[k] != '0) begin
+        age_q[k] <= age_q[k] - AGE_W'(1);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (insert_onehot[k]) begin
+        host_q[k]        <= arb_queue_insert_i.host;
+        addr_q[k]        <= wq_rq_compare_addr_o;
+        predecessor_q[k] <= hit ? QIDX_W'(hit_index) : QIDX_W'(SCRUB);
+      end
+    end
+
+    assign queue_sched_wr_cand_o[k] = '{
+            ready: wr_ready_q[k],
+            aged: valid[k] && (age_q[k] == '0),
+            dram: addr_q[k]
+        };
+    assign queue_sched_mrd_cand_o[k] = '{
+            ready: mrd_ready_q[k],
+            aged: valid[k] && (age_q[k] == '0),
+            dram: addr_q[k]
+        };
+  end
+
+  mch_age_matrix #(
+      .N(QUEUE_DEPTH)
+  ) u_age (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .insert_i(insert_onehot),
+      .remove_i(remove_onehot),
+      .older_o (queue_sched_wr_older_o)
+  );
+
+  // Valid entries, the scrub entry included
+  assign count_up = host_write || scrub_alloc;
+  assign count_down = {1'b0, release_grant_valid} + {1'b0, scrub_result_free || scrub_retired_free};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_total_q <= '0;
+    end else if (count_up || (count_down != '0)) begin
+      count_total_q <= count_total_q + (QIDX_W + 1)'(count_up) - (QIDX_W + 1)'(count_down);
+    end
+  end
+
+  assign queue_sched_wr_count_o = count_total_q;
+
+  // Return slot owner of a merge or scrub RD, in its issue cycle
+  always_comb begin
+    wq_rdp_ret_alloc_o          = '0;
+    wq_rdp_ret_alloc_o.valid    = issue_mrd;
+    wq_rdp_ret_alloc_o.slot     = sched_queue_issue_i.ret_slot;
+    wq_rdp_ret_alloc_o.kind     = (issue_index == INDEX_W'(SCRUB)) ? RET_SCRUB : RET_MERGE;
+    wq_rdp_ret_alloc_o.wq_index = sched_queue_issue_i.index;
+  end
+
+  assign unused_fields = ^{arb_queue_insert_i.poison, arb_queue_insert_i.tag,
+      phy_queue_retire_i.ret_slot, rdp_queue_fwd_done_i.rq_index,
+      wrp_queue_merge_done_i.poisoned};
+
+endmodule
