@@ -351,6 +351,15 @@ the outcome where requests meet on one line.
        may be written only while ``STATUS.IDLE`` is set and no request is
        being sent, otherwise the outcome is undefined.
 
+Inside a subchannel, the line's most recent host write whose DRAM write has not
+yet retired from the replay window serves later reads of the line (forwarded
+from the write buffer) and later partial writes (merged from it). Once that
+write has retired, later requests of the line read the DRAM. A write is not
+sent to the DRAM before every older read of its line has retired, so a read
+replayed after a command parity alert still returns the older data. A patrol
+scrub that finds a queued host write of its line is dropped and counts as
+done, and a scrub cancelled by a host write never writes its line back.
+
 To make the controller idle, software stops the link from sending requests,
 waits until every request has been answered, and then waits for
 ``STATUS.IDLE``, which is set when no request is held in any slot or queue.
@@ -516,6 +525,20 @@ A column command needs its bank open. ACT needs its bank closed. REFab needs
 every bank closed, REFsb every bank of its index. The DIMM model checks each
 rule and counts a breach as a failure.
 
+Scheduling
+----------
+
+Each subchannel serves reads until its write queue holds ``HIGH`` writes, then
+drains writes until it holds ``LOW``. It also turns to writes when no read is
+waiting, and back to reads when no write is ready. Among the requests of the
+current mode, those whose bank is ready go first, and among them the oldest.
+A request that has waited ``SCHED_AGE_CAP`` cycles is aged. Aged requests go
+ahead of every request that is not aged, in either mode: an aged read ends a
+write drain and an aged write interrupts read mode. So every request is sent
+to the DRAM within ``SCHED_AGE_CAP`` cycles plus the time needed to send the
+requests of its subchannel that were aged before it, each a row miss at worst.
+The order of requests to different lines is otherwise free.
+
 Refresh
 -------
 
@@ -602,7 +625,9 @@ nothing. The software header ``sw/mch_regs.h`` gives the same map.
    * - 0x0020
      - ``WRITE_WATERMARK``
      - RW
-     - bits 5:0 ``HIGH`` (24), bits 13:8 ``LOW`` (8), in write entries
+     - bits 5:0 ``HIGH`` (3/4 of ``QUEUE_DEPTH``), bits 13:8 ``LOW`` (1/4 of
+       ``QUEUE_DEPTH``), in write entries. ``LOW`` must be below ``HIGH``,
+       and ``HIGH`` at most ``QUEUE_DEPTH`` - 1
    * - 0x0024
      - ``SCHED_AGE_CAP``
      - RW

@@ -9,6 +9,7 @@ module mch_regs
 #(
     parameter int NUM_HOSTS = 16,
     parameter int NUM_CHANNELS = 2,
+    parameter int QUEUE_DEPTH = 32,
     localparam int NUM_PORTS = NUM_CHANNELS,
     localparam int NUM_SUBCH = NUM_CHANNELS * SUBCH_PER_CHANNEL
 ) (
@@ -106,8 +107,8 @@ module mch_regs
   localparam logic [REFI_W-1:0] REFI_RESET = 16'd6240;
   localparam logic [7:0] REPLAY_WINDOW_RESET = 8'd16;
   localparam logic [DEBT_W-1:0] DEBT_LIMIT_RESET = DEBT_W'(MAX_REFRESH_DEBT);
-  localparam logic [QIDX_W:0] WR_HIGH_RESET = 6'd24;
-  localparam logic [QIDX_W:0] WR_LOW_RESET = 6'd8;
+  localparam logic [QIDX_W:0] WR_HIGH_RESET = (QIDX_W + 1)'(QUEUE_DEPTH * 3 / 4);
+  localparam logic [QIDX_W:0] WR_LOW_RESET = (QIDX_W + 1)'(QUEUE_DEPTH / 4);
   localparam logic [AGE_W-1:0] SCHED_AGE_CAP_RESET = 16'd512;
   localparam logic [AGE_W-1:0] ARB_AGE_LIMIT_RESET = 16'd1024;
   localparam logic [7:0] QUANTUM_RESET = 8'd4;

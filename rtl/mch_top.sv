@@ -103,7 +103,8 @@ module mch_top
 
   mch_regs #(
       .NUM_HOSTS   (NUM_HOSTS),
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .QUEUE_DEPTH (QUEUE_DEPTH)
   ) u_regs (
       .clk                   (clk),
       .rst_n                 (rst_n),
