@@ -1,0 +1,3 @@
+mch_age_matrix_chk.sv
+mch_bank_tracker_chk.sv
+mch_scheduler_chk.sv

@@ -1,0 +1,428 @@
+// Commands the scheduler placed in the last two cycles, which the tracker has
+// not seen yet. We keep the older pair here and derive from both pairs which
+// banks, queue entries and return slots are taken, and where column commands
+// and ACTs may start in the current cycle. Column and ACT spacing is exact
+// (tCCD, turnarounds, tRRD and the fourth ACT back), so row hits run back to
+// back, and everything else is covered by masking the banks involved.
+module mch_sched_flight
+  import mch_pkg::*;
+#(
+    parameter  int QUEUE_DEPTH = 32,
+    localparam int GROUPS      = 1 << BG_W,
+    localparam int SLOTS       = SLOTS_PER_CYCLE
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input mch_timing_cfg_t                                  regs_flight_timing_i,
+    input mch_sched_cmd_t                                   sched_flight_col_i,
+    input mch_sched_cmd_t                                   sched_flight_other_i,
+    input logic            [            2:0][    SLOTS-1:0] sched_flight_faw_slots_i,
+    input logic            [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] sched_flight_rq_bank_i,
+    input logic            [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] sched_flight_wq_bank_i,
+    input logic            [QUEUE_DEPTH-1:0]                sched_flight_wq_write_i,
+
+    output logic [  NUM_BANKS-1:0]            flight_sched_busy_any_o,
+    output logic [QUEUE_DEPTH-1:0]            flight_sched_rq_col_busy_o,
+    output logic [QUEUE_DEPTH-1:0]            flight_sched_rq_page_busy_o,
+    output logic [QUEUE_DEPTH-1:0]            flight_sched_wq_col_busy_o,
+    output logic [QUEUE_DEPTH-1:0]            flight_sched_wq_page_busy_o,
+    output logic                              flight_sched_refresh_o,
+    output logic [QUEUE_DEPTH-1:0]            flight_sched_rq_picked_o,
+    output logic [QUEUE_DEPTH-1:0]            flight_sched_wq_picked_o,
+    output logic [  RET_SLOTS-1:0]            flight_sched_ret_named_o,
+    output logic [QUEUE_DEPTH-1:0]            flight_sched_rq_col_fits_o,
+    output logic [QUEUE_DEPTH-1:0]            flight_sched_wq_col_fits_o,
+    output logic [QUEUE_DEPTH-1:0]            flight_sched_rq_act_fits_o,
+    output logic [QUEUE_DEPTH-1:0]            flight_sched_wq_act_fits_o,
+    output logic [     GROUPS-1:0][SLOTS-1:0] flight_sched_rd_slots_o,
+    output logic [     GROUPS-1:0][SLOTS-1:0] flight_sched_wr_slots_o,
+    output logic [     GROUPS-1:0][SLOTS-1:0] flight_sched_act_slots_o,
+    output logic [      SLOTS-1:0]            flight_sched_faw_slots_o
+);
+
+  localparam int DELAY_W = NCK_W + 2;
+  localparam int TWO_SLOT_LAST = 2;
+
+  typedef logic [SLOTS-1:0] slots_t;
+
+  // Slots at which a command may start in this cycle after one placed one or
+  // two cycles ago, by the slot of that earlier command. The table follows
+  // the timing registers, which keeps the arithmetic out of the select loop.
+  typedef slots_t [SLOTS-1:0] after_t;
+
+  typedef struct packed {
+    after_t rd_after_rd_l;
+    after_t rd_after_rd_s;
+    after_t rd_after_wr_l;
+    after_t rd_after_wr_s;
+    after_t wr_after_wr_l;
+    after_t wr_after_wr_s;
+    after_t wr_after_rd;
+    after_t act_after_act_l;
+    after_t act_after_act_s;
+  } table_t;
+
+  function automatic after_t after(logic [DELAY_W-1:0] delay, int cycles_ago);
+    after_t result;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int x = 0; x < SLOTS; x++) begin
+        result[slot][x] = (slot + int'(delay) - SLOTS * cycles_ago <= x);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [NUM_BANKS-1:0] banks_of(
+      logic valid, mch_cmd_e command, logic [BG_W-1:0] group, logic [BANK_W-1:0] bank);
+    logic [NUM_BANKS-1:0] banks;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      unique case (command)
+        CMD_ACT, CMD_PRE, CMD_RD, CMD_WR: banks[b] = (BANK_ID_W'(b) == {group, bank});
+        CMD_PREAB, CMD_REFAB, CMD_RFMAB: banks[b] = 1'b1;
+        CMD_PRESB, CMD_REFSB, CMD_RFMSB: banks[b] = (BANK_W'(b) == bank);
+        default: banks[b] = 1'b0;
+      endcase
+    end
+    return valid ? banks : '0;
+  endfunction
+
+  function automatic logic touches(logic valid, mch_cmd_e command, logic [BG_W-1:0] group,
+                                   logic [BANK_W-1:0] bank, logic [BANK_ID_W-1:0] entry_bank);
+    logic hit;
+    unique case (command)
+      CMD_ACT, CMD_PRE, CMD_RD, CMD_WR: hit = (entry_bank == {group, bank});
+      CMD_PREAB, CMD_REFAB, CMD_RFMAB: hit = 1'b1;
+      CMD_PRESB, CMD_REFSB, CMD_RFMSB: hit = (entry_bank[BANK_W-1:0] == bank);
+      default: hit = 1'b0;
+    endcase
+    return valid && hit;
+  endfunction
+
+  // Start table
+  table_t [1:0] table_q;
+  table_t [1:0] table_next;
+  logic [DELAY_W-1:0] write_to_read_l;
+  logic [DELAY_W-1:0] write_to_read_s;
+
+  assign write_to_read_l = DELAY_W'(regs_flight_timing_i.t_cwl) + DELAY_W'(BEATS_PER_BURST / 2)
+                           + DELAY_W'(regs_flight_timing_i.t_wtr_l);
+  assign write_to_read_s = DELAY_W'(regs_flight_timing_i.t_cwl) + DELAY_W'(BEATS_PER_BURST / 2)
+                           + DELAY_W'(regs_flight_timing_i.t_wtr_s);
+
+  for (genvar k = 0; k < 2; k++) begin : g_table
+    assign table_next[k] = '{
+            rd_after_rd_l: after(DELAY_W'(regs_flight_timing_i.t_ccd_l), k + 1),
+            rd_after_rd_s: after(DELAY_W'(regs_flight_timing_i.t_ccd_s), k + 1),
+            rd_after_wr_l: after(write_to_read_l, k + 1),
+            rd_after_wr_s: after(write_to_read_s, k + 1),
+            wr_after_wr_l: after(DELAY_W'(regs_flight_timing_i.t_ccd_l_wr), k + 1),
+            wr_after_wr_s: after(DELAY_W'(regs_flight_timing_i.t_ccd_s), k + 1),
+            wr_after_rd: after(DELAY_W'(regs_flight_timing_i.t_rtw), k + 1),
+            act_after_act_l: after(DELAY_W'(regs_flight_timing_i.t_rrd_l), k + 1),
+            act_after_act_s: after(DELAY_W'(regs_flight_timing_i.t_rrd_s), k + 1)
+        };
+  end
+
+  // Timing registers only change while the controller is idle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_q <= '0;
+    end else if (table_q != table_next) begin
+      table_q <= table_next;
+    end
+  end
+
+  logic unused_timing;
+  assign unused_timing = ^{regs_flight_timing_i.t_cl, regs_flight_timing_i.t_rcd,
+                           regs_flight_timing_i.t_rp, regs_flight_timing_i.t_ras,
+                           regs_flight_timing_i.t_rc, regs_flight_timing_i.t_faw,
+                           regs_flight_timing_i.t_rtp, regs_flight_timing_i.t_wr,
+                           regs_flight_timing_i.t_mrd, regs_flight_timing_i.t_mrw,
+                           regs_flight_timing_i.t_rfc, regs_flight_timing_i.t_rfcsb,
+                           regs_flight_timing_i.t_refsbrd, regs_flight_timing_i.t_refi};
+
+  // Older pair
+  mch_sched_cmd_t col_q;
+  mch_sched_cmd_t other_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_q <= '0;
+    end else if (sched_flight_col_i.valid || col_q.valid) begin
+      col_q <= sched_flight_col_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      other_q <= '0;
+    end else if (sched_flight_other_i.valid || other_q.valid) begin
+      other_q <= sched_flight_other_i;
+    end
+  end
+
+  mch_sched_cmd_t [1:0] col;
+  mch_sched_cmd_t [1:0] other;
+
+  assign col   = {col_q, sched_flight_col_i};
+  assign other = {other_q, sched_flight_other_i};
+
+  // Banks, entries and return slots taken
+  // Entries compare their bank with the newest pair directly and look up
+  // the older pair in a registered mask, which keeps the decode out of the
+  // select loop.
+  logic [NUM_BANKS-1:0] new_other_banks;
+  logic [NUM_BANKS-1:0] new_col_banks;
+  logic [NUM_BANKS-1:0] new_any_banks;
+  logic [NUM_BANKS-1:0] old_other_banks_q;
+  logic [NUM_BANKS-1:0] old_any_banks_q;
+
+  assign new_other_banks = banks_of(
+      sched_flight_other_i.valid,
+      sched_flight_other_i.cmd.cmd,
+      sched_flight_other_i.cmd.bg,
+      sched_flight_other_i.cmd.bank
+  );
+
+  // The column position only ever holds a RD or a WR
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_col_bank
+    assign new_col_banks[b] = sched_flight_col_i.valid
+        && ({sched_flight_col_i.cmd.bg, sched_flight_col_i.cmd.bank} == BANK_ID_W'(b));
+  end
+
+  assign new_any_banks = new_other_banks | new_col_banks;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      old_other_banks_q <= '0;
+      old_any_banks_q   <= '0;
+    end else if ((|new_any_banks) || (|old_any_banks_q)) begin
+      old_other_banks_q <= new_other_banks;
+      old_any_banks_q   <= new_any_banks;
+    end
+  end
+
+  assign flight_sched_busy_any_o = new_any_banks | old_any_banks_q;
+
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_entry
+    logic rq_other;
+    logic rq_col;
+    logic wq_other;
+    logic wq_col;
+
+    assign rq_other = touches(
+        sched_flight_other_i.valid,
+        sched_flight_other_i.cmd.cmd,
+        sched_flight_other_i.cmd.bg,
+        sched_flight_other_i.cmd.bank,
+        sched_flight_rq_bank_i[i]
+    );
+    assign rq_col = sched_flight_col_i.valid
+        && (sched_flight_rq_bank_i[i] == {sched_flight_col_i.cmd.bg, sched_flight_col_i.cmd.bank});
+    assign wq_other = touches(
+        sched_flight_other_i.valid,
+        sched_flight_other_i.cmd.cmd,
+        sched_flight_other_i.cmd.bg,
+        sched_flight_other_i.cmd.bank,
+        sched_flight_wq_bank_i[i]
+    );
+    assign wq_col = sched_flight_col_i.valid
+        && (sched_flight_wq_bank_i[i] == {sched_flight_col_i.cmd.bg, sched_flight_col_i.cmd.bank});
+
+    assign flight_sched_rq_col_busy_o[i] = rq_other || old_other_banks_q[sched_flight_rq_bank_i[i]];
+    assign flight_sched_rq_page_busy_o[i] = rq_other || rq_col
+                                            || old_any_banks_q[sched_flight_rq_bank_i[i]];
+    assign flight_sched_wq_col_busy_o[i] = wq_other || old_other_banks_q[sched_flight_wq_bank_i[i]];
+    assign flight_sched_wq_page_busy_o[i] = wq_other || wq_col
+                                            || old_any_banks_q[sched_flight_wq_bank_i[i]];
+    assign flight_sched_rq_picked_o[i] = (col[0].valid && (col[0].src == SRC_RQ)
+                                          && (col[0].index == QIDX_W'(i)))
+                                         || (col[1].valid && (col[1].src == SRC_RQ)
+                                             && (col[1].index == QIDX_W'(i)));
+    assign flight_sched_wq_picked_o[i] = (col[0].valid && (col[0].src inside {SRC_WQ_WR, SRC_WQ_MRD})
+                                          && (col[0].index == QIDX_W'(i)))
+                                         || (col[1].valid && (col[1].src inside {SRC_WQ_WR, SRC_WQ_MRD})
+                                             && (col[1].index == QIDX_W'(i)));
+  end
+
+  always_comb begin
+    flight_sched_refresh_o   = 1'b0;
+    flight_sched_ret_named_o = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (other[k].valid
+          && (other[k].cmd.cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB})) begin
+        flight_sched_refresh_o = 1'b1;
+      end
+      if (col[k].valid && (col[k].cmd.cmd != CMD_WR)) begin
+        flight_sched_ret_named_o[col[k].ret_slot] = 1'b1;
+      end
+    end
+  end
+
+  // Column and ACT spacing
+  // The older pair's spacing is registered per bank group a cycle ahead. The
+  // newest pair gives one mask for its own bank group and one for the others,
+  // and each entry only compares its group with the newest command's.
+  typedef struct packed {
+    slots_t rd;
+    slots_t wr;
+    slots_t act;
+  } spacing_t;
+
+  spacing_t [GROUPS-1:0] old_spacing_q;
+  spacing_t [GROUPS-1:0] old_spacing_next;
+  spacing_t              new_same;
+  spacing_t              new_other;
+
+  function automatic spacing_t spacing(
+      logic col_valid, logic col_write, logic [SLOT_IDX_W-1:0] col_slot, logic act_valid,
+      logic [SLOT_IDX_W-1:0] act_slot, table_t after_table, logic same_group);
+    spacing_t result;
+    result = '1;
+    if (col_valid && col_write) begin
+      result.rd = same_group ? after_table.rd_after_wr_l[col_slot]
+                             : after_table.rd_after_wr_s[col_slot];
+      result.wr = same_group ? after_table.wr_after_wr_l[col_slot]
+                             : after_table.wr_after_wr_s[col_slot];
+    end else if (col_valid) begin
+      result.rd = same_group ? after_table.rd_after_rd_l[col_slot]
+                             : after_table.rd_after_rd_s[col_slot];
+      result.wr = after_table.wr_after_rd[col_slot];
+    end
+    if (act_valid) begin
+      result.act = same_group ? after_table.act_after_act_l[act_slot]
+                              : after_table.act_after_act_s[act_slot];
+    end
+    return result;
+  endfunction
+
+  logic new_col_write;
+  logic new_act;
+
+  assign new_col_write = (sched_flight_col_i.cmd.cmd == CMD_WR);
+  assign new_act = sched_flight_other_i.valid && (sched_flight_other_i.cmd.cmd == CMD_ACT);
+  assign new_same = spacing(
+      sched_flight_col_i.valid,
+      new_col_write,
+      sched_flight_col_i.slot,
+      new_act,
+      sched_flight_other_i.slot,
+      table_q[0],
+      1'b1
+  );
+  assign new_other = spacing(
+      sched_flight_col_i.valid,
+      new_col_write,
+      sched_flight_col_i.slot,
+      new_act,
+      sched_flight_other_i.slot,
+      table_q[0],
+      1'b0
+  );
+
+  // The ACT's bank group and the column command's can differ, so each side
+  // takes its own group for the same-group masks.
+  function automatic spacing_t spacing_for(logic [BG_W-1:0] group, spacing_t same,
+                                           spacing_t other_groups, logic [BG_W-1:0] col_group,
+                                           logic [BG_W-1:0] act_group);
+    spacing_t result;
+    result.rd  = (group == col_group) ? same.rd : other_groups.rd;
+    result.wr  = (group == col_group) ? same.wr : other_groups.wr;
+    result.act = (group == act_group) ? same.act : other_groups.act;
+    return result;
+  endfunction
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_spacing
+    spacing_t newest;
+    spacing_t older;
+
+    assign older = spacing_for(
+        BG_W'(g),
+        spacing(
+            sched_flight_col_i.valid,
+            new_col_write,
+            sched_flight_col_i.slot,
+            new_act,
+            sched_flight_other_i.slot,
+            table_q[1],
+            1'b1
+        ),
+        spacing(
+            sched_flight_col_i.valid,
+            new_col_write,
+            sched_flight_col_i.slot,
+            new_act,
+            sched_flight_other_i.slot,
+            table_q[1],
+            1'b0
+        ),
+        sched_flight_col_i.cmd.bg,
+        sched_flight_other_i.cmd.bg
+    );
+    assign old_spacing_next[g] = older;
+    assign newest = spacing_for(
+        BG_W'(g), new_same, new_other, sched_flight_col_i.cmd.bg, sched_flight_other_i.cmd.bg
+    );
+
+    assign flight_sched_rd_slots_o[g] = old_spacing_q[g].rd & newest.rd;
+    assign flight_sched_wr_slots_o[g] = old_spacing_q[g].wr & newest.wr;
+    assign flight_sched_act_slots_o[g] = old_spacing_q[g].act & newest.act;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      old_spacing_q <= '1;
+    end else if (col[0].valid || other[0].valid || col[1].valid || other[1].valid) begin
+      old_spacing_q <= old_spacing_next;
+    end
+  end
+
+  // Per entry, the bit that says a two-slot command still fits this cycle
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_fit
+    logic   [BG_W-1:0] rq_group;
+    logic   [BG_W-1:0] wq_group;
+    logic              rq_col_same;
+    logic              wq_col_same;
+    logic              rq_act_same;
+    logic              wq_act_same;
+    slots_t            wq_old;
+    slots_t            wq_same;
+    slots_t            wq_others;
+
+    assign rq_group = sched_flight_rq_bank_i[i][BANK_ID_W-1-:BG_W];
+    assign wq_group = sched_flight_wq_bank_i[i][BANK_ID_W-1-:BG_W];
+    assign rq_col_same = (rq_group == sched_flight_col_i.cmd.bg);
+    assign wq_col_same = (wq_group == sched_flight_col_i.cmd.bg);
+    assign rq_act_same = (rq_group == sched_flight_other_i.cmd.bg);
+    assign wq_act_same = (wq_group == sched_flight_other_i.cmd.bg);
+    assign wq_old = sched_flight_wq_write_i[i] ? old_spacing_q[wq_group].wr
+                                               : old_spacing_q[wq_group].rd;
+    assign wq_same = sched_flight_wq_write_i[i] ? new_same.wr : new_same.rd;
+    assign wq_others = sched_flight_wq_write_i[i] ? new_other.wr : new_other.rd;
+
+    assign flight_sched_rq_col_fits_o[i] = old_spacing_q[rq_group].rd[TWO_SLOT_LAST]
+        && (rq_col_same ? new_same.rd[TWO_SLOT_LAST] : new_other.rd[TWO_SLOT_LAST]);
+    assign flight_sched_wq_col_fits_o[i] = wq_old[TWO_SLOT_LAST]
+        && (wq_col_same ? wq_same[TWO_SLOT_LAST] : wq_others[TWO_SLOT_LAST]);
+    assign flight_sched_rq_act_fits_o[i] = old_spacing_q[rq_group].act[TWO_SLOT_LAST]
+        && (rq_act_same ? new_same.act[TWO_SLOT_LAST] : new_other.act[TWO_SLOT_LAST]);
+    assign flight_sched_wq_act_fits_o[i] = old_spacing_q[wq_group].act[TWO_SLOT_LAST]
+        && (wq_act_same ? new_same.act[TWO_SLOT_LAST] : new_other.act[TWO_SLOT_LAST]);
+  end
+
+  // The fourth ACT back may be one the tracker has not seen yet
+  logic [1:0] acts;
+
+  assign acts = 2'(other[0].valid && (other[0].cmd.cmd == CMD_ACT))
+                + 2'(other[1].valid && (other[1].cmd.cmd == CMD_ACT));
+
+  always_comb begin
+    unique case (acts)
+      2'd0: flight_sched_faw_slots_o = sched_flight_faw_slots_i[0];
+      2'd1: flight_sched_faw_slots_o = sched_flight_faw_slots_i[1];
+      default: flight_sched_faw_slots_o = sched_flight_faw_slots_i[2];
+    endcase
+  end
+
+endmodule

@@ -1,0 +1,146 @@
+// First scheduler stage for one queue. Each candidate looks up its bank in the
+// tracker, and we register whether it is a row hit, a row conflict or a closed
+// bank, with the slots at which its next command may start as far as the
+// tracker knows. Per bank we also register which banks have hits, aged hits
+// and aged conflicts waiting among the entries that the next cycle's mode
+// serves, for the page policy of the next stage.
+module mch_sched_lookup
+  import mch_pkg::*;
+#(
+    parameter  int QUEUE_DEPTH = 32,
+    localparam int GROUPS      = 1 << BG_W,
+    localparam int SLOTS       = SLOTS_PER_CYCLE
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic sched_lookup_enable_i,
+
+    input logic           [QUEUE_DEPTH-1:0] queue_lookup_ready_i,
+    input logic           [QUEUE_DEPTH-1:0] queue_lookup_write_i,
+    input logic           [QUEUE_DEPTH-1:0] queue_lookup_aged_i,
+    input logic           [QUEUE_DEPTH-1:0] sched_lookup_eligible_i,
+    input mch_dram_addr_t [QUEUE_DEPTH-1:0] queue_lookup_dram_i,
+    input logic           [       BG_W-1:0] sched_lookup_last_group_i,
+
+    input logic [NUM_BANKS-1:0]            track_lookup_open_i,
+    input logic [NUM_BANKS-1:0][ROW_W-1:0] track_lookup_row_i,
+    input logic [NUM_BANKS-1:0][SLOTS-1:0] track_lookup_act_slots_i,
+    input logic [NUM_BANKS-1:0][SLOTS-1:0] track_lookup_pre_slots_i,
+    input logic [NUM_BANKS-1:0][SLOTS-1:0] track_lookup_col_slots_i,
+    input logic [   GROUPS-1:0][SLOTS-1:0] track_lookup_rd_slots_i,
+    input logic [   GROUPS-1:0][SLOTS-1:0] track_lookup_wr_slots_i,
+    input logic [   GROUPS-1:0][SLOTS-1:0] track_lookup_act_group_slots_i,
+    input logic [    SLOTS-1:0]            track_lookup_any_slots_i,
+
+    output logic [QUEUE_DEPTH-1:0]                lookup_sched_ready_o,
+    output logic [QUEUE_DEPTH-1:0]                lookup_sched_write_o,
+    output logic [QUEUE_DEPTH-1:0]                lookup_sched_aged_o,
+    output logic [QUEUE_DEPTH-1:0]                lookup_sched_new_group_o,
+    output logic [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] lookup_sched_bank_o,
+    output logic [QUEUE_DEPTH-1:0]                lookup_sched_open_o,
+    output logic [QUEUE_DEPTH-1:0]                lookup_sched_hit_o,
+    output logic [QUEUE_DEPTH-1:0][    SLOTS-1:0] lookup_sched_col_slots_o,
+    output logic [QUEUE_DEPTH-1:0][    SLOTS-1:0] lookup_sched_act_slots_o,
+    output logic [QUEUE_DEPTH-1:0][    SLOTS-1:0] lookup_sched_pre_slots_o,
+    output logic [QUEUE_DEPTH-1:0]                lookup_sched_eligible_o,
+    output logic [  NUM_BANKS-1:0]                lookup_sched_hits_o,
+    output logic [  NUM_BANKS-1:0]                lookup_sched_aged_hits_o,
+    output logic [  NUM_BANKS-1:0]                lookup_sched_aged_conflicts_o,
+    output logic                                  lookup_sched_read_ready_o,
+    output logic                                  lookup_sched_write_ready_o,
+    output logic                                  lookup_sched_read_aged_o,
+    output logic                                  lookup_sched_write_aged_o
+);
+
+  // Per entry
+  logic [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] bank_s1;
+  logic [QUEUE_DEPTH-1:0]                open_s1;
+  logic [QUEUE_DEPTH-1:0]                hit_s1;
+  logic [QUEUE_DEPTH-1:0]                new_group_s1;
+  logic [QUEUE_DEPTH-1:0][    SLOTS-1:0] col_slots_s1;
+  logic [QUEUE_DEPTH-1:0][    SLOTS-1:0] act_slots_s1;
+  logic [QUEUE_DEPTH-1:0][    SLOTS-1:0] pre_slots_s1;
+
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_entry
+    logic [ BG_W-1:0] group;
+    logic [SLOTS-1:0] group_col_slots;
+
+    assign group = queue_lookup_dram_i[i].bg;
+    assign bank_s1[i] = {group, queue_lookup_dram_i[i].bank};
+    assign open_s1[i] = track_lookup_open_i[bank_s1[i]];
+    assign hit_s1[i] = open_s1[i] && (track_lookup_row_i[bank_s1[i]] == queue_lookup_dram_i[i].row);
+    assign new_group_s1[i] = (group != sched_lookup_last_group_i);
+
+    assign group_col_slots = queue_lookup_write_i[i] ? track_lookup_wr_slots_i[group]
+                                                     : track_lookup_rd_slots_i[group];
+    assign col_slots_s1[i] = track_lookup_col_slots_i[bank_s1[i]] & group_col_slots
+                             & track_lookup_any_slots_i;
+    assign act_slots_s1[i] = track_lookup_act_slots_i[bank_s1[i]]
+                             & track_lookup_act_group_slots_i[group] & track_lookup_any_slots_i;
+    assign pre_slots_s1[i] = track_lookup_pre_slots_i[bank_s1[i]] & track_lookup_any_slots_i;
+  end
+
+  // Per bank, over the entries of the current mode
+  logic [  NUM_BANKS-1:0] hits_s1;
+  logic [  NUM_BANKS-1:0] aged_hits_s1;
+  logic [  NUM_BANKS-1:0] aged_conflicts_s1;
+  logic [QUEUE_DEPTH-1:0] waiting;
+
+  assign waiting = queue_lookup_ready_i & sched_lookup_eligible_i;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    logic [QUEUE_DEPTH-1:0] here;
+
+    for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_match
+      assign here[i] = (bank_s1[i] == BANK_ID_W'(b));
+    end
+
+    assign hits_s1[b] = |(here & waiting & hit_s1);
+    assign aged_hits_s1[b] = |(here & waiting & queue_lookup_aged_i & hit_s1);
+    assign aged_conflicts_s1[b] = |(here & waiting & queue_lookup_aged_i & open_s1 & ~hit_s1);
+  end
+
+  // Stage 2 registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_sched_ready_o          <= '0;
+      lookup_sched_write_o          <= '0;
+      lookup_sched_aged_o           <= '0;
+      lookup_sched_new_group_o      <= '0;
+      lookup_sched_bank_o           <= '0;
+      lookup_sched_open_o           <= '0;
+      lookup_sched_hit_o            <= '0;
+      lookup_sched_col_slots_o      <= '0;
+      lookup_sched_act_slots_o      <= '0;
+      lookup_sched_pre_slots_o      <= '0;
+      lookup_sched_eligible_o       <= '0;
+      lookup_sched_hits_o           <= '0;
+      lookup_sched_aged_hits_o      <= '0;
+      lookup_sched_aged_conflicts_o <= '0;
+      lookup_sched_read_ready_o     <= 1'b0;
+      lookup_sched_write_ready_o    <= 1'b0;
+      lookup_sched_read_aged_o      <= 1'b0;
+      lookup_sched_write_aged_o     <= 1'b0;
+    end else if (sched_lookup_enable_i) begin
+      lookup_sched_ready_o <= queue_lookup_ready_i;
+      lookup_sched_write_o <= queue_lookup_write_i;
+      lookup_sched_aged_o <= queue_lookup_aged_i;
+      lookup_sched_new_group_o <= new_group_s1;
+      lookup_sched_bank_o <= bank_s1;
+      lookup_sched_open_o <= open_s1;
+      lookup_sched_hit_o <= hit_s1;
+      lookup_sched_col_slots_o <= col_slots_s1;
+      lookup_sched_act_slots_o <= act_slots_s1;
+      lookup_sched_pre_slots_o <= pre_slots_s1;
+      lookup_sched_eligible_o <= sched_lookup_eligible_i;
+      lookup_sched_hits_o <= hits_s1;
+      lookup_sched_aged_hits_o <= aged_hits_s1;
+      lookup_sched_aged_conflicts_o <= aged_conflicts_s1;
+      lookup_sched_read_ready_o <= |(queue_lookup_ready_i & ~queue_lookup_write_i);
+      lookup_sched_write_ready_o <= |(queue_lookup_ready_i & queue_lookup_write_i);
+      lookup_sched_read_aged_o <= |(queue_lookup_ready_i & ~queue_lookup_write_i & queue_lookup_aged_i);
+      lookup_sched_write_aged_o <= |(queue_lookup_ready_i & queue_lookup_write_i & queue_lookup_aged_i);
+    end
+  end
+
+endmodule
