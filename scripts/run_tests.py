@@ -43,9 +43,12 @@ def run_job(job):
     if job["kind"] == "pytest":
         cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
                f"--junitxml={results}", str(ROOT / job["path"])]
+    elif job["kind"] == "command":
+        cmd = [str(ROOT / word) if word.startswith(("scripts/", "dv/")) else word
+               for word in job["command"]]
     else:
         if "case" in job:
-            env["COCOTB_TEST_FILTER"] = f"^{job['case']}$"
+            env["COCOTB_TEST_FILTER"] = f"(^|\\.){job['case']}$"
         params = []
         for name, value in job.get("params", {}).items():
             params.append(f"-G{name}={value}")
@@ -56,10 +59,13 @@ def run_job(job):
         results = build / "sim" / "results.xml"
     with open(log, "w") as out:
         try:
-            subprocess.run(cmd, cwd=ROOT, env=env, stdout=out, stderr=subprocess.STDOUT,
-                           timeout=job.get("timeout", 1200))
+            status = subprocess.run(cmd, cwd=ROOT, env=env, stdout=out, stderr=subprocess.STDOUT,
+                                    timeout=job.get("timeout", 1200)).returncode
         except subprocess.TimeoutExpired:
             out.write("\nwall-clock time-out\n")
+            status = -1
+    if job["kind"] == "command":
+        return job, {job["name"]: "pass" if status == 0 else "fail"}, log
     return job, read_results(results, job), log
 
 
