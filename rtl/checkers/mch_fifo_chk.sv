@@ -1,0 +1,80 @@
+// Checker for mch_fifo
+module mch_fifo_chk #(
+    parameter  int WIDTH   = 32,
+    parameter  int DEPTH   = 4,
+    localparam int COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               push_valid_i,
+    input logic [  WIDTH-1:0] push_data_i,
+    input logic               push_ready_o,
+    input logic               pop_valid_o,
+    input logic [  WIDTH-1:0] pop_data_o,
+    input logic               pop_ready_i,
+    input logic [COUNT_W-1:0] count_o
+);
+
+  logic push_fire;
+  logic pop_fire;
+
+  assign push_fire = push_valid_i && push_ready_o;
+  assign pop_fire  = pop_valid_o && pop_ready_i;
+
+  count_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) count_o <= COUNT_W'(DEPTH));
+
+  ready_when_not_full_a :
+  assert property (@(posedge clk) disable iff (!rst_n) push_ready_o == (count_o != COUNT_W'(DEPTH)));
+
+  no_pop_when_empty_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid_o |-> count_o != '0);
+
+  count_follows_transfers_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> count_o == $past(
+      count_o
+  ) + COUNT_W'($past(
+      push_fire
+  )) - COUNT_W'($past(
+      pop_fire
+  )));
+
+  head_holds_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pop_valid_o && !pop_ready_i |=> pop_valid_o && pop_data_o == $past(
+      pop_data_o
+  ));
+
+  // Data order against a queue model
+  logic [WIDTH-1:0] model_q[$];
+  logic [WIDTH-1:0] model_head;
+
+  always_comb begin
+    model_head = '0;
+    if (model_q.size() != 0) begin
+      model_head = model_q[0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_q.delete();
+    end else begin
+      if (pop_fire && model_q.size() != 0) begin
+        void'(model_q.pop_front());
+      end
+      if (push_fire) begin
+        model_q.push_back(push_data_i);
+      end
+    end
+  end
+
+  pop_in_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_fire |-> pop_data_o == model_head);
+
+endmodule
+
+bind mch_fifo mch_fifo_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_chk (.*);
