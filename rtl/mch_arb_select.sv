@@ -1,0 +1,225 @@
+// Grant selection of the host arbiter. The per-entry flags arrive registered
+// and one grant old, so the first step corrects them for the grant of the
+// previous cycle: its group moves on to the second entry, and the queue, cap
+// and pool counts it used must show two free places instead of one. The
+// oldest aged candidate wins outright, otherwise deficit round robin picks a
+// host and the host's older candidate is granted.
+module mch_arb_select
+  import mch_pkg::*;
+#(
+    parameter int NUM_HOSTS = 16,
+    parameter int NUM_ENTRIES = 64,
+    localparam int HOST_INDEX_W = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NUM_HOSTS-1:0][7:0] regs_quantum_i,
+
+    // Entry descriptors
+    input logic [NUM_ENTRIES-1:0]                   entry_valid_i,
+    input logic [NUM_ENTRIES-1:0][HOST_INDEX_W-1:0] entry_host_i,
+    input logic [NUM_ENTRIES-1:0]                   entry_subch_i,
+    input logic [NUM_ENTRIES-1:0]                   entry_write_i,
+
+    // Flags registered from the state of the previous cycle
+    input logic [NUM_ENTRIES-1:0] entry_first_i,
+    input logic [NUM_ENTRIES-1:0] entry_second_i,
+    input logic [NUM_ENTRIES-1:0] entry_queue_one_i,
+    input logic [NUM_ENTRIES-1:0] entry_queue_two_i,
+    input logic [NUM_ENTRIES-1:0] entry_cap_one_i,
+    input logic [NUM_ENTRIES-1:0] entry_cap_two_i,
+    input logic [NUM_ENTRIES-1:0] entry_aged_i,
+    input logic                   pool_one_i,
+    input logic                   pool_two_i,
+
+    input logic [SUBCH_PER_CHANNEL-1:0] write_block_i,
+
+    // Arrival order and host match of entry pairs
+    input logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] entry_older_i,
+    input logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] entry_same_host_i,
+
+    output logic [ NUM_ENTRIES-1:0] grant_o,
+    output logic                    grant_valid_o,
+    output logic [HOST_INDEX_W-1:0] grant_host_o,
+    output logic                    grant_subch_o,
+    output logic                    grant_write_o
+);
+
+  localparam int DEFICIT_W = 9;
+
+  // Previous grant
+  logic                    last_valid_q;
+  logic [HOST_INDEX_W-1:0] last_host_q;
+  logic                    last_subch_q;
+  logic                    last_write_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q <= 1'b0;
+    end else begin
+      last_valid_q <= grant_valid_o;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_host_q  <= '0;
+      last_subch_q <= 1'b0;
+      last_write_q <= 1'b0;
+    end else if (grant_valid_o) begin
+      last_host_q  <= grant_host_o;
+      last_subch_q <= grant_subch_o;
+      last_write_q <= grant_write_o;
+    end
+  end
+
+  // Candidates
+  logic                   pool_ok;
+  logic [NUM_ENTRIES-1:0] candidate;
+  logic [NUM_ENTRIES-1:0] aged_candidate;
+
+  assign pool_ok = (last_valid_q && last_write_q) ? pool_two_i : pool_one_i;
+
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_candidate
+    logic same_group;
+    logic same_queue;
+    logic head;
+    logic queue_ok;
+    logic cap_ok;
+    logic write_ok;
+
+    assign same_group = last_valid_q && (entry_host_i[e] == last_host_q)
+                        && (entry_subch_i[e] == last_subch_q);
+    assign same_queue = last_valid_q && (entry_subch_i[e] == last_subch_q)
+                        && (entry_write_i[e] == last_write_q);
+    assign head = same_group ? entry_second_i[e] : entry_first_i[e];
+    assign queue_ok = same_queue ? entry_queue_two_i[e] : entry_queue_one_i[e];
+    assign cap_ok = (same_group && same_queue) ? entry_cap_two_i[e] : entry_cap_one_i[e];
+    assign write_ok = !entry_write_i[e] || (pool_ok && !write_block_i[entry_subch_i[e]]);
+    assign candidate[e] = entry_valid_i[e] && head && queue_ok && cap_ok && write_ok;
+  end
+
+  assign aged_candidate = candidate & entry_aged_i;
+
+  // Oldest candidate of each host, oldest aged candidate overall
+  logic [NUM_ENTRIES-1:0] host_oldest;
+  logic [NUM_ENTRIES-1:0] aged_oldest;
+  logic                   aged_any;
+
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_oldest
+    assign host_oldest[e] = candidate[e]
+                            && !(|(entry_older_i[e] & entry_same_host_i[e] & candidate));
+    assign aged_oldest[e] = aged_candidate[e] && !(|(entry_older_i[e] & aged_candidate));
+  end
+
+  assign aged_any = |aged_candidate;
+
+  // Hosts with a candidate
+  logic [NUM_HOSTS-1:0][NUM_ENTRIES-1:0] host_member;
+  logic [NUM_HOSTS-1:0]                  host_candidate;
+  logic [NUM_HOSTS-1:0]                  host_backlog;
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+    for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_member
+      assign host_member[h][e] = (entry_host_i[e] == HOST_INDEX_W'(h));
+    end
+    assign host_candidate[h] = |(candidate & host_member[h]);
+    assign host_backlog[h]   = |(entry_valid_i & host_member[h]);
+  end
+
+  // Deficit round robin over hosts
+  logic                                   current_valid_q;
+  logic [HOST_INDEX_W-1:0]                current_q;
+  logic [   NUM_HOSTS-1:0]                current_host;
+  logic [   NUM_HOSTS-1:0][DEFICIT_W-1:0] deficit_q;
+  logic [   NUM_HOSTS-1:0]                deficit_left;
+  logic                                   stay;
+  logic                                   turn_start;
+  logic [   NUM_HOSTS-1:0]                next_host;
+  logic                                   next_host_valid;
+  logic [HOST_INDEX_W-1:0]                next_host_index;
+  logic [   NUM_HOSTS-1:0]                host_select;
+  logic                                   round_robin_grant;
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_deficit_left
+    assign deficit_left[h] = (deficit_q[h] != '0);
+  end
+
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_current
+    assign current_host[h] = current_valid_q && (current_q == HOST_INDEX_W'(h));
+  end
+
+  assign stay = |(host_candidate & current_host & deficit_left);
+  assign round_robin_grant = !aged_any && next_host_valid;
+  assign turn_start = round_robin_grant && !stay;
+
+  mch_rr_pick #(
+      .N(NUM_HOSTS)
+  ) u_host_pick (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_i        (host_candidate),
+      .advance_i    (turn_start),
+      .grant_o      (next_host),
+      .grant_valid_o(next_host_valid),
+      .grant_index_o(next_host_index)
+  );
+
+  assign host_select = stay ? current_host : next_host;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_valid_q <= 1'b0;
+      current_q       <= '0;
+    end else if (turn_start) begin
+      current_valid_q <= 1'b1;
+      current_q       <= next_host_index;
+    end
+  end
+
+  // A turn adds the quantum to what is left from the last turn, carrying at
+  // most one quantum over so that a host held back by its cap cannot build up
+  // a long burst. A quantum of zero counts as one line.
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_deficit
+    logic [DEFICIT_W-1:0] quantum;
+    logic [DEFICIT_W-1:0] carried;
+    logic [DEFICIT_W-1:0] turn_deficit;
+
+    assign quantum = (regs_quantum_i[h] == '0) ? DEFICIT_W'(1) : DEFICIT_W'(regs_quantum_i[h]);
+    assign carried = (deficit_q[h] > quantum) ? quantum : deficit_q[h];
+    assign turn_deficit = carried + quantum - DEFICIT_W'(1);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        deficit_q[h] <= '0;
+      end else if (!host_backlog[h]) begin
+        deficit_q[h] <= '0;
+      end else if (turn_start && next_host[h]) begin
+        deficit_q[h] <= turn_deficit;
+      end else if (round_robin_grant && stay && current_host[h]) begin
+        deficit_q[h] <= deficit_q[h] - DEFICIT_W'(1);
+      end
+    end
+  end
+
+  // Grant
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_grant
+    assign grant_o[e] = aged_any ? aged_oldest[e]
+                                 : (host_oldest[e] && host_select[entry_host_i[e]]);
+  end
+
+  assign grant_valid_o = aged_any || (|host_candidate);
+
+  always_comb begin
+    grant_host_o  = '0;
+    grant_subch_o = 1'b0;
+    grant_write_o = 1'b0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      grant_host_o  = grant_host_o | (entry_host_i[e] & {HOST_INDEX_W{grant_o[e]}});
+      grant_subch_o = grant_subch_o | (entry_subch_i[e] && grant_o[e]);
+      grant_write_o = grant_write_o | (entry_write_i[e] && grant_o[e]);
+    end
+  end
+
+endmodule
