@@ -19,9 +19,9 @@ test:
 
 elab:
 	mkdir -p $(BUILD_DIR)/elab
-	$(ELAB_RUN) -f rtl/mch.f > $(BUILD_DIR)/elab/default.log 2>&1 || { cat $(BUILD_DIR)/elab/default.log; exit 1; }
+	$(ELAB_RUN) -F rtl/mch.f > $(BUILD_DIR)/elab/default.log 2>&1 || { cat $(BUILD_DIR)/elab/default.log; exit 1; }
 	$(ELAB_RUN) -G NUM_HOSTS=1 -G NUM_CHANNELS=1 -G QUEUE_DEPTH=8 -G RH_ENTRIES=4 \
-	  -f rtl/mch.f > $(BUILD_DIR)/elab/small.log 2>&1 || { cat $(BUILD_DIR)/elab/small.log; exit 1; }
+	  -F rtl/mch.f > $(BUILD_DIR)/elab/small.log 2>&1 || { cat $(BUILD_DIR)/elab/small.log; exit 1; }
 	@echo "elab: both builds clean"
 
 mutants:

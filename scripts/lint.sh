@@ -14,10 +14,10 @@ for build in "${builds[@]}"; do
     sparams+=("-G" "${setting}")
   done
   echo "== lint: $build"
-  if ! verilator --lint-only -Wall -Irtl lint/verilator.vlt -f rtl/mch.f --top-module mch_top "${vparams[@]}"; then
+  if ! verilator --lint-only -Wall -Irtl lint/verilator.vlt -F rtl/mch.f --top-module mch_top "${vparams[@]}"; then
     status=1
   fi
-  if ! slang --quiet -f rtl/mch.f --top mch_top "${sparams[@]}"; then
+  if ! slang --quiet -F rtl/mch.f --top mch_top "${sparams[@]}"; then
     status=1
   fi
 done

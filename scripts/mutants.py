@@ -136,7 +136,7 @@ def run_one(row):
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    build = subprocess.run(["slang", "--quiet", "-f", "rtl/mch.f", "--top", "mch_top"],
+    build = subprocess.run(["slang", "--quiet", "-F", "rtl/mch.f", "--top", "mch_top"],
                            cwd=work, capture_output=True, text=True)
     if build.returncode != 0:
         return row, "does not build"
