@@ -23,7 +23,6 @@ package mch_pkg;
 
   // Subchannel queues and buffers
   localparam int SUBCH_PER_CHANNEL = 2;
-  localparam int QUEUE_DEPTH_MAX = 32;
   localparam int QIDX_W = 5;
   localparam int RET_SLOTS = 16;
   localparam int RET_IDX_W = 4;
