@@ -17,8 +17,16 @@ export PYGPI_PYTHON_BIN=$(cocotb-config --python-bin)
 export GPI_USERS="$(cocotb-config --libpython);$(cocotb-config --pygpi-entry-point)"
 export TMPDIR=${TMPDIR:-/tmp}
 cd "$build"
+sim_status=0
 poppy sim "$@" --top "$top" --timescale 1ns/1ps --seed "$seed" \
-  -vpi "$(cocotb-config --lib-name-path vpi icarus)" > "$build/sim.log" 2>&1 || {
-  echo "simulator exited non-zero, see $build/sim.log" >&2
-}
-python3 "$(dirname "$0")/../scripts/cocotb_results.py" "$build/results.xml"
+  -vpi "$(cocotb-config --lib-name-path vpi icarus)" > "$build/sim.log" 2>&1 || sim_status=$?
+results_status=0
+python3 "$(dirname "$0")/../scripts/cocotb_results.py" "$build/results.xml" || results_status=$?
+# A checker assertion or $error makes the simulator exit non-zero even when
+# every cocotb test passed, and that must fail the run too.
+if [ "$sim_status" -ne 0 ]; then
+  echo "FAIL: simulator exited with status $sim_status (assertion or error), see $build/sim.log"
+  grep -m 5 -i -E "error|assert" "$build/sim.log" || true
+  exit 1
+fi
+exit "$results_status"
