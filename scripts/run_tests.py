@@ -66,7 +66,11 @@ def run_job(job):
             status = -1
     if job["kind"] == "command":
         return job, {job["name"]: "pass" if status == 0 else "fail"}, log
-    return job, read_results(results, job), log
+    outcome = read_results(results, job)
+    if status != 0 and all(state == "pass" for state in outcome.values()):
+        # every test passed but the run failed: a checker assertion fired
+        outcome = {name + " (run failed)": "fail" for name in outcome}
+    return job, outcome, log
 
 
 def read_results(path, job):
