@@ -3,7 +3,8 @@
 // bank, with the slots at which its next command may start as far as the
 // tracker knows. Per bank we also register which banks have hits, aged hits
 // and aged conflicts waiting among the entries that the next cycle's mode
-// serves, for the page policy of the next stage.
+// serves, and the bank of the head (the entry that aged first) if the head is
+// here and a row conflict, for the page policy of the next stage.
 module mch_sched_lookup
   import mch_pkg::*;
 #(
@@ -19,6 +20,7 @@ module mch_sched_lookup
     input logic           [QUEUE_DEPTH-1:0] queue_lookup_write_i,
     input logic           [QUEUE_DEPTH-1:0] queue_lookup_aged_i,
     input logic           [QUEUE_DEPTH-1:0] sched_lookup_eligible_i,
+    input logic           [QUEUE_DEPTH-1:0] sched_lookup_head_i,
     input mch_dram_addr_t [QUEUE_DEPTH-1:0] queue_lookup_dram_i,
     input logic           [       BG_W-1:0] sched_lookup_last_group_i,
 
@@ -43,13 +45,13 @@ module mch_sched_lookup
     output logic [QUEUE_DEPTH-1:0][    SLOTS-1:0] lookup_sched_act_slots_o,
     output logic [QUEUE_DEPTH-1:0][    SLOTS-1:0] lookup_sched_pre_slots_o,
     output logic [QUEUE_DEPTH-1:0]                lookup_sched_eligible_o,
+    output logic [QUEUE_DEPTH-1:0]                lookup_sched_head_o,
     output logic [  NUM_BANKS-1:0]                lookup_sched_hits_o,
     output logic [  NUM_BANKS-1:0]                lookup_sched_aged_hits_o,
     output logic [  NUM_BANKS-1:0]                lookup_sched_aged_conflicts_o,
+    output logic [  NUM_BANKS-1:0]                lookup_sched_head_conflict_o,
     output logic                                  lookup_sched_read_ready_o,
-    output logic                                  lookup_sched_write_ready_o,
-    output logic                                  lookup_sched_read_aged_o,
-    output logic                                  lookup_sched_write_aged_o
+    output logic                                  lookup_sched_write_ready_o
 );
 
   // Per entry
@@ -84,6 +86,7 @@ module mch_sched_lookup
   logic [  NUM_BANKS-1:0] hits_s1;
   logic [  NUM_BANKS-1:0] aged_hits_s1;
   logic [  NUM_BANKS-1:0] aged_conflicts_s1;
+  logic [  NUM_BANKS-1:0] head_conflict_s1;
   logic [QUEUE_DEPTH-1:0] waiting;
 
   assign waiting = queue_lookup_ready_i & sched_lookup_eligible_i;
@@ -98,6 +101,7 @@ module mch_sched_lookup
     assign hits_s1[b] = |(here & waiting & hit_s1);
     assign aged_hits_s1[b] = |(here & waiting & queue_lookup_aged_i & hit_s1);
     assign aged_conflicts_s1[b] = |(here & waiting & queue_lookup_aged_i & open_s1 & ~hit_s1);
+    assign head_conflict_s1[b] = |(here & sched_lookup_head_i & open_s1 & ~hit_s1);
   end
 
   // Stage 2 registers
@@ -114,13 +118,13 @@ module mch_sched_lookup
       lookup_sched_act_slots_o      <= '0;
       lookup_sched_pre_slots_o      <= '0;
       lookup_sched_eligible_o       <= '0;
+      lookup_sched_head_o           <= '0;
       lookup_sched_hits_o           <= '0;
       lookup_sched_aged_hits_o      <= '0;
       lookup_sched_aged_conflicts_o <= '0;
+      lookup_sched_head_conflict_o  <= '0;
       lookup_sched_read_ready_o     <= 1'b0;
       lookup_sched_write_ready_o    <= 1'b0;
-      lookup_sched_read_aged_o      <= 1'b0;
-      lookup_sched_write_aged_o     <= 1'b0;
     end else if (sched_lookup_enable_i) begin
       lookup_sched_ready_o <= queue_lookup_ready_i;
       lookup_sched_write_o <= queue_lookup_write_i;
@@ -133,13 +137,13 @@ module mch_sched_lookup
       lookup_sched_act_slots_o <= act_slots_s1;
       lookup_sched_pre_slots_o <= pre_slots_s1;
       lookup_sched_eligible_o <= sched_lookup_eligible_i;
+      lookup_sched_head_o <= sched_lookup_head_i;
       lookup_sched_hits_o <= hits_s1;
       lookup_sched_aged_hits_o <= aged_hits_s1;
       lookup_sched_aged_conflicts_o <= aged_conflicts_s1;
+      lookup_sched_head_conflict_o <= head_conflict_s1;
       lookup_sched_read_ready_o <= |(queue_lookup_ready_i & ~queue_lookup_write_i);
       lookup_sched_write_ready_o <= |(queue_lookup_ready_i & queue_lookup_write_i);
-      lookup_sched_read_aged_o <= |(queue_lookup_ready_i & ~queue_lookup_write_i & queue_lookup_aged_i);
-      lookup_sched_write_aged_o <= |(queue_lookup_ready_i & queue_lookup_write_i & queue_lookup_aged_i);
     end
   end
 

@@ -1,9 +1,10 @@
 // Command scheduler of one subchannel in three stages. Stage 1 registers, for
-// every queue entry, its bank state and the slots the tracker allows. Stage 2
-// picks the oldest ready column command and, in parallel, a refresh or the
-// oldest ready ACT or PRE, places both in the four slots, and makes up for the
-// tracker being two cycles behind by masking and spacing against what it
-// placed in those cycles. Stage 3 drives the commands and updates the tracker.
+// every queue entry, its bank state and the slots the tracker allows, and
+// finds the entry of either queue that aged first. Stage 2 picks the oldest
+// ready column command and, in parallel, a refresh or the oldest ready ACT or
+// PRE, places both in the four slots, and makes up for the tracker being two
+// cycles behind by masking and spacing against what it placed in those
+// cycles. Stage 3 drives the commands and updates the tracker.
 module mch_scheduler
   import mch_pkg::*;
 #(
@@ -146,19 +147,101 @@ module mch_scheduler
     assign rq_dram_s1[i] = queue_sched_rd_cand_i[i].dram;
   end
 
+  // Stage 1: aging order across the queues
+  // Entries age in the order they came in, and each queue's older matrix
+  // orders its own. For each pair of a read and a write entry we keep a bit
+  // that says the read aged in an earlier cycle. It follows the aged flags
+  // until both are set and then holds. Aging in the same cycle counts as the
+  // write first.
+  logic [QUEUE_DEPTH-1:0]                  rq_aged_q;
+  logic [QUEUE_DEPTH-1:0]                  wq_aged_q;
+  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] rq_aged_first_q;
+  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] rq_aged_first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_aged_q <= '0;
+      wq_aged_q <= '0;
+    end else begin
+      if (rq_aged_q != rq_aged_s1) begin
+        rq_aged_q <= rq_aged_s1;
+      end
+      if (wq_aged_q != wq_aged_s1) begin
+        wq_aged_q <= wq_aged_s1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_aged_first_q <= '0;
+    end else begin
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        for (int j = 0; j < QUEUE_DEPTH; j++) begin
+          if (!(rq_aged_q[i] && wq_aged_q[j])) begin
+            rq_aged_first_q[i][j] <= rq_aged_q[i];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      rq_aged_first[i] = {QUEUE_DEPTH{rq_aged_q[i]}} & (~wq_aged_q | rq_aged_first_q[i]);
+    end
+  end
+
+  // Stage 1: oldest aged entry
+  // The head is the oldest aged ready entry of its queue that also aged
+  // before every aged ready entry of the other queue. A merge read at the
+  // head is served in read mode like a host read, since in write mode every
+  // WR would restart its write-to-read turnaround.
+  logic [QUEUE_DEPTH-1:0] rq_aged_ready_s1;
+  logic [QUEUE_DEPTH-1:0] wq_aged_ready_s1;
+  logic [QUEUE_DEPTH-1:0] rq_head_s1;
+  logic [QUEUE_DEPTH-1:0] wq_head_s1;
+  logic                   head_merge_s1;
+  logic                   head_read_s1;
+  logic                   head_write_s1;
+
+  assign rq_aged_ready_s1 = rq_ready_s1 & rq_aged_s1;
+  assign wq_aged_ready_s1 = wq_ready_s1 & wq_aged_s1;
+
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      rq_head_s1[i] = rq_aged_ready_s1[i]
+                      && !(|(queue_sched_rd_older_i[i] & rq_aged_ready_s1))
+                      && (&(rq_aged_first[i] | ~wq_aged_ready_s1));
+    end
+    for (int j = 0; j < QUEUE_DEPTH; j++) begin
+      logic [QUEUE_DEPTH-1:0] reads_first;
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        reads_first[i] = rq_aged_first[i][j];
+      end
+      wq_head_s1[j] = wq_aged_ready_s1[j]
+                      && !(|(queue_sched_wr_older_i[j] & wq_aged_ready_s1))
+                      && !(|(reads_first & rq_aged_ready_s1));
+    end
+  end
+
+  assign head_merge_s1 = |(wq_head_s1 & ~wq_write_s1);
+  assign head_read_s1  = (|rq_head_s1) || head_merge_s1;
+  assign head_write_s1 = !head_read_s1 && (|(wq_head_s1 & wq_write_s1));
+
   // Stage 1: entries of the next cycle's mode
   // The next mode comes from stage 2 registers alone, so it is known early
   // in the cycle and the lookups can filter on it. Merge reads keep a write
   // drain going when no WR can issue.
   logic                   run_s2;
-  logic                   write_mode_q;
+  logic                   drain_q;
   logic                   write_mode_next;
   logic                   write_mode_s1;
   logic                   mrd_in_write_mode_s1;
   logic [QUEUE_DEPTH-1:0] rq_eligible_s1;
   logic [QUEUE_DEPTH-1:0] wq_eligible_s1;
 
-  assign write_mode_s1 = run_s2 ? write_mode_next : write_mode_q;
+  assign write_mode_s1 = run_s2 ? write_mode_next : drain_q;
   assign mrd_in_write_mode_s1 = !(|(wq_ready_s1 & wq_write_s1));
   assign rq_eligible_s1 = {QUEUE_DEPTH{!write_mode_s1}};
   assign wq_eligible_s1 = write_mode_s1 ? (wq_write_s1 | {QUEUE_DEPTH{mrd_in_write_mode_s1}})
@@ -178,13 +261,13 @@ module mch_scheduler
   slots_t [QUEUE_DEPTH-1:0]                rq_act_slots_s2;
   slots_t [QUEUE_DEPTH-1:0]                rq_pre_slots_s2;
   logic   [QUEUE_DEPTH-1:0]                rq_eligible_s2;
+  logic   [QUEUE_DEPTH-1:0]                rq_head_s2;
   logic   [  NUM_BANKS-1:0]                rq_hits_s2;
   logic   [  NUM_BANKS-1:0]                rq_aged_hits_s2;
   logic   [  NUM_BANKS-1:0]                rq_aged_conflicts_s2;
+  logic   [  NUM_BANKS-1:0]                rq_head_conflict_s2;
   logic                                    rq_any_ready_s2;
   logic                                    rq_unused_write_ready_s2;
-  logic                                    rq_any_aged_s2;
-  logic                                    rq_unused_write_aged_s2;
 
   logic   [QUEUE_DEPTH-1:0]                wq_ready_s2;
   logic   [QUEUE_DEPTH-1:0]                wq_write_s2;
@@ -197,13 +280,13 @@ module mch_scheduler
   slots_t [QUEUE_DEPTH-1:0]                wq_act_slots_s2;
   slots_t [QUEUE_DEPTH-1:0]                wq_pre_slots_s2;
   logic   [QUEUE_DEPTH-1:0]                wq_eligible_s2;
+  logic   [QUEUE_DEPTH-1:0]                wq_head_s2;
   logic   [  NUM_BANKS-1:0]                wq_hits_s2;
   logic   [  NUM_BANKS-1:0]                wq_aged_hits_s2;
   logic   [  NUM_BANKS-1:0]                wq_aged_conflicts_s2;
+  logic   [  NUM_BANKS-1:0]                wq_head_conflict_s2;
   logic                                    mrd_any_ready_s2;
   logic                                    wr_any_ready_s2;
-  logic                                    mrd_any_aged_s2;
-  logic                                    wr_any_aged_s2;
 
   mch_sched_lookup #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
@@ -216,6 +299,7 @@ module mch_scheduler
       .queue_lookup_aged_i           (rq_aged_s1),
       .queue_lookup_dram_i           (rq_dram_s1),
       .sched_lookup_eligible_i       (rq_eligible_s1),
+      .sched_lookup_head_i           (rq_head_s1),
       .sched_lookup_last_group_i     (last_group_q),
       .track_lookup_open_i           (track_open),
       .track_lookup_row_i            (track_row),
@@ -237,13 +321,13 @@ module mch_scheduler
       .lookup_sched_act_slots_o      (rq_act_slots_s2),
       .lookup_sched_pre_slots_o      (rq_pre_slots_s2),
       .lookup_sched_eligible_o       (rq_eligible_s2),
+      .lookup_sched_head_o           (rq_head_s2),
       .lookup_sched_hits_o           (rq_hits_s2),
       .lookup_sched_aged_hits_o      (rq_aged_hits_s2),
       .lookup_sched_aged_conflicts_o (rq_aged_conflicts_s2),
+      .lookup_sched_head_conflict_o  (rq_head_conflict_s2),
       .lookup_sched_read_ready_o     (rq_any_ready_s2),
-      .lookup_sched_write_ready_o    (rq_unused_write_ready_s2),
-      .lookup_sched_read_aged_o      (rq_any_aged_s2),
-      .lookup_sched_write_aged_o     (rq_unused_write_aged_s2)
+      .lookup_sched_write_ready_o    (rq_unused_write_ready_s2)
   );
 
   mch_sched_lookup #(
@@ -257,6 +341,7 @@ module mch_scheduler
       .queue_lookup_aged_i           (wq_aged_s1),
       .queue_lookup_dram_i           (wq_dram_s1),
       .sched_lookup_eligible_i       (wq_eligible_s1),
+      .sched_lookup_head_i           (wq_head_s1),
       .sched_lookup_last_group_i     (last_group_q),
       .track_lookup_open_i           (track_open),
       .track_lookup_row_i            (track_row),
@@ -278,13 +363,13 @@ module mch_scheduler
       .lookup_sched_act_slots_o      (wq_act_slots_s2),
       .lookup_sched_pre_slots_o      (wq_pre_slots_s2),
       .lookup_sched_eligible_o       (wq_eligible_s2),
+      .lookup_sched_head_o           (wq_head_s2),
       .lookup_sched_hits_o           (wq_hits_s2),
       .lookup_sched_aged_hits_o      (wq_aged_hits_s2),
       .lookup_sched_aged_conflicts_o (wq_aged_conflicts_s2),
+      .lookup_sched_head_conflict_o  (wq_head_conflict_s2),
       .lookup_sched_read_ready_o     (mrd_any_ready_s2),
-      .lookup_sched_write_ready_o    (wr_any_ready_s2),
-      .lookup_sched_read_aged_o      (mrd_any_aged_s2),
-      .lookup_sched_write_aged_o     (wr_any_aged_s2)
+      .lookup_sched_write_ready_o    (wr_any_ready_s2)
   );
 
   // Stage 1: refresh
@@ -317,6 +402,9 @@ module mch_scheduler
   slots_t       [          2:0] faw_slots_s2;
   logic         [     QIDX_W:0] rd_count_s2;
   logic         [     QIDX_W:0] wr_count_s2;
+  logic                         head_merge_s2;
+  logic                         head_read_s2;
+  logic                         head_write_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -328,27 +416,33 @@ module mch_scheduler
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_s2       <= '0;
-      ref_close_s2 <= 1'b0;
-      ref_slots_s2 <= '0;
-      ret_free_s2  <= '0;
-      faw_slots_s2 <= '0;
-      rd_count_s2  <= '0;
-      wr_count_s2  <= '0;
+      ref_s2        <= '0;
+      ref_close_s2  <= 1'b0;
+      ref_slots_s2  <= '0;
+      ret_free_s2   <= '0;
+      faw_slots_s2  <= '0;
+      rd_count_s2   <= '0;
+      wr_count_s2   <= '0;
+      head_merge_s2 <= 1'b0;
+      head_read_s2  <= 1'b0;
+      head_write_s2 <= 1'b0;
     end else if (phy_sched_init_done_i) begin
-      ref_s2       <= ref_sched_req_i;
-      ref_close_s2 <= ref_close_s1;
-      ref_slots_s2 <= ref_close_s1 ? ref_close_slots_s1 : ref_refresh_slots_s1;
-      ret_free_s2  <= rdp_sched_ret_free_i;
-      faw_slots_s2 <= track_faw_slots;
-      rd_count_s2  <= queue_sched_rd_count_i;
-      wr_count_s2  <= queue_sched_wr_count_i;
+      ref_s2        <= ref_sched_req_i;
+      ref_close_s2  <= ref_close_s1;
+      ref_slots_s2  <= ref_close_s1 ? ref_close_slots_s1 : ref_refresh_slots_s1;
+      ret_free_s2   <= rdp_sched_ret_free_i;
+      faw_slots_s2  <= track_faw_slots;
+      rd_count_s2   <= queue_sched_rd_count_i;
+      wr_count_s2   <= queue_sched_wr_count_i;
+      head_merge_s2 <= head_merge_s1;
+      head_read_s2  <= head_read_s1;
+      head_write_s2 <= head_write_s1;
     end
   end
 
   logic unused_config;
   assign unused_config = ^{regs_sched_cfg_i.age_cap, rq_unused_write_s2, rq_unused_write_ready_s2,
-                           rq_unused_write_aged_s2, track_unused_mrw_slots};
+                           track_unused_mrw_slots};
 
   // Stage 2: commands in flight
   logic   [  NUM_BANKS-1:0] busy_any;
@@ -423,6 +517,7 @@ module mch_scheduler
   logic [NUM_BANKS-1:0] aged_hits_waiting;
   logic [NUM_BANKS-1:0] aged_conflicts;
   logic [NUM_BANKS-1:0] aged_closing;
+  logic [NUM_BANKS-1:0] head_closing;
   logic [NUM_BANKS-1:0] col_blocked;
   logic [NUM_BANKS-1:0] page_blocked;
 
@@ -432,13 +527,16 @@ module mch_scheduler
   assign aged_conflicts = rq_aged_conflicts_s2 | wq_aged_conflicts_s2;
 
   // Aged hits go before aged conflicts. Otherwise two aged entries to
-  // different rows of one bank keep closing each other's row.
+  // different rows of one bank keep closing each other's row. The head is
+  // the exception, and its bank is closed even with aged hits waiting, which
+  // bounds its wait by one row miss.
   assign aged_closing = aged_conflicts & ~aged_hits_waiting;
+  assign head_closing = rq_head_conflict_s2 | wq_head_conflict_s2;
 
   // A forced refresh and an aged conflict both stop column commands to the
   // banks they must close. Each RD restarts tRTP, so a stream of row hits
   // would otherwise hold the PRE off for good.
-  assign col_blocked = (ref_s2.force_now ? ref_banks : '0) | aged_closing;
+  assign col_blocked = (ref_s2.force_now ? ref_banks : '0) | aged_closing | head_closing;
   assign page_blocked = ref_banks;
 
   // Stage 2: column candidates
@@ -470,6 +568,12 @@ module mch_scheduler
     end
   end
 
+  // While a merge read is at the head, aged host reads lose their class so
+  // that ties between the queues go to the merge read.
+  logic [QUEUE_DEPTH-1:0] rq_pick_aged;
+
+  assign rq_pick_aged = rq_aged_s2 & {QUEUE_DEPTH{!head_merge_s2}};
+
   logic [QUEUE_DEPTH-1:0] rq_col_grant;
   logic                   rq_col_valid;
   logic [            1:0] rq_col_class;
@@ -481,7 +585,7 @@ module mch_scheduler
       .N(QUEUE_DEPTH)
   ) u_rq_col_pick (
       .candidate_i  (rq_col_candidate),
-      .aged_i       (rq_aged_s2),
+      .aged_i       (rq_pick_aged),
       .preferred_i  (rq_new_group_s2),
       .older_i      (queue_sched_rd_older_i),
       .grant_o      (rq_col_grant),
@@ -565,7 +669,7 @@ module mch_scheduler
 
   // Stage 2: ACT and PRE candidates
   // A row conflict is closed only once no hit to its bank is waiting, or no
-  // aged hit if the conflicting entry is aged.
+  // aged hit if the conflicting entry is aged, or at once for the head.
   logic [QUEUE_DEPTH-1:0] rq_page_candidate;
   logic [QUEUE_DEPTH-1:0] wq_page_candidate;
 
@@ -589,7 +693,8 @@ module mch_scheduler
       rq_act = !rq_open_s2[i] && act_allowed && rq_act_slots_s2[i][LAST_TWO_SLOT_START]
                && rq_act_fits[i];
       rq_pre = rq_open_s2[i] && !rq_hit_s2[i] && rq_pre_slots_s2[i][LAST_SLOT]
-               && (!hits_waiting[rq_bank] || (rq_aged_s2[i] && !aged_hits_waiting[rq_bank]));
+               && (!hits_waiting[rq_bank] || (rq_aged_s2[i] && !aged_hits_waiting[rq_bank])
+                   || rq_head_s2[i]);
       rq_page_candidate[i] = run_s2 && rq_eligible_s2[i] && rq_ready_s2[i] && !rq_picked[i]
                              && !rq_page_busy[i] && !page_blocked[rq_bank] && (rq_act || rq_pre);
       rq_page_fit[i] = fit_around(
@@ -601,7 +706,8 @@ module mch_scheduler
       wq_act = !wq_open_s2[i] && act_allowed && wq_act_slots_s2[i][LAST_TWO_SLOT_START]
                && wq_act_fits[i];
       wq_pre = wq_open_s2[i] && !wq_hit_s2[i] && wq_pre_slots_s2[i][LAST_SLOT]
-               && (!hits_waiting[wq_bank] || (wq_aged_s2[i] && !aged_hits_waiting[wq_bank]));
+               && (!hits_waiting[wq_bank] || (wq_aged_s2[i] && !aged_hits_waiting[wq_bank])
+                   || wq_head_s2[i]);
       wq_page_candidate[i] = run_s2 && wq_eligible_s2[i] && wq_ready_s2[i] && !wq_picked[i]
                              && !wq_page_busy[i] && !page_blocked[wq_bank] && (wq_act || wq_pre);
       wq_page_fit[i] = fit_around(
@@ -623,7 +729,7 @@ module mch_scheduler
       .N(QUEUE_DEPTH)
   ) u_rq_page_pick (
       .candidate_i  (rq_page_candidate),
-      .aged_i       (rq_aged_s2),
+      .aged_i       (rq_pick_aged),
       .preferred_i  ('0),
       .older_i      (queue_sched_rd_older_i),
       .grant_o      (rq_page_grant),
@@ -773,37 +879,37 @@ module mch_scheduler
   end
 
   // Stage 2: read and write mode
-  // Aged entries decide first, then a side with nothing ready gives way, and
-  // last the watermarks switch with hysteresis.
+  // The register holds the write drain. A read or merge read at the head
+  // ends it, then a side with nothing ready gives way, and last the
+  // watermarks switch with hysteresis. A WR at the head only interrupts read
+  // mode, so reads resume after it instead of a drain down to LOW.
   logic read_side_ready;
-  logic read_side_aged;
+  logic drain_next;
 
   assign read_side_ready = rq_any_ready_s2 || mrd_any_ready_s2;
-  assign read_side_aged  = rq_any_aged_s2 || mrd_any_aged_s2;
 
   always_comb begin
-    write_mode_next = write_mode_q;
-    if (read_side_aged && !wr_any_aged_s2) begin
-      write_mode_next = 1'b0;
-    end else if (wr_any_aged_s2 && !read_side_aged) begin
-      write_mode_next = 1'b1;
-    end else if (!write_mode_q && !read_side_ready && wr_any_ready_s2) begin
-      write_mode_next = 1'b1;
-    end else if (write_mode_q && !wr_any_ready_s2 && !mrd_any_ready_s2 && (rd_count_s2 != '0)) begin
-      write_mode_next = 1'b0;
-    end else if (!write_mode_q && wr_any_ready_s2
-                 && (wr_count_s2 >= regs_sched_cfg_i.wr_high)) begin
-      write_mode_next = 1'b1;
-    end else if (write_mode_q && read_side_ready && (wr_count_s2 <= regs_sched_cfg_i.wr_low)) begin
-      write_mode_next = 1'b0;
+    drain_next = drain_q;
+    if (head_read_s2) begin
+      drain_next = 1'b0;
+    end else if (!drain_q && !read_side_ready && wr_any_ready_s2) begin
+      drain_next = 1'b1;
+    end else if (drain_q && !wr_any_ready_s2 && !mrd_any_ready_s2 && (rd_count_s2 != '0)) begin
+      drain_next = 1'b0;
+    end else if (!drain_q && wr_any_ready_s2 && (wr_count_s2 >= regs_sched_cfg_i.wr_high)) begin
+      drain_next = 1'b1;
+    end else if (drain_q && read_side_ready && (wr_count_s2 <= regs_sched_cfg_i.wr_low)) begin
+      drain_next = 1'b0;
     end
   end
 
+  assign write_mode_next = drain_next || head_write_s2;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_mode_q <= 1'b0;
-    end else if (run_s2 && (write_mode_q != write_mode_next)) begin
-      write_mode_q <= write_mode_next;
+      drain_q <= 1'b0;
+    end else if (run_s2 && (drain_q != drain_next)) begin
+      drain_q <= drain_next;
     end
   end
 

@@ -536,6 +536,132 @@ module mch_scheduler_chk
       $past(ref_sched_req_i, 2), other.cmd.bank
   ));
 
+  // Aged entries in the order they aged
+  // The head is the ready entry of either queue that aged first, and it must
+  // be sent within one row miss behind a write, turnarounds and tFAW included,
+  // plus the pipeline. The count starts again while init, a refresh and its
+  // tRFC, or a full read return buffer hold the scheduler. Entries that aged
+  // in the same cycle may go in any order.
+  localparam longint HEAD_PIPELINE = 16;
+
+  longint                   rd_aged_at  [QUEUE_DEPTH];
+  longint                   wq_aged_at  [QUEUE_DEPTH];
+  longint                   rd_stamp    [QUEUE_DEPTH];
+  longint                   wq_stamp    [QUEUE_DEPTH];
+  logic   [QUEUE_DEPTH-1:0] rd_aged;
+  logic   [QUEUE_DEPTH-1:0] wq_aged;
+  logic   [QUEUE_DEPTH-1:0] rd_aged_d1;
+  logic   [QUEUE_DEPTH-1:0] wq_aged_d1;
+  logic   [QUEUE_DEPTH-1:0] rd_waiting;
+  logic   [QUEUE_DEPTH-1:0] wq_waiting;
+  logic                     head_valid;
+  longint                   head_at;
+  longint                   head_at_q;
+  logic                     head_issued;
+  logic                     head_held;
+  longint                   head_limit;
+  longint                   head_wait_q;
+
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_aged
+    assign rd_aged[i] = queue_sched_rd_cand_i[i].aged;
+    assign wq_aged[i] = queue_sched_wr_cand_i[i].ready ? queue_sched_wr_cand_i[i].aged
+                                                       : queue_sched_mrd_cand_i[i].aged;
+    assign rd_waiting[i] = rd_aged[i] && rd_ready[i] && !rd_issued_q[i];
+    assign wq_waiting[i] = wq_aged[i] && ((wr_ready[i] && !wr_issued_q[i])
+                                          || (mrd_ready[i] && !mrd_issued_q[i]));
+    // An entry that ages in this cycle carries the current cycle
+    assign rd_stamp[i] = (rd_aged[i] && !rd_aged_d1[i]) ? cycle_q : rd_aged_at[i];
+    assign wq_stamp[i] = (wq_aged[i] && !wq_aged_d1[i]) ? cycle_q : wq_aged_at[i];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_aged_d1 <= '0;
+      wq_aged_d1 <= '0;
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        rd_aged_at[i] <= 0;
+        wq_aged_at[i] <= 0;
+      end
+    end else begin
+      rd_aged_d1 <= rd_aged;
+      wq_aged_d1 <= wq_aged;
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        if (rd_aged[i] && !rd_aged_d1[i]) begin
+          rd_aged_at[i] <= cycle_q;
+        end
+        if (wq_aged[i] && !wq_aged_d1[i]) begin
+          wq_aged_at[i] <= cycle_q;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    head_valid = 1'b0;
+    head_at    = 0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (rd_waiting[i] && (!head_valid || (rd_stamp[i] < head_at))) begin
+        head_valid = 1'b1;
+        head_at    = rd_stamp[i];
+      end
+      if (wq_waiting[i] && (!head_valid || (wq_stamp[i] < head_at))) begin
+        head_valid = 1'b1;
+        head_at    = wq_stamp[i];
+      end
+    end
+  end
+
+  always_comb begin
+    int index;
+    index = int'(sched_queue_issue_o.index);
+    head_issued = 1'b0;
+    if (sched_queue_issue_o.valid && (index < QUEUE_DEPTH)) begin
+      if (sched_queue_issue_o.src == SRC_RQ) begin
+        head_issued = rd_waiting[index] && (rd_stamp[index] == head_at);
+      end else begin
+        head_issued = wq_waiting[index] && (wq_stamp[index] == head_at);
+      end
+    end
+  end
+
+  logic   refresh_recovery;
+  longint refab_until;
+  longint refsb_until;
+
+  assign refab_until = last_refab + delay(regs_sched_timing_i.t_rfc);
+  assign refsb_until = last_refsb + delay(regs_sched_timing_i.t_rfcsb);
+  assign refresh_recovery = 4 * cycle_q < latest(refab_until, refsb_until);
+  assign head_held = !phy_sched_init_done_i || ref_sched_req_i.valid || refresh_recovery
+                     || (rdp_sched_ret_free_i == '0);
+
+  always_comb begin
+    longint chain;
+    chain = delay(regs_sched_timing_i.t_ras) + delay(regs_sched_timing_i.t_rp);
+    chain += delay(regs_sched_timing_i.t_rcd) + delay(regs_sched_timing_i.t_cwl);
+    chain += BURST_CLOCKS + delay(regs_sched_timing_i.t_wr);
+    chain += delay(regs_sched_timing_i.t_wtr_l) + delay(regs_sched_timing_i.t_rtw);
+    chain += delay(regs_sched_timing_i.t_faw);
+    head_limit = HEAD_PIPELINE + (chain + 3) / 4;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_at_q   <= 0;
+      head_wait_q <= 0;
+    end else begin
+      head_at_q <= head_at;
+      if (!head_valid || head_held || head_issued || (head_at != head_at_q)) begin
+        head_wait_q <= 0;
+      end else begin
+        head_wait_q <= head_wait_q + 1;
+      end
+    end
+  end
+
+  a_aged_head_served :
+  assert property (@(posedge clk) disable iff (!rst_n) head_wait_q <= head_limit)
+  else $error("an aged entry waited %0d cycles at the head, limit %0d", head_wait_q, head_limit);
+
 endmodule
 
 bind mch_scheduler mch_scheduler_chk #(.QUEUE_DEPTH(QUEUE_DEPTH)) u_chk (.*);
