@@ -442,20 +442,54 @@ uncorrectable and leaves with POISON. With a chip marked failed in
 second syndrome checks the result, so any error in a second chip of a
 codeword makes the line uncorrectable.
 
-A poisoned line is written with all data symbols zero and the check symbols
-of codeword *k* replaced by the pair given in the poison table below. The
-pairs were chosen so that a poisoned line stays uncorrectable with any one
-chip stuck at 0 or 1, with or without a failed chip.
+A poisoned line is written as a fixed pattern. Codeword *k* holds the symbols
+of row *k* of the poison table on chips 0, 8 and 9, and zero on chips 1 to 7.
+No pattern with all data symbols zero can work, because a check chip stuck at
+zero would turn it into a single error on the other check chip. The rows were
+chosen by an exhaustive search so that a poisoned line stays uncorrectable with
+any one chip stuck at 0x00 or 0xFF, with or without a failed chip. A line whose
+syndromes all equal those of the pattern is reported as poisoned, with or
+without a failed chip, and leaves with POISON like any uncorrectable line.
 
 .. list-table:: Poison table
    :header-rows: 1
 
    * - Codeword
+     - Chip 0
      - Chip 8
      - Chip 9
-   * - 0 to 7
-     - see below
-     - see below
+   * - 0
+     - 0x01
+     - 0x01
+     - 0x01
+   * - 1
+     - 0x02
+     - 0x02
+     - 0x11
+   * - 2
+     - 0x01
+     - 0x01
+     - 0x18
+   * - 3
+     - 0x02
+     - 0x02
+     - 0x23
+   * - 4
+     - 0x01
+     - 0x01
+     - 0x16
+   * - 5
+     - 0x02
+     - 0x02
+     - 0x3B
+   * - 6
+     - 0x01
+     - 0x01
+     - 0x08
+   * - 7
+     - 0x02
+     - 0x02
+     - 0x2C
 
 Initialization
 ~~~~~~~~~~~~~~
