@@ -1,0 +1,194 @@
+#!/usr/bin/env python3
+"""Write rtl/mch_rs_tables_pkg.sv, the constant tables of the RS(10,8) chipkill code."""
+import argparse
+import pathlib
+
+import galois
+import numpy as np
+
+N_SYMBOLS = 10
+N_DATA = 8
+N_CODEWORDS = 8
+STUCK_VALUES = (0x00, 0xFF)
+
+rs = galois.ReedSolomon(255, 253)
+GF = rs.field
+assert GF.irreducible_poly == galois.Poly.Int(0x11D)
+assert int(GF.primitive_element) == 2
+assert rs.c == 1
+assert rs.generator_poly == galois.Poly([1, 6, 8], field=GF)
+
+ALPHA = GF.primitive_element
+EXP = [int(ALPHA**i) for i in range(255)]
+LOG = [0] * 256
+for power, value in enumerate(EXP):
+    LOG[value] = power
+
+
+def mul(a, b):
+    if a == 0 or b == 0:
+        return 0
+    return EXP[(LOG[a] + LOG[b]) % 255]
+
+
+def syndromes(word):
+    """S1, S2 of a 10-symbol word, symbol i being the coefficient of x^(9-i)."""
+    s1 = s2 = 0
+    for i, symbol in enumerate(word):
+        s1 ^= mul(symbol, EXP[(9 - i) % 255])
+        s2 ^= mul(symbol, EXP[(2 * (9 - i)) % 255])
+    return s1, s2
+
+
+# Syndrome of value e on chip i, packed as S1 << 8 | S2. The code is linear,
+# so a word's syndrome is the XOR of these.
+CONTRIBUTION = [[(lambda s: s[0] << 8 | s[1])(syndromes([e if j == i else 0 for j in range(N_SYMBOLS)]))
+                 for e in range(256)] for i in range(N_SYMBOLS)]
+
+# Syndromes that the decoder accepts: none, or one error on one chip. A word
+# outside this set fails single-chip correction and every erasure check.
+SINGLE = bytearray(1 << 16)
+for chip in range(N_SYMBOLS):
+    for value in range(256):
+        SINGLE[CONTRIBUTION[chip][value]] = 1
+
+
+def packed_syndrome(word):
+    result = 0
+    for chip, symbol in enumerate(word):
+        result ^= CONTRIBUTION[chip][symbol]
+    return result
+
+
+def decodable_stuck(word, chip, value):
+    change = CONTRIBUTION[chip][value ^ word[chip]]
+    return SINGLE[packed_syndrome(word) ^ change] == 1
+
+
+def bad_stuck_values(word):
+    """Per chip, the stuck values that leave this codeword decodable."""
+    syndrome = packed_syndrome(word)
+    return [{v for v in range(256) if SINGLE[syndrome ^ CONTRIBUTION[chip][v ^ word[chip]]]}
+            for chip in range(N_SYMBOLS)]
+
+
+def search_poison():
+    """Poison codewords (P0 on chip 0, P8 and P9 on the check chips, the rest zero).
+
+    Every codeword must be undecodable as stored and with any chip stuck at 0x00
+    or 0xFF, and neighbouring codewords may not share a stuck value that
+    leaves both decodable, so a chip stuck at any constant still leaves at
+    least four undecodable codewords.
+    """
+    words = []
+    previous_bad = [set() for _ in range(N_SYMBOLS)]
+    previous_p0 = None
+    for _ in range(N_CODEWORDS):
+        found = None
+        for p0 in range(1, 256):
+            # With P0 alone on chip 0, one value of a stuck chip 8 makes any
+            # two codewords with equal P0 decodable, so P0 must change.
+            if p0 == previous_p0:
+                continue
+            for p8 in range(256):
+                for p9 in range(256):
+                    word = [p0] + [0] * (N_DATA - 1) + [p8, p9]
+                    if SINGLE[packed_syndrome(word)] or word in words:
+                        continue
+                    if any(decodable_stuck(word, c, v) for c in range(N_SYMBOLS) for v in STUCK_VALUES):
+                        continue
+                    bad = bad_stuck_values(word)
+                    if any(b & p for b, p in zip(bad, previous_bad)):
+                        continue
+                    found = word
+                    break
+                if found:
+                    break
+            if found:
+                break
+        assert found, "no poison codeword found"
+        words.append(found)
+        previous_bad = bad_stuck_values(found)
+        previous_p0 = found[0]
+    return words
+
+
+def check_with_galois(words):
+    """Encoder agrees with galois, and galois fails to decode every poison case."""
+    rng = np.random.default_rng(1)
+    for _ in range(64):
+        message = GF(rng.integers(0, 256, N_DATA))
+        codeword = [int(x) for x in rs.encode(message)]
+        assert packed_syndrome(codeword) == 0
+    for word in words:
+        cases = [list(word)]
+        for chip in range(N_SYMBOLS):
+            for value in STUCK_VALUES:
+                read = list(word)
+                read[chip] = value
+                cases.append(read)
+        for read in cases:
+            _, errors = rs.decode(GF(read), errors=True)
+            assert errors == -1, f"galois decodes poison case {read}"
+
+
+def sv_list(values):
+    return ",\n".join(f"      8'h{v:02x}" for v in values)
+
+
+def render(words):
+    encoder_log = []
+    for i in range(N_DATA):
+        unit = GF([1 if j == i else 0 for j in range(N_DATA)])
+        checks = [int(x) for x in rs.encode(unit)[N_DATA:]]
+        assert all(checks), "parity coefficient of zero"
+        encoder_log.append([LOG[c] for c in checks])
+    poison_syndromes = [syndromes(w) for w in words]
+
+    out = []
+    out.append("// Generated by scripts/gen_rs_tables.py from galois.ReedSolomon(255, 253). Do not edit.")
+    out.append("package mch_rs_tables_pkg;")
+    out.append("")
+    out.append("  localparam int GF_ORDER = 255;")
+    out.append("")
+    out.append("  // alpha^i")
+    out.append("  localparam logic [7:0] GF_EXP[GF_ORDER] = '{")
+    out.append(sv_list(EXP))
+    out.append("  };")
+    out.append("")
+    out.append("  // log_alpha of the check symbols (P8, P9) of a unit message on data chip i")
+    out.append("  localparam logic [7:0] ENC_CHECK_LOG[8][2] = '{")
+    rows = [f"      '{{8'd{a}, 8'd{b}}}" for a, b in encoder_log]
+    out.append(",\n".join(rows))
+    out.append("  };")
+    out.append("")
+    out.append("  // Poisoned line, codeword k, chips 0 to 9")
+    out.append("  localparam logic [7:0] POISON_WORD[8][10] = '{")
+    rows = ["      '{" + ", ".join(f"8'h{v:02x}" for v in w) + "}" for w in words]
+    out.append(",\n".join(rows))
+    out.append("  };")
+    out.append("")
+    out.append("  // (S1, S2) of each poison codeword")
+    out.append("  localparam logic [7:0] POISON_SYNDROME[8][2] = '{")
+    rows = [f"      '{{8'h{a:02x}, 8'h{b:02x}}}" for a, b in poison_syndromes]
+    out.append(",\n".join(rows))
+    out.append("  };")
+    out.append("")
+    out.append("endpackage")
+    return "\n".join(out) + "\n"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    root = pathlib.Path(__file__).resolve().parent.parent
+    parser.add_argument("--out", type=pathlib.Path, default=root / "rtl" / "mch_rs_tables_pkg.sv")
+    args = parser.parse_args()
+    words = search_poison()
+    check_with_galois(words)
+    args.out.write_text(render(words))
+    for k, word in enumerate(words):
+        print(f"codeword {k}: P0 {word[0]:02x}  P8 {word[8]:02x}  P9 {word[9]:02x}")
+
+
+if __name__ == "__main__":
+    main()
