@@ -1,0 +1,163 @@
+// Checker for mch_read_return
+module mch_read_return_chk
+  import mch_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input mch_dec_half_t  dec_ret_half_i,
+    input mch_ret_alloc_t queue_ret_alloc_i,
+    input logic           retire_read,
+    input mch_retire_t    phy_ret_retire_i,
+
+    input mch_fwd_req_t                  queue_ret_fwd_req_i,
+    input logic                          ret_queue_fwd_ready_o,
+    input mch_wbuf_idx_t                 ret_wrp_fwd_rd_o,
+    input logic                          wrp_ret_fwd_rd_ready_i,
+    input mch_fwd_line_t                 wrp_ret_fwd_line_i,
+    input logic                          fwd_commit,
+    input logic          [          1:0] fwd_pending_q,
+    input logic                          claim_valid_q,
+    input logic          [RET_IDX_W-1:0] claim_slot_q,
+
+    input logic [RET_SLOTS-1:0] ret_sched_free_o,
+    input logic [RET_SLOTS-1:0] busy,
+    input logic [RET_SLOTS-1:0] pick_grant,
+    input logic [RET_SLOTS-1:0] ready_slots,
+
+    input logic rsp_inflight_q,
+    input logic rsp_push_ready,
+    input logic merge_inflight_q,
+    input logic merge_push_ready,
+
+    input mch_merge_line_t              ret_wrp_merge_line_o,
+    input logic                         wrp_ret_merge_ready_i,
+    input logic                         ret_rsp_valid_o,
+    input mch_rsp_t                     ret_rsp_o,
+    input logic            [LINE_W-1:0] ret_rsp_line_o,
+    input logic                         rsp_ret_ready_i
+);
+
+  logic [RET_SLOTS-1:0] free_d1_q;
+  logic [RET_SLOTS-1:0] free_d2_q;
+  logic [RET_SLOTS-1:0] free_d3_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_d1_q <= '0;
+      free_d2_q <= '0;
+      free_d3_q <= '0;
+    end else begin
+      free_d1_q <= ret_sched_free_o;
+      free_d2_q <= free_d1_q;
+      free_d3_q <= free_d2_q;
+    end
+  end
+
+  // Allocation
+  alloc_to_idle_slot_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_ret_alloc_i.valid |-> !busy[queue_ret_alloc_i.slot]);
+
+  alloc_seen_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_ret_alloc_i.valid
+    |-> free_d1_q[queue_ret_alloc_i.slot] || free_d2_q[queue_ret_alloc_i.slot]);
+
+  alloc_kind_from_dram_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_ret_alloc_i.valid |-> queue_ret_alloc_i.kind != RET_FORWARD);
+
+  // Forwards
+  fwd_read_after_hiding_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ret_wrp_fwd_rd_o.valid
+    |-> claim_valid_q && !busy[claim_slot_q] && !ret_sched_free_o[claim_slot_q]
+        && !free_d1_q[claim_slot_q] && !free_d2_q[claim_slot_q] && !free_d3_q[claim_slot_q]);
+
+  fwd_read_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ret_wrp_fwd_rd_o.valid && !wrp_ret_fwd_rd_ready_i
+    |=> ret_wrp_fwd_rd_o.valid && $stable(
+      ret_wrp_fwd_rd_o
+  ));
+
+  fwd_request_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_ret_fwd_req_i.valid && !ret_queue_fwd_ready_o
+    |=> queue_ret_fwd_req_i.valid && $stable(
+      queue_ret_fwd_req_i
+  ));
+
+  fwd_line_next_cycle_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> wrp_ret_fwd_line_i.valid == $past(
+      fwd_commit
+  ));
+
+  fwd_line_not_overrun_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wrp_ret_fwd_line_i.valid |-> fwd_pending_q == '0);
+
+  // Decoder writes and retirement
+  decoder_writes_read_slot_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_ret_half_i.valid |-> busy[dec_ret_half_i.ret_slot]);
+
+  retire_names_read_slot_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire_read |-> busy[phy_ret_retire_i.ret_slot]);
+
+  // Consumption, against retirements tracked here
+  logic [RET_SLOTS-1:0] retired_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retired_q <= '0;
+    end else begin
+      for (int s = 0; s < RET_SLOTS; s++) begin
+        if (queue_ret_alloc_i.valid && queue_ret_alloc_i.slot == RET_IDX_W'(s)) begin
+          retired_q[s] <= 1'b0;
+        end else if (fwd_commit && claim_slot_q == RET_IDX_W'(s)) begin
+          retired_q[s] <= 1'b1;
+        end else if (retire_read && phy_ret_retire_i.ret_slot == RET_IDX_W'(s)) begin
+          retired_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  consume_after_retire_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (pick_grant & ~retired_q) == '0);
+
+  consume_only_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (pick_grant & ~ready_slots) == '0);
+
+  consume_one_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_grant));
+
+  free_means_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (ret_sched_free_o & busy) == '0);
+
+  output_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rsp_inflight_q |-> rsp_push_ready) and (merge_inflight_q |-> merge_push_ready));
+
+  rsp_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ret_rsp_valid_o && !rsp_ret_ready_i
+    |=> ret_rsp_valid_o && $stable(
+      ret_rsp_o
+  ) && $stable(
+      ret_rsp_line_o
+  ));
+
+  merge_line_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ret_wrp_merge_line_o.valid && !wrp_ret_merge_ready_i
+    |=> ret_wrp_merge_line_o.valid && $stable(
+      ret_wrp_merge_line_o
+  ));
+
+endmodule
+
+bind mch_read_return mch_read_return_chk u_chk (.*);

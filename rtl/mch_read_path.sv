@@ -1,0 +1,78 @@
+// Read path of one subchannel: syndromes, chipkill decoder and read return buffer
+module mch_read_path
+  import mch_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input mch_failed_chip_t regs_rdp_failed_chip_i,
+    input mch_rd_half_t     phy_rdp_half_i,
+    input mch_retire_t      phy_rdp_retire_i,
+    input mch_ret_alloc_t   queue_rdp_ret_alloc_i,
+
+    input  mch_fwd_req_t  queue_rdp_fwd_req_i,
+    output logic          rdp_queue_fwd_ready_o,
+    output mch_fwd_done_t rdp_queue_fwd_done_o,
+
+    output logic [RET_SLOTS-1:0] rdp_sched_ret_free_o,
+
+    output mch_merge_line_t rdp_wrp_merge_line_o,
+    input  logic            wrp_rdp_merge_ready_i,
+    output mch_wbuf_idx_t   rdp_wrp_fwd_rd_o,
+    input  logic            wrp_rdp_fwd_rd_ready_i,
+    input  mch_fwd_line_t   wrp_rdp_fwd_line_i,
+
+    output logic                  rdp_rsp_valid_o,
+    output mch_rsp_t              rdp_rsp_o,
+    output logic     [LINE_W-1:0] rdp_rsp_line_o,
+    input  logic                  rsp_rdp_ready_i
+);
+
+  mch_rd_half_t       syn_dec_half;
+  mch_half_syndrome_t syn_dec_syndrome;
+  mch_dec_half_t      dec_ret_half;
+  logic               phy_ret_arrive;
+
+  assign phy_ret_arrive = phy_rdp_half_i.valid && !phy_rdp_half_i.half;
+
+  mch_rs_syndrome u_rs_syndrome (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .phy_syn_half_i    (phy_rdp_half_i),
+      .syn_dec_half_o    (syn_dec_half),
+      .syn_dec_syndrome_o(syn_dec_syndrome)
+  );
+
+  mch_rs_decoder u_rs_decoder (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .regs_dec_failed_chip_i(regs_rdp_failed_chip_i),
+      .syn_dec_half_i        (syn_dec_half),
+      .syn_dec_syndrome_i    (syn_dec_syndrome),
+      .dec_ret_half_o        (dec_ret_half)
+  );
+
+  mch_read_return u_read_return (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .phy_ret_arrive_i      (phy_ret_arrive),
+      .phy_ret_arrive_slot_i (phy_rdp_half_i.ret_slot),
+      .dec_ret_half_i        (dec_ret_half),
+      .phy_ret_retire_i      (phy_rdp_retire_i),
+      .queue_ret_alloc_i     (queue_rdp_ret_alloc_i),
+      .queue_ret_fwd_req_i   (queue_rdp_fwd_req_i),
+      .ret_queue_fwd_ready_o (rdp_queue_fwd_ready_o),
+      .ret_queue_fwd_done_o  (rdp_queue_fwd_done_o),
+      .ret_wrp_fwd_rd_o      (rdp_wrp_fwd_rd_o),
+      .wrp_ret_fwd_rd_ready_i(wrp_rdp_fwd_rd_ready_i),
+      .wrp_ret_fwd_line_i    (wrp_rdp_fwd_line_i),
+      .ret_sched_free_o      (rdp_sched_ret_free_o),
+      .ret_wrp_merge_line_o  (rdp_wrp_merge_line_o),
+      .wrp_ret_merge_ready_i (wrp_rdp_merge_ready_i),
+      .ret_rsp_valid_o       (rdp_rsp_valid_o),
+      .ret_rsp_o             (rdp_rsp_o),
+      .ret_rsp_line_o        (rdp_rsp_line_o),
+      .rsp_ret_ready_i       (rsp_rdp_ready_i)
+  );
+
+endmodule

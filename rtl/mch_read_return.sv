@@ -1,0 +1,441 @@
+// Read return buffer of RET_SLOTS lines. A slot is taken by an RD at issue or
+// by a forward, filled by the decoder (or with the forwarded write buffer
+// line), and consumed once its line is complete and its RD has retired: host
+// reads and forwards leave as data responses, merge and scrub lines go to the
+// write path. The two halves of each line sit in two RAMs so that the decoder
+// writes one half per cycle and a slot is read out whole.
+module mch_read_return
+  import mch_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                           phy_ret_arrive_i,
+    input logic           [RET_IDX_W-1:0] phy_ret_arrive_slot_i,
+    input mch_dec_half_t                  dec_ret_half_i,
+    input mch_retire_t                    phy_ret_retire_i,
+    input mch_ret_alloc_t                 queue_ret_alloc_i,
+
+    // Forwards
+    input  mch_fwd_req_t  queue_ret_fwd_req_i,
+    output logic          ret_queue_fwd_ready_o,
+    output mch_fwd_done_t ret_queue_fwd_done_o,
+    output mch_wbuf_idx_t ret_wrp_fwd_rd_o,
+    input  logic          wrp_ret_fwd_rd_ready_i,
+    input  mch_fwd_line_t wrp_ret_fwd_line_i,
+
+    output logic [RET_SLOTS-1:0] ret_sched_free_o,
+
+    // Consumers
+    output mch_merge_line_t              ret_wrp_merge_line_o,
+    input  logic                         wrp_ret_merge_ready_i,
+    output logic                         ret_rsp_valid_o,
+    output mch_rsp_t                     ret_rsp_o,
+    output logic            [LINE_W-1:0] ret_rsp_line_o,
+    input  logic                         rsp_ret_ready_i
+);
+
+  localparam int HALF_W = LINE_W / 2;
+  localparam int FWD_HIDE_CYCLES = 3;
+  localparam int CLAIM_AGE_W = 2;
+  localparam int OUT_DEPTH = 2;
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  typedef struct packed {
+    logic          busy;
+    logic          retired;
+    logic          present;
+    logic          poison;
+    mch_ret_kind_e kind;
+  } slot_state_t;
+
+  typedef struct packed {
+    logic [HOST_W-1:0] host;
+    logic [TAG_W-1:0]  tag;
+    logic [QIDX_W-1:0] wq_index;
+  } slot_owner_t;
+
+  typedef struct packed {
+    mch_rsp_t          rsp;
+    logic [LINE_W-1:0] line;
+  } rsp_entry_t;
+
+  typedef struct packed {
+    logic [QIDX_W-1:0] wq_index;
+    logic              uncorrectable;
+    logic [LINE_W-1:0] line;
+  } merge_entry_t;
+
+  slot_state_t [RET_SLOTS-1:0] slot_q;
+  slot_owner_t [RET_SLOTS-1:0] owner_q;
+
+  logic [RET_SLOTS-1:0] busy;
+  logic [RET_SLOTS-1:0] alloc_onehot;
+
+  always_comb begin
+    for (int s = 0; s < RET_SLOTS; s++) begin
+      busy[s] = slot_q[s].busy;
+    end
+    alloc_onehot = '0;
+    if (queue_ret_alloc_i.valid) begin
+      alloc_onehot[queue_ret_alloc_i.slot] = 1'b1;
+    end
+  end
+
+  // Forward slot claim. The scheduler may still name a slot up to two cycles
+  // after it last saw it free, so a claimed slot is hidden for three cycles
+  // before the buffer read, and an RD that names it in that time takes it.
+  logic                   claim_valid_q;
+  logic [  RET_IDX_W-1:0] claim_slot_q;
+  logic [CLAIM_AGE_W-1:0] claim_age_q;
+  logic [  RET_SLOTS-1:0] claim_onehot;
+  logic [  RET_SLOTS-1:0] claim_candidates;
+  logic [  RET_IDX_W-1:0] claim_first;
+  logic                   claim_start;
+  logic                   claim_lost;
+  logic                   fwd_commit;
+
+  always_comb begin
+    claim_onehot = '0;
+    if (claim_valid_q) begin
+      claim_onehot[claim_slot_q] = 1'b1;
+    end
+    claim_candidates = ~busy & ~claim_onehot & ~alloc_onehot;
+    claim_first = '0;
+    for (int s = RET_SLOTS - 1; s >= 0; s--) begin
+      if (claim_candidates[s]) begin
+        claim_first = RET_IDX_W'(s);
+      end
+    end
+  end
+
+  assign ret_sched_free_o = ~busy & ~claim_onehot;
+  assign claim_start = queue_ret_fwd_req_i.valid && !claim_valid_q && (claim_candidates != '0);
+  assign claim_lost = claim_valid_q && queue_ret_alloc_i.valid
+                      && (queue_ret_alloc_i.slot == claim_slot_q);
+
+  assign ret_wrp_fwd_rd_o = '{
+          valid: claim_valid_q && (claim_age_q == CLAIM_AGE_W'(FWD_HIDE_CYCLES)),
+          index: queue_ret_fwd_req_i.wq_index
+      };
+  assign fwd_commit = ret_wrp_fwd_rd_o.valid && wrp_ret_fwd_rd_ready_i;
+  assign ret_queue_fwd_ready_o = fwd_commit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_valid_q <= 1'b0;
+      claim_slot_q  <= '0;
+      claim_age_q   <= '0;
+    end else if (claim_start) begin
+      claim_valid_q <= 1'b1;
+      claim_slot_q  <= claim_first;
+      claim_age_q   <= '0;
+    end else if (claim_lost || fwd_commit) begin
+      claim_valid_q <= 1'b0;
+    end else if (claim_valid_q && (claim_age_q != CLAIM_AGE_W'(FWD_HIDE_CYCLES))) begin
+      claim_age_q <= claim_age_q + CLAIM_AGE_W'(1);
+    end
+  end
+
+  // Forwarded line, written half by half around the decoder
+  logic          [          1:0] fwd_pending_q;
+  logic          [RET_IDX_W-1:0] fwd_slot_q;
+  logic          [   QIDX_W-1:0] fwd_rq_index_q;
+  logic          [   QIDX_W-1:0] fwd_wq_index_q;
+  logic                          fwd_poison_q;
+  logic          [   LINE_W-1:0] fwd_line_q;
+  logic          [          1:0] fwd_write;
+  logic                          fwd_complete;
+  mch_fwd_done_t                 fwd_done_q;
+
+  assign fwd_write[0] = fwd_pending_q[0] && !(dec_ret_half_i.valid && !dec_ret_half_i.half);
+  assign fwd_write[1] = fwd_pending_q[1] && !(dec_ret_half_i.valid && dec_ret_half_i.half);
+  assign fwd_complete = (fwd_pending_q != '0) && ((fwd_pending_q & ~fwd_write) == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_pending_q <= '0;
+      fwd_done_q    <= '0;
+    end else begin
+      if (wrp_ret_fwd_line_i.valid) begin
+        fwd_pending_q <= 2'b11;
+      end else if (fwd_pending_q != '0) begin
+        fwd_pending_q <= fwd_pending_q & ~fwd_write;
+      end
+      fwd_done_q <= '{valid: fwd_complete, rq_index: fwd_rq_index_q, wq_index: fwd_wq_index_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fwd_commit) begin
+      fwd_slot_q     <= claim_slot_q;
+      fwd_rq_index_q <= queue_ret_fwd_req_i.rq_index;
+      fwd_wq_index_q <= queue_ret_fwd_req_i.wq_index;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wrp_ret_fwd_line_i.valid) begin
+      fwd_poison_q <= wrp_ret_fwd_line_i.poison;
+      fwd_line_q   <= wrp_ret_fwd_line_i.line;
+    end
+  end
+
+  assign ret_queue_fwd_done_o = fwd_done_q;
+
+  // Line RAMs, one per half
+  logic                 pick_valid;
+  logic [RET_IDX_W-1:0] pick_slot;
+  logic [RET_SLOTS-1:0] pick_grant;
+  logic [   HALF_W-1:0] low_read_data;
+  logic [   HALF_W-1:0] high_read_data;
+  logic                 low_write;
+  logic                 high_write;
+  logic [RET_IDX_W-1:0] low_write_addr;
+  logic [RET_IDX_W-1:0] high_write_addr;
+  logic [   HALF_W-1:0] low_write_data;
+  logic [   HALF_W-1:0] high_write_data;
+
+  always_comb begin
+    low_write       = fwd_write[0];
+    low_write_addr  = fwd_slot_q;
+    low_write_data  = fwd_line_q[HALF_W-1:0];
+    high_write      = fwd_write[1];
+    high_write_addr = fwd_slot_q;
+    high_write_data = fwd_line_q[LINE_W-1:HALF_W];
+    if (dec_ret_half_i.valid && !dec_ret_half_i.half) begin
+      low_write      = 1'b1;
+      low_write_addr = dec_ret_half_i.ret_slot;
+      low_write_data = dec_ret_half_i.data;
+    end
+    if (dec_ret_half_i.valid && dec_ret_half_i.half) begin
+      high_write      = 1'b1;
+      high_write_addr = dec_ret_half_i.ret_slot;
+      high_write_data = dec_ret_half_i.data;
+    end
+  end
+
+  mch_ram_1r1w #(
+      .WIDTH(HALF_W),
+      .DEPTH(RET_SLOTS)
+  ) u_low_ram (
+      .clk      (clk),
+      .wr_en_i  (low_write),
+      .wr_addr_i(low_write_addr),
+      .wr_data_i(low_write_data),
+      .rd_en_i  (pick_valid),
+      .rd_addr_i(pick_slot),
+      .rd_data_o(low_read_data)
+  );
+
+  mch_ram_1r1w #(
+      .WIDTH(HALF_W),
+      .DEPTH(RET_SLOTS)
+  ) u_high_ram (
+      .clk      (clk),
+      .wr_en_i  (high_write),
+      .wr_addr_i(high_write_addr),
+      .wr_data_i(high_write_data),
+      .rd_en_i  (pick_valid),
+      .rd_addr_i(pick_slot),
+      .rd_data_o(high_read_data)
+  );
+
+  // Slot state
+  logic retire_read;
+
+  assign retire_read = phy_ret_retire_i.valid
+                       && ((phy_ret_retire_i.src == SRC_RQ) || (phy_ret_retire_i.src == SRC_WQ_MRD));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q <= '0;
+    end else begin
+      for (int s = 0; s < RET_SLOTS; s++) begin
+        if (queue_ret_alloc_i.valid && (queue_ret_alloc_i.slot == RET_IDX_W'(s))) begin
+          slot_q[s] <= '{
+              busy: 1'b1,
+              retired: 1'b0,
+              present: 1'b0,
+              poison: 1'b0,
+              kind: queue_ret_alloc_i.kind
+          };
+        end else if (fwd_commit && (claim_slot_q == RET_IDX_W'(s))) begin
+          slot_q[s] <= '{
+              busy: 1'b1,
+              retired: 1'b1,
+              present: 1'b0,
+              poison: 1'b0,
+              kind: RET_FORWARD
+          };
+        end else if (pick_grant[s]) begin
+          slot_q[s].busy <= 1'b0;
+        end else begin
+          if (retire_read && (phy_ret_retire_i.ret_slot == RET_IDX_W'(s))) begin
+            slot_q[s].retired <= 1'b1;
+          end
+          if (dec_ret_half_i.valid && dec_ret_half_i.half
+              && (dec_ret_half_i.ret_slot == RET_IDX_W'(s))) begin
+            slot_q[s].present <= 1'b1;
+            slot_q[s].poison  <= (dec_ret_half_i.status == LINE_UNCORRECTABLE)
+                                 || (dec_ret_half_i.status == LINE_POISON);
+          end
+          if (fwd_complete && (fwd_slot_q == RET_IDX_W'(s))) begin
+            slot_q[s].present <= 1'b1;
+            slot_q[s].poison  <= fwd_poison_q;
+          end
+          // A replayed RD brings its line again. Data from before the alert
+          // must not count as present while the new line is in the decoder.
+          if (phy_ret_arrive_i && (phy_ret_arrive_slot_i == RET_IDX_W'(s))) begin
+            slot_q[s].present <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < RET_SLOTS; s++) begin
+      if (queue_ret_alloc_i.valid && (queue_ret_alloc_i.slot == RET_IDX_W'(s))) begin
+        owner_q[s] <= '{
+            host: queue_ret_alloc_i.host,
+            tag: queue_ret_alloc_i.tag,
+            wq_index: queue_ret_alloc_i.wq_index
+        };
+      end else if (fwd_commit && (claim_slot_q == RET_IDX_W'(s))) begin
+        owner_q[s] <= '{
+            host: queue_ret_fwd_req_i.host,
+            tag: queue_ret_fwd_req_i.tag,
+            wq_index: queue_ret_fwd_req_i.wq_index
+        };
+      end
+    end
+  end
+
+  // Consumption
+  logic                          rsp_inflight_q;
+  logic                          merge_inflight_q;
+  logic        [OUT_COUNT_W-1:0] rsp_count;
+  logic        [OUT_COUNT_W-1:0] merge_count;
+  logic                          rsp_pop;
+  logic                          merge_pop;
+  logic                          rsp_room;
+  logic                          merge_room;
+  logic        [  RET_SLOTS-1:0] ready_slots;
+  logic                          pick_to_rsp;
+  slot_owner_t                   pick_owner_q;
+  logic                          pick_poison_q;
+
+  // An output FIFO entry counts as free in the cycle it is popped, which keeps
+  // one line per cycle going through two entries
+  assign rsp_room = (rsp_count + OUT_COUNT_W'(rsp_inflight_q)) < OUT_COUNT_W'(OUT_DEPTH)
+                    + OUT_COUNT_W'(rsp_pop);
+  assign merge_room = (merge_count + OUT_COUNT_W'(merge_inflight_q)) < OUT_COUNT_W'(OUT_DEPTH)
+                      + OUT_COUNT_W'(merge_pop);
+
+  always_comb begin
+    for (int s = 0; s < RET_SLOTS; s++) begin
+      logic to_rsp;
+      to_rsp = (slot_q[s].kind == RET_HOST_READ) || (slot_q[s].kind == RET_FORWARD);
+      ready_slots[s] = slot_q[s].busy && slot_q[s].retired && slot_q[s].present
+                       && (to_rsp ? rsp_room : merge_room);
+    end
+  end
+
+  mch_rr_pick #(
+      .N(RET_SLOTS)
+  ) u_pick (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_i        (ready_slots),
+      .advance_i    (pick_valid),
+      .grant_o      (pick_grant),
+      .grant_valid_o(pick_valid),
+      .grant_index_o(pick_slot)
+  );
+
+  assign pick_to_rsp = (slot_q[pick_slot].kind == RET_HOST_READ)
+                       || (slot_q[pick_slot].kind == RET_FORWARD);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_inflight_q   <= 1'b0;
+      merge_inflight_q <= 1'b0;
+    end else begin
+      rsp_inflight_q   <= pick_valid && pick_to_rsp;
+      merge_inflight_q <= pick_valid && !pick_to_rsp;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_valid) begin
+      pick_owner_q  <= owner_q[pick_slot];
+      pick_poison_q <= slot_q[pick_slot].poison;
+    end
+  end
+
+  rsp_entry_t   rsp_push;
+  rsp_entry_t   rsp_head;
+  merge_entry_t merge_push;
+  merge_entry_t merge_head;
+  logic         rsp_push_ready;
+  logic         merge_push_ready;
+  logic         merge_valid;
+
+  assign rsp_push = '{
+          rsp: '{
+              host: pick_owner_q.host,
+              tag: pick_owner_q.tag,
+              status: pick_poison_q ? RSP_POISON : RSP_OK
+          },
+          line: {high_read_data, low_read_data}
+      };
+  assign merge_push = '{
+          wq_index: pick_owner_q.wq_index,
+          uncorrectable: pick_poison_q,
+          line: {high_read_data, low_read_data}
+      };
+
+  mch_fifo #(
+      .WIDTH($bits(rsp_entry_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_rsp_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(rsp_inflight_q),
+      .push_data_i (rsp_push),
+      .push_ready_o(rsp_push_ready),
+      .pop_valid_o (ret_rsp_valid_o),
+      .pop_data_o  (rsp_head),
+      .pop_ready_i (rsp_ret_ready_i),
+      .count_o     (rsp_count)
+  );
+
+  mch_fifo #(
+      .WIDTH($bits(merge_entry_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_merge_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(merge_inflight_q),
+      .push_data_i (merge_push),
+      .push_ready_o(merge_push_ready),
+      .pop_valid_o (merge_valid),
+      .pop_data_o  (merge_head),
+      .pop_ready_i (wrp_ret_merge_ready_i),
+      .count_o     (merge_count)
+  );
+
+  assign rsp_pop = ret_rsp_valid_o && rsp_ret_ready_i;
+  assign merge_pop = merge_valid && wrp_ret_merge_ready_i;
+
+  assign ret_rsp_o = rsp_head.rsp;
+  assign ret_rsp_line_o = rsp_head.line;
+  assign ret_wrp_merge_line_o = '{
+          valid: merge_valid,
+          wq_index: merge_head.wq_index,
+          uncorrectable: merge_head.uncorrectable,
+          line: merge_head.line
+      };
+
+endmodule
