@@ -285,8 +285,9 @@ def test_failed_chip_as_erasure():
 def test_poison_line():
     burst = rs.poison_burst()
     symbols = rs.burst_to_symbols(burst)
-    assert not symbols[:, :8].any()
-    assert [tuple(int(value) for value in row) for row in symbols[:, 8:]] == list(rs.POISON_CHECK_SYMBOLS)
+    assert not symbols[:, 1:8].any()
+    rows = [tuple(int(value) for value in (row[0], row[8], row[9])) for row in symbols]
+    assert rows == list(rs.POISON_SYMBOLS)
     assert rs.decode_burst(burst).status == LineStatus.POISON
     for failed in range(10):
         assert rs.decode_burst(burst, failed).status == LineStatus.POISON

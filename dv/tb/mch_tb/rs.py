@@ -42,16 +42,16 @@ class LineStatus(IntEnum):
     POISON = 3
 
 
-# Check symbols (chip 8, chip 9) of each codeword of a poisoned line
-POISON_CHECK_SYMBOLS = (
-    (0x01, 0x01),
-    (0x25, 0x2B),
-    (0x4E, 0x40),
-    (0x70, 0x6D),
-    (0x94, 0x8B),
-    (0xB9, 0xC3),
-    (0xDC, 0xE9),
-    (0xFE, 0xFE),
+# Poisoned line, codeword k: chip 0, chip 8 and chip 9 symbols, other chips zero
+POISON_SYMBOLS = (
+    (0x01, 0x01, 0x01),
+    (0x02, 0x02, 0x11),
+    (0x01, 0x01, 0x18),
+    (0x02, 0x02, 0x23),
+    (0x01, 0x01, 0x16),
+    (0x02, 0x02, 0x3B),
+    (0x01, 0x01, 0x08),
+    (0x02, 0x02, 0x2C),
 )
 
 # Chip i carries the coefficient of x^(9-i)
@@ -119,9 +119,10 @@ def encode_line(line):
 
 
 def poison_symbols(table=None):
-    table = POISON_CHECK_SYMBOLS if table is None else table
+    table = np.asarray(POISON_SYMBOLS if table is None else table, dtype=np.uint8)
     symbols = np.zeros((CODEWORDS, NUM_CHIPS), dtype=np.uint8)
-    symbols[:, DATA_CHIPS:] = np.asarray(table, dtype=np.uint8)
+    symbols[:, 0] = table[:, 0]
+    symbols[:, DATA_CHIPS:] = table[:, 1:]
     return symbols
 
 
