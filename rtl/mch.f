@@ -1,0 +1,40 @@
+// Synthesizable RTL of mch_top, package first
+mch_pkg.sv
+mch_rs_tables_pkg.sv
+mch_ram_1r1w.sv
+mch_fifo.sv
+mch_rr_pick.sv
+mch_age_matrix.sv
+mch_regs.sv
+mch_pool_check.sv
+mch_addr_map.sv
+mch_ingress_credit.sv
+mch_ingress.sv
+mch_arb_select.sv
+mch_host_arbiter.sv
+mch_response.sv
+mch_read_queue.sv
+mch_write_queue.sv
+mch_queues.sv
+mch_bank_tracker.sv
+mch_sched_lookup.sv
+mch_sched_flight.sv
+mch_sched_pick.sv
+mch_scheduler.sv
+mch_refresh_tick.sv
+mch_refresh.sv
+mch_phy_init.sv
+mch_phy_wr_launch.sv
+mch_phy_rd_align.sv
+mch_phy_window.sv
+mch_phy_seq.sv
+mch_write_buffer.sv
+mch_rmw_merge.sv
+mch_rs_encoder.sv
+mch_write_path.sv
+mch_rs_syndrome.sv
+mch_rs_decoder.sv
+mch_read_return.sv
+mch_read_path.sv
+mch_subchannel.sv
+mch_top.sv
