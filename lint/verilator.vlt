@@ -8,3 +8,21 @@ lint_off -rule UNUSEDPARAM -file "*/mch_top.sv" -match "*RH_ENTRIES*"
 lint_off -rule UNUSEDSIGNAL -file "*/mch_phy_seq.sv" -match "*dfi_seq_alert_n_i*"
 // The sequencer takes the whole timing struct but needs only the latencies.
 lint_off -rule UNUSEDSIGNAL -file "*/mch_phy_seq.sv" -match "*regs_phy_timing_i*"
+
+// The write buffer stores only line, mask and poison, so the insert's host,
+// tag and address and the WR's return slot are not needed there.
+lint_off -rule UNUSEDSIGNAL -file "*/mch_write_buffer.sv" -match "*arb_wbuf_insert_i*"
+lint_off -rule UNUSEDSIGNAL -file "*/mch_write_buffer.sv" -match "*sched_wbuf_issue_i*"
+// At a queue depth of 8 the buffer is addressed with the low index bits only.
+lint_off -rule UNUSEDSIGNAL -file "*/mch_write_buffer.sv" -match "*merge_wbuf_wb_index_i*"
+// The decoder latency is read by the bound checker and the testbenches only.
+lint_off -rule UNUSEDPARAM -file "*/mch_rs_decoder.sv" -match "*DECODER_LATENCY*"
+// The read return buffer keys slots by return slot, so the located chip, the
+// retired entry index and the read queue index pass it by.
+lint_off -rule UNUSEDSIGNAL -file "*/mch_read_return.sv" -match "*dec_ret_half_i*"
+lint_off -rule UNUSEDSIGNAL -file "*/mch_read_return.sv" -match "*phy_ret_retire_i*"
+lint_off -rule UNUSEDSIGNAL -file "*/mch_read_return.sv" -match "*queue_ret_alloc_i*"
+// The slot pick reserves room in both output FIFOs, so their push ready is
+// only checked by the bound checker.
+lint_off -rule UNUSEDSIGNAL -file "*/mch_read_return.sv" -match "*rsp_push_ready*"
+lint_off -rule UNUSEDSIGNAL -file "*/mch_read_return.sv" -match "*merge_push_ready*"
