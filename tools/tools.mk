@@ -6,7 +6,7 @@ TOOLS_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 COCOTB_RUN := $(TOOLS_DIR)run_cocotb.sh
 
 # Elaboration check: no latch, loop, undriven or multiply driven net
-ELAB_RUN = gatesyn lint --rules chip --no-latches --top mch_top
+ELAB_RUN = gatesyn lint --rules chip --no-latches --portable --top mch_top
 
 # Synthesis of the full-size design for timing
 SYNTH_RUN = gatesyn
