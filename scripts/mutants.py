@@ -49,6 +49,11 @@ SKIP_FILES = {"mch_pkg.sv", "mch_top.sv", "mch_subchannel.sv", "mch_rs_tables_pk
 UNIT_TESTS = {
     "mch_rs_decoder.sv": "rs_decoder",
     "mch_rs_syndrome.sv": "rs_decoder",
+    "mch_scheduler.sv": "scheduler_d32",
+    "mch_bank_tracker.sv": "scheduler_d32",
+    "mch_sched_lookup.sv": "scheduler_d32",
+    "mch_sched_pick.sv": "scheduler_d32",
+    "mch_sched_flight.sv": "scheduler_d32",
 }
 DEFAULT_TEST = "top_default"
 
@@ -140,7 +145,8 @@ def run_one(row):
                            cwd=work, capture_output=True, text=True)
     if build.returncode != 0:
         return row, "does not build"
-    test = subprocess.run([sys.executable, "scripts/run_tests.py", "--only", row["test"], "--jobs", "4"],
+    test = subprocess.run([sys.executable, "scripts/run_tests.py", "--only", row["test"], "--jobs", "8",
+                           "--fail-fast"],
                           cwd=work, capture_output=True, text=True)
     (work / "test.log").write_text(test.stdout + test.stderr)
     if "wall-clock time-out" in "".join(p.read_text() for p in work.glob("build/test/*/run.log")):
@@ -154,7 +160,7 @@ def run(args):
         print("no mutant is enabled for this run")
         return 1
     survivors = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 4)) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 8)) as pool:
         for row, outcome in pool.map(run_one, rows):
             print(f"{row['id']} {row['file']}:{row['line']} {outcome}")
             if outcome != "killed":
