@@ -6,6 +6,7 @@ import os
 import re
 import subprocess
 import sys
+import threading
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
@@ -29,7 +30,12 @@ def expand(entry):
     return [dict(entry, job=entry["name"])]
 
 
+STOP = threading.Event()
+
+
 def run_job(job):
+    if STOP.is_set():
+        return job, {job["job"] + " (not run after a failure)": "fail"}, None
     build = BUILD / job["job"]
     build.mkdir(parents=True, exist_ok=True)
     env = dict(os.environ)
@@ -94,6 +100,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--only", action="append", default=[], help="entry names to run")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--fail-fast", action="store_true",
+                        help="start no further job once one has failed")
     args = parser.parse_args()
 
     entries = yaml.safe_load((ROOT / "dv" / "tests.yaml").read_text())
@@ -111,7 +119,10 @@ def main():
             for name, state in outcome.items():
                 results[name] = state
                 if state == "fail" and name not in known:
-                    print(f"FAIL {name} (log: {log.relative_to(ROOT)})", flush=True)
+                    where = f" (log: {log.relative_to(ROOT)})" if log else ""
+                    print(f"FAIL {name}{where}", flush=True)
+                    if args.fail_fast:
+                        STOP.set()
 
     passed = sum(1 for s in results.values() if s == "pass")
     failed = [n for n, s in results.items() if s == "fail" and n not in known]
