@@ -3,6 +3,7 @@
 # usage: run_cocotb.sh BUILD_DIR TOPLEVEL TEST_MODULE SEED [simulator source arguments...]
 # PYTHONPATH must already hold the test module's folder.
 set -euo pipefail
+here=$(cd "$(dirname "$0")" && pwd)
 build=$1 top=$2 module=$3 seed=$4
 shift 4
 mkdir -p "$build"
@@ -21,7 +22,7 @@ sim_status=0
 poppy sim "$@" --top "$top" --timescale 1ns/1ps --seed "$seed" \
   -vpi "$(cocotb-config --lib-name-path vpi icarus)" > "$build/sim.log" 2>&1 || sim_status=$?
 results_status=0
-python3 "$(dirname "$0")/../scripts/cocotb_results.py" "$build/results.xml" || results_status=$?
+python3 "$here/../scripts/cocotb_results.py" "$build/results.xml" || results_status=$?
 # A checker assertion or $error makes the simulator exit non-zero even when
 # every cocotb test passed, and that must fail the run too.
 if [ "$sim_status" -ne 0 ]; then
