@@ -20,8 +20,9 @@ BUILD = ROOT / "build" / "mutants"
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "in_ci"]
 HEADER = ("# Deliberate test bugs (mutants). Each row is one-line fault applied to a copy\n"
           "# of the RTL and run against the named test, which must fail for the fault\n"
-          "# to count as caught. Rows are only added; a row leaves only if its line is\n"
-          "# gone or it does not build.\n")
+          "# to count as caught, or that eqy must prove equal to the original (test \"eqy\").\n"
+          "# A row whose test starts with \"waived:\" gives its reason there; at most two.\n"
+          "# Rows are only added; a row leaves only if its line is gone or it does not build.\n")
 
 # Fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -145,6 +146,8 @@ def run_one(row):
                            cwd=work, capture_output=True, text=True)
     if build.returncode != 0:
         return row, "does not build"
+    if row["test"] == "eqy":
+        return row, prove_equivalent(row, work)
     test = subprocess.run([sys.executable, "scripts/run_tests.py", "--only", row["test"], "--jobs", "8",
                            "--fail-fast"],
                           cwd=work, capture_output=True, text=True)
@@ -154,8 +157,40 @@ def run_one(row):
     return row, "killed" if test.returncode != 0 else "survived"
 
 
+EQY_CONFIG = """[gold]
+read_slang {root}/rtl/mch_pkg.sv {root}/{file} --top {module}
+prep -top {module}
+
+[gate]
+read_slang {root}/rtl/mch_pkg.sv {work}/{file} --top {module}
+prep -top {module}
+
+[strategy simple]
+use sat
+depth 2
+"""
+
+
+def prove_equivalent(row, work):
+    """A mutant that no test can catch counts only when eqy proves it equal to the original."""
+    module = Path(row["file"]).stem
+    config = work / "equiv.eqy"
+    config.write_text(EQY_CONFIG.format(root=ROOT, work=work, file=row["file"], module=module))
+    result = subprocess.run(["eqy", "-f", "equiv.eqy", "-j", "8"], cwd=work,
+                            capture_output=True, text=True)
+    (work / "equiv.log").write_text(result.stdout + result.stderr)
+    return "killed (proved equivalent)" if result.returncode == 0 else "survived (eqy did not prove it)"
+
+
 def run(args):
-    rows = [r for r in read_table() if r["in_ci"] == "yes" or args.all]
+    table = read_table()
+    waived = [r for r in table if r["test"].startswith("waived:")]
+    if len(waived) > 2:
+        print(f"{len(waived)} waived mutants, at most two are allowed")
+        return 1
+    for row in waived:
+        print(f"{row['id']} {row['file']}:{row['line']} waived ({row['test'][7:].strip()})")
+    rows = [r for r in table if (r["in_ci"] == "yes" or args.all) and r not in waived]
     if not rows:
         print("no mutant is enabled for this run")
         return 1
@@ -163,7 +198,7 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 8)) as pool:
         for row, outcome in pool.map(run_one, rows):
             print(f"{row['id']} {row['file']}:{row['line']} {outcome}")
-            if outcome != "killed":
+            if not outcome.startswith("killed"):
                 survivors += 1
     print(f"{len(rows) - survivors} passed, {survivors} failed")
     return 0 if survivors == 0 else 1
