@@ -74,6 +74,15 @@ read entry and one write entry per cycle. The write queue keeps one entry for
 the scrubber, so the arbiter starts from ``QUEUE_DEPTH`` free read entries and
 ``QUEUE_DEPTH - 1`` free write entries.
 
+The grant is a late signal, combinational from the arbiter's registers, and
+goes straight to the ingress RAM read port. A request is granted two cycles
+after its new-request event at the earliest. Stage one of the arbiter
+registers per entry whether it heads its host and subchannel order, whether
+its queue and host cap have room, and whether it has aged. The select stage
+corrects these flags for the grant still in flight and picks one: the oldest
+aged request, otherwise the host chosen by deficit round robin, and within
+that host its older head.
+
 ``sub_arb_wr_block_i`` high in cycle *t* bars a write insert to that
 subchannel in cycle *t* + ``WR_BLOCK_LEAD`` (3). The write path raises it for
 the cycle in which a merge write-back owns the write buffer's write port.
@@ -115,6 +124,16 @@ A read entry is released when its RD retires or its forward is done. A write
 entry is released when its WR has retired and no forward or merge still
 depends on its line (DR-4).
 
+Each line has at most one *tail*, the youngest host write of the line whose WR
+has not retired. Reads and partial writes match only the tail, and the tail's
+retirement clears it in the same cycle. The ordering models found that
+matching any queued write lets a read be forwarded from a write that a younger
+one has already superseded. Read entries become ready the cycle after their
+insert and write entries a cycle later. The scrub entry is the last write
+entry (``QUEUE_DEPTH`` - 1). A scrub that finds a tail is dropped at insert and
+reported as done. A scrub cancelled after its RD was seen ready still completes
+the RD and ignores the data, because a ready flag cannot be withdrawn.
+
 Scheduler and tracker
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -139,6 +158,10 @@ which is common to all subchannels, and asks the scheduler for a refresh with
 reached its limit. While it is set the scheduler places no ACT and no column
 command to a bank that the refresh must close, so that the PRE becomes legal
 within a bounded time. ``sched_ref_done_i`` pulses when the REF is placed.
+The request is registered and is low in the cycle after a done, so the
+scheduler treats a request as taken until it has seen it drop. With same-bank
+refresh the four bank indices are requested in order and only the done of
+bank 3 lowers the debt. A debt limit of 0 acts as 1.
 
 PHY sequencer
 ~~~~~~~~~~~~~
@@ -152,6 +175,15 @@ The two halves of a burst leave on ``phy_rdp_half_o`` in consecutive cycles,
 half 0 first. ``phy_retire_o`` reports every column command, in issue order,
 once the replay window has passed over it. Before ``phy_init_done_o`` the
 sequencer plays the init table and the scheduler is held.
+
+For a RD issued in cycle *t* at slot *k*, half 0 leaves in cycle
+*t* + 2 + ceil((*k* + ``t_cl``)/4) and half 1 in the next cycle. A column
+command retires exactly ``REPLAY_WINDOW`` cycles after it was driven on the
+DFI (a window of 0 acts as 1), and later when refresh or mode-register
+commands fall due in the same cycle. When the window is shorter than the read
+latency a RD retires before its data arrives, and the read path accepts both
+orders. Write bursts are held in six buffers, which is why ``t_cwl`` may be at
+most 48.
 
 Write path
 ~~~~~~~~~~
@@ -180,3 +212,9 @@ buffer through ``rdp_wrp_fwd_rd_o`` and report ``rdp_queue_fwd_done_o`` once
 the line is in the slot. A slot used for a forward is removed from
 ``rdp_sched_ret_free_o`` at least three cycles before the write buffer read,
 so it can never meet an RD issue.
+
+The encoder hands a WR's burst to the sequencer exactly two cycles after the
+issue. The syndrome stage takes one cycle and the decoder two, for every line,
+clean or corrected, so correction adds no latency. A merge raises
+``wrp_arb_wr_block_o`` in the cycle its last buffer read is granted, writes back
+three cycles later and reports done one cycle after that.
