@@ -1468,3 +1468,370 @@ async def test_checker_sees_short_timing(dut):
             continue
         missed.append(f"{case}: no {rule} error in 400 cycles")
     assert not missed, "\n".join(missed)
+
+
+# Earliest-slot checks
+
+def program_timing(bench, **values):
+    """Set timing registers on the scheduler, the checker and the bounds alike (before start)."""
+    bench.timing.update(values)
+    bench.programmed.update(values)
+    bench.checker.t.update(values)
+
+
+def slot_span(placed):
+    last = placed.slot + (1 if placed.command.cmd in TWO_CLOCK_CMDS else 0)
+    return placed.slot, last
+
+
+class Pace:
+    """Fails an ACT or column command placed later than the first clock that was legal and free.
+
+    A clock is free for a two-clock command when it is slot 0 to 2 and neither slot of the
+    command meets the other lane's command of that cycle. An ACT also needs that lane empty.
+    We accept the scheduler's own choice of which lane goes first and only ask that nothing
+    waits past a free, legal clock. Use it with one kind of work and no refresh, so that
+    neither the mode nor a refresh can rightly hold a command back.
+    """
+
+    def __init__(self, bench, acts=False, columns=False):
+        self.t = bench.timing
+        self.check_acts = acts
+        self.check_columns = columns
+        self.open_row = {}
+        self.last_act = {}
+        self.last_close = {}
+        self.act_group = {}
+        self.recent_acts = deque(maxlen=4)
+        self.rd_group = {}
+        self.wr_group = {}
+        self.last_rd = None
+        self.lanes = {}
+        self.acts = []
+        self.columns = []
+
+    # Earliest legal clocks
+
+    def visible(self, entry):
+        # Entries added between steps carry the previous cycle, so we allow one cycle more.
+        return dram_clock(entry.ready_since + PIPE_LATENCY + 1, 0)
+
+    def act_clock(self, entry):
+        t = self.t
+        key = (entry.addr.bg, entry.addr.bank)
+        if key in self.open_row:
+            return None
+        clocks = [self.visible(entry)]
+        for group, since in self.act_group.items():
+            clocks.append(since + (t["t_rrd_l"] if group == entry.addr.bg else t["t_rrd_s"]))
+        if len(self.recent_acts) == 4:
+            clocks.append(self.recent_acts[0] + t["t_faw"])
+        if key in self.last_act:
+            clocks.append(self.last_act[key] + t["t_rc"])
+        if key in self.last_close:
+            clocks.append(self.last_close[key] + t["t_rp"])
+        return max(clocks)
+
+    def column_clock(self, entry, code):
+        t = self.t
+        key = (entry.addr.bg, entry.addr.bank)
+        if self.open_row.get(key) != entry.addr.row:
+            return None
+        clocks = [self.visible(entry), self.last_act[key] + t["t_rcd"]]
+        same = entry.addr.bg
+        if code == Cmd.RD:
+            for group, since in self.rd_group.items():
+                clocks.append(since + (t["t_ccd_l"] if group == same else t["t_ccd_s"]))
+            for group, since in self.wr_group.items():
+                wtr = t["t_wtr_l"] if group == same else t["t_wtr_s"]
+                clocks.append(since + t["t_cwl"] + BURST_CLOCKS + wtr)
+        else:
+            for group, since in self.wr_group.items():
+                clocks.append(since + (t["t_ccd_l_wr"] if group == same else t["t_ccd_s"]))
+            if self.last_rd is not None:
+                clocks.append(self.last_rd + t["t_rtw"])
+        return max(clocks)
+
+    # Free clocks
+
+    def free(self, clock, placed):
+        cycle, slot = clock // 4 - 1, clock % 4
+        if slot > 2:
+            return False
+        column = placed.command.cmd in COLUMN_CMDS
+        for other in self.lanes.get(cycle, ()):
+            if other is placed:
+                continue
+            if (other.command.cmd in COLUMN_CMDS) == column:
+                return False
+            first, last = slot_span(other)
+            if first <= slot + 1 and slot <= last:
+                return False
+        return True
+
+    def first_free(self, earliest, placed):
+        clock = earliest
+        while clock < placed.clock and not self.free(clock, placed):
+            clock += 1
+        return clock
+
+    # Per cycle
+
+    def __call__(self, bench, commands, columns):
+        now = bench.cycle
+        self.lanes[now] = list(commands)
+        self.lanes.pop(now - 64, None)
+        for placed in commands:
+            code = placed.command.cmd
+            if code == Cmd.ACT and self.check_acts:
+                self._check(bench, placed, self._act_candidates(bench), "ACT")
+            elif code in COLUMN_CMDS and self.check_columns:
+                self._check(bench, placed, self._column_candidates(bench, code), Cmd(code).name)
+        for placed in sorted(commands, key=lambda p: p.slot):
+            self._apply(placed)
+
+    def _act_candidates(self, bench):
+        entries = [e for e in bench.queue.entries()
+                   if e.rd_ready or e.mrd_ready or e.wr_ready]
+        return [(clock, e) for e in entries if (clock := self.act_clock(e)) is not None]
+
+    def _column_candidates(self, bench, code):
+        now = bench.cycle
+        sources = (Src.RQ, Src.WQ_MRD) if code == Cmd.RD else (Src.WQ_WR,)
+        found = []
+        for entry in bench.queue.entries():
+            for src in sources:
+                if entry.ready_for(src) or entry.issued.get(src) == now:
+                    clock = self.column_clock(entry, code)
+                    if clock is not None:
+                        found.append((clock, entry))
+        return found
+
+    def _check(self, bench, placed, candidates, what):
+        if not candidates:
+            bench.fail(f"{placed}: no {what} was legal for any ready entry")
+        earliest, entry = min(candidates, key=lambda c: c[0])
+        wanted = self.first_free(earliest, placed)
+        if wanted < placed.clock:
+            bench.fail(f"{placed}: clock {wanted} was legal and free (earliest legal clock "
+                       f"{earliest} for {entry})")
+
+    def _apply(self, placed):
+        command = placed.command
+        code = command.cmd
+        key = (command.bg, command.bank)
+        clock = placed.clock
+        if code == Cmd.ACT:
+            self.open_row[key] = command.row
+            self.last_act[key] = clock
+            self.act_group[command.bg] = clock
+            self.recent_acts.append(clock)
+            self.acts.append(placed)
+        elif code == Cmd.RD:
+            self.rd_group[command.bg] = clock
+            self.last_rd = clock
+            self.columns.append(placed)
+        elif code == Cmd.WR:
+            self.wr_group[command.bg] = clock
+            self.columns.append(placed)
+        elif code in PRECHARGES:
+            for bank in banks_of(command):
+                if self.open_row.pop(bank, None) is not None:
+                    self.last_close[bank] = clock
+
+
+def clock_gaps(placements):
+    return [b.clock - a.clock for a, b in zip(placements, placements[1:])]
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_act_spacing_at_rrd(dut):
+    """Row misses alone get their ACTs tRRD_L apart in one bank group and tRRD_S apart across."""
+    # An ACT starts in slot 0 to 2 and must miss the two slots of the column command of its
+    # cycle. Column commands are at least 8 nCK apart, so at most one cycle in two holds one.
+    # The worst case is an ACT legal at slot 3 with a RD at slot 1 of the next cycle, which
+    # puts it 5 nCK late. Between banks that were closed, nothing else can delay an ACT.
+    slack = 5
+    one_group = [(3, bank) for bank in range(BANKS_PER_GROUP)]
+    every_group = [(bg, bg % BANKS_PER_GROUP) for bg in range(NUM_BANK_GROUPS)]
+    cases = (
+        ("one group", one_group, dict(t_rrd_s=8, t_rrd_l=8, t_faw=32)),
+        ("one group", one_group, dict(t_rrd_s=8, t_rrd_l=10, t_faw=32)),
+        ("one group", one_group, dict(t_rrd_s=8, t_rrd_l=11, t_faw=32, t_rcd=19)),
+        ("one group", one_group, dict(t_rrd_s=8, t_rrd_l=13, t_faw=28, t_rcd=14)),
+        ("one group", one_group, dict(t_rrd_s=9, t_rrd_l=12, t_faw=36, t_rcd=12)),
+        ("every group", every_group, dict(t_rrd_s=8, t_rrd_l=8, t_faw=32)),
+        ("every group", every_group, dict(t_rrd_s=9, t_rrd_l=12, t_faw=36, t_rcd=18)),
+        ("every group", every_group, dict(t_rrd_s=10, t_rrd_l=12, t_faw=40, t_rcd=21)),
+        ("every group", every_group, dict(t_rrd_s=11, t_rrd_l=16, t_faw=40, t_rcd=11)),
+    )
+    results = []
+    for name, banks, timing in cases:
+        bench = Bench(dut, base_seed(), free_delay=(2, 4), ret_hold=(8, 16))
+        program_timing(bench, **timing)
+        await bench.start()
+        t = bench.timing
+        assert t["t_faw"] <= 4 * min(t["t_rrd_s"], t["t_rrd_l"])
+        rrd = t["t_rrd_l"] if name == "one group" else t["t_rrd_s"]
+        pace = Pace(bench, acts=True)
+        bench.monitors.append(pace)
+        quiet = pipeline_bound(t["t_ras"] + t["t_rc"])
+        # First round opens closed banks, the second finds every bank open at another row.
+        for round_number, row in enumerate((0x120, 0x340)):
+            first_act = len(pace.acts)
+            for number, bank in enumerate(banks):
+                bench.add_read(Addr(*bank, row + number, number))
+            await bench.drain(400)
+            await bench.step(quiet)
+            acts = pace.acts[first_act:]
+            assert sorted((p.command.bg, p.command.bank) for p in acts) == sorted(banks), \
+                f"{name} {timing}: ACTs {[str(p) for p in acts]}"
+            gaps = clock_gaps(acts)
+            if round_number == 0 and max(gaps) > rrd + slack:
+                bench.fail(f"{name} {timing}: ACT gaps {gaps}, bound {rrd} + {slack}")
+            results.append(f"{name} tRRD {rrd}, round {round_number + 1}: gaps {gaps}")
+        others = Counter(p.command.name for p in bench.placed
+                         if p.command.cmd not in (Cmd.ACT, Cmd.RD, Cmd.PRE))
+        assert not others, f"{name} {timing}: unexpected commands {dict(others)}"
+    for line in results:
+        dut._log.info(line)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_merge_reads_at_high_without_writes(dut):
+    """Partial writes at or above HIGH with no WR ready and no host read get merge reads at once."""
+    hold = 400
+    results = []
+    for case in ("partial writes to HIGH", "full queue, full writes not ready"):
+        bench = Bench(dut, base_seed(), age_cap=0xFFFF, free_delay=(2, 3), ret_hold=(8, 16),
+                      merge_delay=(hold, hold), write_delay=(hold, hold))
+        bench.wr_high, bench.wr_low = scaled_watermarks(bench.depth)
+        await bench.start()
+        pace = Pace(bench, acts=True, columns=True)
+        bench.monitors.append(pace)
+        t = bench.timing
+        banks = [(bg, 2) for bg in range(NUM_BANK_GROUPS)]
+        if case == "partial writes to HIGH":
+            total, partial_count = bench.wr_high, bench.wr_high
+        else:
+            total = bench.depth - 1
+            partial_count = total // 2
+        partials = []
+        for number in range(total):
+            bank = banks[number % len(banks)]
+            entry = bench.add_write(Addr(*bank, 0x500 + bank[0], number), number < partial_count)
+            if entry.partial:
+                partials.append(entry)
+        start = bench.cycle + 1
+
+        # Each bank opens once and the merge reads follow as row hits, one per tCCD.
+        opened = min(len(banks), partial_count)
+        act_chain = (opened - 1) * max(t["t_rrd_s"], math.ceil(t["t_faw"] / 4))
+        nck = act_chain + t["t_rcd"] + (partial_count - 1) * max(t["t_ccd_s"], t["t_ccd_l"])
+        bound = pipeline_bound(nck, opened + 2)
+        assert bound < hold
+        await bench.run_until(lambda: all(Src.WQ_MRD in e.issued for e in partials), bound,
+                              f"{case}: merge reads of {len(partials)} partial writes, "
+                              f"write count {total}, HIGH {bench.wr_high}")
+        last = max(e.issued[Src.WQ_MRD] for e in partials) - start
+        early = [p for p in bench.placed if p.command.cmd == Cmd.WR]
+        assert not early, f"{case}: WR before any write was ready: {early[0]}"
+        bench.monitors.remove(pace)
+        await bench.drain(hold + wait_bound(bench))
+        results.append(f"{case}: {len(partials)} merge reads of {total} writes done "
+                       f"{last} cycles after insert (bound {bound})")
+    for line in results:
+        dut._log.info(line)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_column_spacing_at_ccd(dut):
+    """Row hits go at tCCD_L or tCCD_L_WR in one bank group and at tCCD_S across groups."""
+    one_group = [(5, bank) for bank in range(BANKS_PER_GROUP)]
+    every_group = [(bg, 1) for bg in range(NUM_BANK_GROUPS)]
+    three_groups = [(bg, 3) for bg in (0, 4, 6)]
+    # The last field is the spacing every gap must have when the rule is a multiple of 4,
+    # or None where gaps are left to the earliest-slot check alone.
+    cases = (
+        ("RD, one group", False, one_group, {}, "t_ccd_l"),
+        ("RD, every group", False, every_group, {}, "t_ccd_s"),
+        ("WR, one group", True, one_group, {}, "t_ccd_l_wr"),
+        ("WR, every group", True, every_group, {}, "t_ccd_s"),
+        ("RD, one group", False, one_group, dict(t_ccd_l=12), "t_ccd_l"),
+        ("RD, one group", False, one_group, dict(t_ccd_l=10), None),
+        ("RD, every group", False, every_group, dict(t_ccd_s=9, t_ccd_l=12), None),
+        ("WR, one group", True, one_group, dict(t_ccd_l_wr=26), None),
+        ("WR, every group", True, every_group, dict(t_ccd_s=11, t_ccd_l=12), None),
+        ("WR, three groups", True, three_groups, {}, None),
+    )
+    total = 120
+    results = []
+    for name, write, banks, timing, rule in cases:
+        bench = Bench(dut, base_seed(), free_delay=(2, 2), ret_hold=(10, 20))
+        program_timing(bench, **timing)
+        if write:
+            bench.wr_high, bench.wr_low = scaled_watermarks(bench.depth)
+        await bench.start()
+        pace = Pace(bench, columns=True)
+        bench.monitors.append(pace)
+        stream = HitStream(banks, write=write)
+        bench.hooks.append(stream)
+        await bench.run_until(lambda: len(pace.columns) >= total, 40 * total,
+                              f"{name}: {total} column commands")
+        stream.enabled = False
+        await bench.drain(600)
+        steady = pace.columns[2 * len(banks):total]
+        gaps = clock_gaps(steady)
+        utilization = BURST_CLOCKS * len(gaps) / (steady[-1].clock - steady[0].clock)
+        label = f"{name} {timing or 'reset timing'}"
+        if rule is not None:
+            spacing = bench.timing[rule]
+            assert spacing % 4 == 0
+            assert set(gaps) == {spacing}, f"{label}: gaps {Counter(gaps)}, wanted {spacing}"
+            if spacing == BURST_CLOCKS:
+                assert utilization >= 0.999, f"{label}: data bus {100 * utilization:.1f}% busy"
+        results.append(f"{label}: gaps {dict(Counter(gaps))}, data bus "
+                       f"{100 * utilization:.1f}% busy")
+    for line in results:
+        dut._log.info(line)
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_pace_sees_late_commands(dut):
+    """The scheduler run with a longer timing than the earliest-slot check expects must trip it."""
+    one_group = [(2, bank) for bank in range(BANKS_PER_GROUP)]
+    every_group = [(bg, 0) for bg in range(NUM_BANK_GROUPS)]
+    cases = (
+        ({"t_rrd_l": 16}, "misses", one_group),
+        ({"t_rrd_s": 16, "t_faw": 64}, "misses", every_group),
+        ({"t_ccd_l": 16}, "read hits", one_group),
+        ({"t_ccd_s": 12}, "read hits", every_group),
+        ({"t_ccd_l_wr": 40}, "write hits", one_group),
+        ({"t_ccd_s": 12}, "write hits", every_group),
+    )
+    missed = []
+    for slower, traffic, banks in cases:
+        bench = Bench(dut, base_seed(), free_delay=(2, 2), ret_hold=(10, 20))
+        bench.programmed.update(slower)
+        write = traffic == "write hits"
+        if write:
+            bench.wr_high, bench.wr_low = scaled_watermarks(bench.depth)
+        await bench.start()
+        bench.monitors.append(Pace(bench, acts=traffic == "misses", columns=traffic != "misses"))
+        if traffic == "misses":
+            for number, bank in enumerate(banks):
+                bench.add_read(Addr(*bank, 0x80 + number, number))
+        else:
+            bench.hooks.append(HitStream(banks, write=write))
+        case = f"{slower} with {traffic}"
+        try:
+            await bench.step(300)
+        except AssertionError as error:
+            first_line = str(error).split("\n")[0]
+            if "legal and free" not in first_line:
+                missed.append(f"{case}: stopped on another check: {first_line}")
+            else:
+                dut._log.info(f"{case}: {first_line}")
+            continue
+        missed.append(f"{case}: no late command seen in 300 cycles")
+    assert not missed, "\n".join(missed)
