@@ -1745,6 +1745,119 @@ async def test_merge_reads_at_high_without_writes(dut):
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_merge_reads_during_drain(dut):
+    """Partial writes queued in a write drain get their merge reads once no WR is ready."""
+    hold = 400
+    depth = queue_depth(dut)
+    high, low = scaled_watermarks(depth)
+    room = depth - 1
+    splits = ((low + 1, min(NUM_BANK_GROUPS, room - low - 1)), (1, low + 2), (room - 3, 2))
+    results = []
+    for held_count, partial_count in splits:
+        for held_first in (True, False):
+            bench = Bench(dut, base_seed(), age_cap=0xFFFF, wr_high=high, wr_low=low,
+                          free_delay=(2, 3), ret_hold=(8, 16), merge_delay=(hold, hold))
+            await bench.start()
+            results.append(await merge_reads_in_drain(bench, hold, held_count, partial_count,
+                                                      held_first))
+    for line in results:
+        dut._log.info(line)
+
+
+async def merge_reads_in_drain(bench, hold, held_count, partial_count, held_first):
+    t = bench.timing
+    case = (f"{held_count} held and {partial_count} partial writes, "
+            f"{'held' if held_first else 'partial'} writes queued first")
+    fill_banks = [(1, 0), (1, 1)]
+    partial_banks = [(bg, 2) for bg in range(NUM_BANK_GROUPS)]
+    fill = [bench.add_write(Addr(*fill_banks[n % 2], 0x600, n)) for n in range(bench.wr_high)]
+    held, partials = [], []
+
+    # Held writes stand for full writes whose WR waits behind an older write to the same line,
+    # so their ready flag stays low until we release them at the end.
+    def add_held(bench):
+        while len(held) < held_count:
+            bg = len(held) % NUM_BANK_GROUPS
+            entry = bench.add_write(Addr(bg, 3, 0x680 + bg, len(held)))
+            if entry is None:
+                return False
+            entry.wr_ready_at = None
+            held.append(entry)
+        return True
+
+    def add_partials(bench):
+        while len(partials) < partial_count:
+            bank = partial_banks[len(partials) % len(partial_banks)]
+            entry = bench.add_write(Addr(*bank, 0x700 + bank[0], len(partials)), partial=True)
+            if entry is None:
+                return False
+            partials.append(entry)
+        return True
+
+    def draining():
+        return any(Src.WQ_WR in e.issued for e in fill)
+
+    def top_up(bench):
+        if draining():
+            for add in ((add_held, add_partials) if held_first else (add_partials, add_held)):
+                if not add(bench):
+                    return
+
+    counts = []
+
+    def watch_count(bench, commands, columns):
+        if draining():
+            counts.append(bench.wr_count_seen[bench.cycle])
+
+    # Drain of the ready writes
+    bench.hooks.append(top_up)
+    bench.monitors.append(watch_count)
+    # The ready writes share one bank group, so WRs go out at tCCD_L_WR and the queue has
+    # room for the held and partial writes well before the last of them.
+    await bench.run_until(lambda: all(Src.WQ_WR in e.issued for e in fill), 40 * len(fill),
+                          f"{case}: WRs of the {len(fill)} ready writes")
+    drain_end = max(e.issued[Src.WQ_WR] for e in fill)
+    queued = len(held) == held_count and len(partials) == partial_count
+    assert queued and max(e.inserted for e in held + partials) < drain_end, \
+        f"{case}: held and partial writes not all queued before the last ready WR"
+    last_insert = max(e.inserted for e in held + partials)
+    still_writing = [p for p in bench.placed_of(Cmd.WR, last_insert) if p.cycle <= drain_end]
+    assert still_writing, f"{case}: no WR placed after the partial writes were queued"
+
+    # Once no WR is ready, the first merge read waits for the write-to-read turnaround or its
+    # ACT and tRCD, whichever is longer, and the others follow one tCCD apart behind the ACT chain.
+    opened = min(len(partial_banks), partial_count)
+    act_chain = (opened - 1) * max(t["t_rrd_s"], t["t_rrd_l"], math.ceil(t["t_faw"] / 4))
+    write_to_read = t["t_cwl"] + BURST_CLOCKS + t["t_wtr_l"]
+    nck = max(write_to_read, act_chain + t["t_rcd"]) \
+        + (partial_count - 1) * max(t["t_ccd_s"], t["t_ccd_l"])
+    bound = pipeline_bound(nck, opened + 2)
+    assert bound < hold
+    start = drain_end + 1
+    await bench.run_until(lambda: all(Src.WQ_MRD in e.issued for e in partials),
+                          start + bound - bench.cycle,
+                          f"{case}: merge reads after the last ready WR in cycle {drain_end}, "
+                          f"write count {bench.wr_count_seen[bench.cycle]}, LOW {bench.wr_low}")
+    last = max(e.issued[Src.WQ_MRD] for e in partials) - start
+    assert min(counts) > bench.wr_low, \
+        f"{case}: write count fell to {min(counts)}, LOW is {bench.wr_low}"
+    stray = bench.placed_of(Cmd.WR, start)
+    assert not stray, f"{case}: WR with no write ready: {stray[0]}"
+
+    # Release of the held writes
+    bench.hooks.remove(top_up)
+    bench.monitors.remove(watch_count)
+    released = bench.cycle
+    for entry in held:
+        entry.wr_ready_at = released
+    await bench.drain(hold + wait_bound(bench))
+    early = [e for e in held if e.issued[Src.WQ_WR] <= released]
+    assert not early, f"{case}: {early[0]} written before its release"
+    return (f"{case}: {len(still_writing)} WRs after the last insert, merge reads done {last} "
+            f"cycles after the last ready WR (bound {bound}), write count at least {min(counts)}")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_column_spacing_at_ccd(dut):
     """Row hits go at tCCD_L or tCCD_L_WR in one bank group and at tCCD_S across groups."""
     one_group = [(5, bank) for bank in range(BANKS_PER_GROUP)]
