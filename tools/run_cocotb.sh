@@ -19,7 +19,9 @@ export GPI_USERS="$(cocotb-config --libpython);$(cocotb-config --pygpi-entry-poi
 export TMPDIR=${TMPDIR:-/tmp}
 cd "$build"
 sim_status=0
-poppy sim "$@" --top "$top" --timescale 1ns/1ps --seed "$seed" \
+# One thread each: the tests run side by side, and the simulator was slower
+# when it spread one run over the cores.
+poppy sim "$@" --top "$top" --timescale 1ns/1ps --seed "$seed" --threads 1 \
   -vpi "$(cocotb-config --lib-name-path vpi icarus)" > "$build/sim.log" 2>&1 || sim_status=$?
 results_status=0
 python3 "$here/../scripts/cocotb_results.py" "$build/results.xml" || results_status=$?
