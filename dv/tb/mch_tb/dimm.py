@@ -511,8 +511,12 @@ class _PhyBus:
 
 def _element(value, index, width):
     """Element of a packed array read from the simulator, or None if it holds X or Z."""
-    if value.is_resolvable:
+    # Converting first and falling back on X or Z is far cheaper than asking
+    # whether the whole vector resolves.
+    try:
         return get_element(value.to_unsigned(), index, width)
+    except ValueError:
+        pass
     bits = str(value)
     low = len(bits) - (index + 1) * width
     element = bits[low : low + width]
