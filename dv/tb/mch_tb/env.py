@@ -96,7 +96,7 @@ class MchEnv:
         self.default_build = (self.num_hosts, self.num_channels, self.queue_depth) == (16, 2, 32)
 
         self.rng = random.Random(cocotb.RANDOM_SEED if seed is None else seed)
-        self.model = ReferenceModel(self.num_hosts, self.num_channels)
+        self.model = ReferenceModel(self.num_hosts, self.num_channels, self.queue_depth)
         self.scoreboard = Scoreboard(self.model)
         self.apb = ApbMaster(dut)
         self.link = HostLink(dut, self.num_hosts, self.num_ports, self.scoreboard, self.rng)

@@ -78,9 +78,10 @@ def map_sel_words(selects):
 class RegisterModel:
     """Offsets, reset values and writable bits of every register of a build."""
 
-    def __init__(self, num_hosts, num_channels):
+    def __init__(self, num_hosts, num_channels, queue_depth=32):
         self.num_hosts = num_hosts
         self.num_subch = SUBCH_PER_CHANNEL * num_channels
+        self.queue_depth = queue_depth
         self.table = {}
         self._fill()
 
@@ -96,7 +97,8 @@ class RegisterModel:
         self._add(REG_INIT_LENGTH, 0, 0x3F)
         self._add(REG_REPLAY_WINDOW, 16, 0xFF)
         self._add(REG_REFRESH_DEBT_LIMIT, 8, 0xF)
-        self._add(REG_WRITE_WATERMARK, 24 | 8 << 8, 0x3F3F)
+        high, low = self.queue_depth * 3 // 4, self.queue_depth // 4
+        self._add(REG_WRITE_WATERMARK, high | low << 8, 0x3F3F)
         self._add(REG_SCHED_AGE_CAP, 512, 0xFFFF)
         self._add(REG_ARB_AGE_LIMIT, 1024, 0xFFFF)
         self._add(REG_REFRESH_DEBT, 0, 0, "RO")
@@ -338,11 +340,11 @@ class Expectation:
 
 
 class ReferenceModel:
-    def __init__(self, num_hosts=16, num_channels=2):
+    def __init__(self, num_hosts=16, num_channels=2, queue_depth=32):
         self.num_hosts = num_hosts
         self.num_channels = num_channels
         self.num_subch = SUBCH_PER_CHANNEL * num_channels
-        self.registers = RegisterModel(num_hosts, num_channels)
+        self.registers = RegisterModel(num_hosts, num_channels, queue_depth)
         self.map = AddressMap(num_channels)
         self.pool = PoolTable()
         self.lines = {}
