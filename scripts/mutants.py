@@ -179,7 +179,7 @@ def prove_equivalent(row, work):
     result = subprocess.run(["eqy", "-f", "equiv.eqy", "-j", "8"], cwd=work,
                             capture_output=True, text=True)
     (work / "equiv.log").write_text(result.stdout + result.stderr)
-    return "killed (proved equivalent)" if result.returncode == 0 else "survived (eqy did not prove it)"
+    return "equivalent (proved by eqy)" if result.returncode == 0 else "survived (eqy did not prove it)"
 
 
 def run(args):
@@ -198,7 +198,7 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 8)) as pool:
         for row, outcome in pool.map(run_one, rows):
             print(f"{row['id']} {row['file']}:{row['line']} {outcome}")
-            if not outcome.startswith("killed"):
+            if not outcome.startswith(("killed", "equivalent")):
                 survivors += 1
     print(f"{len(rows) - survivors} passed, {survivors} failed")
     return 0 if survivors == 0 else 1
