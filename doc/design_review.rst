@@ -4,8 +4,8 @@ Design Review
 The architecture was reviewed before design work by reviewers who had no part
 in it, working concrete cases through the plan. A second review of the plan
 added the R-cases. Each finding below held for the plan, and its fix is in
-the design. The last column names the test or run that covers it, or says
-that none does yet.
+the design or, for a part not built yet, in the Interface Specification. The
+last column names the test or run that covers it, or says that none does yet.
 
 .. list-table::
    :header-rows: 1
@@ -25,13 +25,13 @@ that none does yet.
      - Three stages. The select stage masks picked entries, computes column
        and ACT spacing from the last placed commands, and masks banks with a
        command in flight.
-     - not covered yet
+     - Scheduler testbench: ``test_row_hit_stream_reads``, ``test_random_traffic`` and ``test_column_spacing_at_ccd``, with the scheduler checker's legal-slot and duplicate-issue assertions
    * - DR-2
      - high
      - A RD and an ACT both legal at slot 0 were both placed there.
      - The column command takes its earliest slot, the other command the
        earliest slot that does not overlap it, or the next cycle.
-     - not covered yet
+     - Scheduler testbench: ``test_act_and_column_in_one_cycle``
    * - DR-3
      - high
      - Full write W1, partial P2 (not merged), read R, partial P3 to one line:
@@ -39,79 +39,79 @@ that none does yet.
        P2's bytes.
      - A read or partial write matches the youngest older host write of any
        kind and waits for its merge.
-     - not covered yet
+     - ``test_top.test_dr3_same_line_sequence`` and both Murphi models (``make model``)
    * - DR-4
      - high
      - A forward held by response back-pressure outlived its source write,
        whose entry was reused, so the read returned another line as OK.
      - A count of pending forwards and merges per write entry. The entry is
        released only after its WR retired and the count is zero.
-     - not covered yet
+     - ``test_top.test_dr4_forward_with_data_held`` and the write queue checker (no entry reused while counted)
    * - DR-5
      - high
      - Both arbiters granted writes from one port in one cycle and needed two
        reads of a one-read-port ingress RAM.
      - One ingress RAM copy per port and channel.
-     - not covered yet
+     - ``test_top.test_dr5_both_channels_one_port``
    * - DR-6
      - high
      - After an RFM lowered hot row X to 0, a decoy row replaced X with count
        1 although its true count was 101.
      - After the RFM a row keeps its count and only its reference count moves
        (see R-3), so the space-saving bound holds.
-     - not built yet
+     - not built yet (row-hammer tracker)
    * - DR-7
      - high
      - A merge RD lost to a parity error returned garbage as uncorrectable
        before the alert arrived, and the merge stored the line poisoned.
      - Read data is consumed only after its RD has retired from the replay
        window.
-     - not covered yet
+     - the read return checker (no slot consumed before its RD retired); a test with an alert waits for alert replay
    * - DR-8
      - high
      - A second alert during a replay replayed only the replayed commands and
        lost the unreplayed tail.
      - The window is a FIFO of unretired commands, retirement stops during
        recovery, and every alert replays from the oldest unretired command.
-     - not built yet
+     - not built yet (alert replay); the replay window is a FIFO already
    * - DR-9
      - medium
      - A read waited on an unmerged scrub of its line, a host write cancelled
        the scrub, and the read was never answered.
      - The scrub is invisible to forwarding and merge matching. A host write
        cancels a scrub only before its RD issued.
-     - not built yet
+     - the message-level Murphi model (``make model``); the scrubber is not built yet
    * - DR-10
      - medium
      - With both subchannels of a channel in read mode one port had to carry
        1.0 read line plus 0.27 completions per cycle.
      - A data and a no-data response channel per port, and a 32-entry
        completion pool reserved at the write grant.
-     - not covered yet
+     - ``test_top.test_target_utilization`` reports the busy fraction of each response channel
    * - DR-11
      - medium
      - A forced REFab blocked each host's oldest request, and in-order grants
        per host then starved the other subchannels.
      - Grant order per host and subchannel, and one refresh tick for all
        subchannels.
-     - not covered yet
+     - ``test_top.test_dr11_one_subchannel_stalled`` (fails, see the README's known issues) and ``test_top.test_target_utilization``
    * - DR-12
      - medium
      - Paying back a debt of eight at once blocked a subchannel for 2.36 us.
      - Pay back one refresh at a time and force exactly one at the limit.
-     - not covered yet
+     - ``test_top.test_dr12_refresh_debt_read_burst`` (fails, see the README's known issues)
    * - DR-13
      - medium
      - A run of partial writes needed more than one write per cycle on the
        write buffer's single write port.
      - Merge write-backs have priority and the arbiter skips a write grant
        for the cycle one is due.
-     - not covered yet
+     - ``test_top.test_dr13_partial_writes_full_rate`` and the write path checker
    * - DR-14
      - high
      - One host port caps 2:1 traffic at 75% of the data buses.
      - One host port per channel.
-     - not covered yet
+     - ``test_top.test_target_utilization`` (fails at 73.0%, see the README's known issues)
    * - R-1
      - high
      - Host A's checked write waits at its cap, A's extent is removed and the
@@ -120,27 +120,27 @@ that none does yet.
        requests have drained.
      - ``HOST_PENDING`` per host. Software waits for it to read zero before
        reassigning the addresses.
-     - not covered yet
+     - ``test_top.test_region_reassignment``
    * - R-2
      - high
      - A read of X, then a write of X. The write waited only until the RD
        issued, so after a parity alert the replayed RD read the new data.
      - A write waits until every older read of its line has retired.
-     - not covered yet
+     - the message-level Murphi model with alert replay (``make model``); a top-level test waits for alert replay
    * - R-3
      - medium
      - With more hot rows than table entries every count reaches the limit,
        and from then on every ACT in the bank costs an RFM.
      - Each entry keeps a reference count, and a row is hot when its count
        has risen by the limit since then.
-     - not built yet
+     - not built yet (row-hammer tracker); the rule is in the Interface Specification
    * - R-4
      - high
      - Row hits every tCCD_L restart tRTP, so the PRE of a forced refresh
        never becomes legal and the debt passes its limit.
      - While a refresh is forced, no new column command goes to a bank that
        it must close.
-     - not covered yet
+     - Scheduler testbench: ``test_forced_refresh_under_row_hits``, and the scheduler checker
    * - R-5
      - high
      - With poison as one fixed check offset, a chip stuck at a suitable value
@@ -148,7 +148,7 @@ that none does yet.
        as clean data.
      - Poison is stored as zero data with a different check pair per codeword,
        chosen by exhaustive search against every stuck chip.
-     - not covered yet
+     - Decoder testbench ``test_poison``, and ``test_poison_stays_uncorrectable_with_a_stuck_chip`` of the DIMM model self-test
    * - R-6
      - high
      - A merge from a write buffer line has no RD to time its write-back from,
@@ -156,4 +156,4 @@ that none does yet.
        copy on the write port and the copy was lost.
      - The merge reserves the write port when its last buffer read is granted,
        three cycles ahead, and the arbiter skips a write insert in that cycle.
-     - not covered yet
+     - ``test_top.test_dr13_partial_writes_full_rate`` and the write path checker (no write-back and insert on the write port in one cycle)
