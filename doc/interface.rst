@@ -280,7 +280,9 @@ a 6-bit field of ``MAP_SEL``. Fields are numbered as in the table. A select of
      - column (burst index) bits 0 to 6
      - 5 to 11
 
-With one channel the channel field is ignored. The map must be a one-to-one
+With one channel the channel field is ignored, and software must move the
+line address bit it selects into another field (the reset map would otherwise
+put lines 2k and 2k + 1 on one DRAM location). The map must be a one-to-one
 function on the lines used. The reset map sends consecutive lines to
 alternating channels, then subchannels, then bank groups, so a sequential
 stream keeps every bank group of every subchannel busy within one row.
@@ -497,8 +499,8 @@ Initialization
 After ``phy_mc_init_complete_i[S]`` is high and software writes
 ``CTRL.INIT_START``, subchannel S plays entries 0 to ``INIT_LENGTH`` - 1 of the
 init table. Each entry's command goes out in slot 0 of one cycle with its
-``bg``, ``bank``, ``mr_addr`` and ``mr_op``, and the next entry follows
-``WAIT`` cycles later. The table's contents are firmware's. When the last entry
+``bg``, ``bank``, ``mr_addr`` and ``mr_op``, and the next entry goes out
+``WAIT`` + 1 cycles after it. The table's contents are firmware's. When the last entry
 has waited, ``STATUS.INIT_DONE[S]`` is set and traffic may flow. Requests
 accepted before then wait in their queues. A start written before init
 complete is remembered.
