@@ -93,14 +93,14 @@ module mch_ingress_chk
   // Link side
   request_host_in_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    host_ingress_valid_i |-> int'(host_ingress_req_i.host) < NUM_HOSTS);
+    rst_n && host_ingress_valid_i |-> int'(host_ingress_req_i.host) < NUM_HOSTS);
 
   request_has_credit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    host_ingress_valid_i |-> link_credit_q[host_ingress_req_i.host] > 0);
+    rst_n && host_ingress_valid_i |-> link_credit_q[host_ingress_req_i.host] > 0);
 
   no_credit_in_reset_a :
-  assert property (@(posedge clk) disable iff (rst_n) (|ingress_host_credit_o) !== 1'b1);
+  assert property (@(posedge clk) !rst_n |-> (|ingress_host_credit_o) !== 1'b1);
 
   promises_within_slots_a :
   assert property (@(posedge clk) disable iff (!rst_n) owned_total <= INGRESS_SLOTS);
@@ -176,7 +176,7 @@ module mch_ingress_chk
   ));
 
   err_quiet_in_reset_a :
-  assert property (@(posedge clk) disable iff (rst_n)
+  assert property (@(posedge clk) !rst_n |->
     ingress_rsp_err_valid_o !== 1'b1 && ingress_arb_new_o.valid !== 1'b1);
 
 endmodule

@@ -69,7 +69,7 @@ module mch_regs_chk
   ) |-> apb_pready_o);
 
   not_ready_in_reset_a :
-  assert property (@(posedge clk) disable iff (rst_n) apb_pready_o !== 1'b1);
+  assert property (@(posedge clk) !rst_n |-> apb_pready_o !== 1'b1);
 
   error_in_access_only_a :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr_o |-> apb_access);

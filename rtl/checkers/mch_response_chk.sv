@@ -75,7 +75,7 @@ module mch_response_chk
   ));
 
   quiet_in_reset_a :
-  assert property (@(posedge clk) disable iff (rst_n)
+  assert property (@(posedge clk) !rst_n |->
     rsp_host_data_valid_o !== 1'b1 && rsp_host_nodata_valid_o !== 1'b1);
 
   // Completion pool occupancy from the ports
