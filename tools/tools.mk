@@ -10,3 +10,6 @@ ELAB_RUN = gatesyn lint --rules chip --no-latches --portable --top mch_top
 
 # Synthesis of the full-size design for timing
 SYNTH_RUN = gatesyn
+
+# Full-size synthesis with timing reports in the given folder
+SYNTH_SCRIPT := $(TOOLS_DIR)synth.tcl

@@ -1,0 +1,33 @@
+# Synthesis of mch_top at the slow corner for timing
+# usage: gatesyn tools/synth.tcl OUTPUT_DIR [NAME=VALUE parameters...]
+set out [lindex $argv 0]
+set params [lrange $argv 1 end]
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} [list \
+  $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
+# The RAM wrapper is not mapped to the PDK's macros yet, so its arrays are
+# built from registers here; timing is conservative and area is not final.
+set_memory_limit 65536
+set overrides {}
+foreach setting $params {
+  lappend overrides -G $setting
+}
+set sources {}
+foreach line [split [read [open rtl/mch.f]] "\n"] {
+  set line [string trim $line]
+  if {$line ne "" && ![string match "//*" $line]} {
+    lappend sources rtl/$line
+  }
+}
+read_slang -top mch_top -I rtl {*}$overrides {*}$sources
+link_design mch_top
+read_sdc syn/mch_top.sdc
+set_thread_count 8
+synthesize
+report_checks -path_count 10 -format end > $out/timing.rpt
+report_checks > $out/worst_path.rpt
+report_design_area > $out/area.rpt
