@@ -33,5 +33,10 @@ mutants-draw:
 model:
 	scripts/model.sh $(BUILD_DIR)/model
 
+synth:
+	mkdir -p $(BUILD_DIR)/synth
+	$(SYNTH_RUN) $(SYNTH_SCRIPT) $(BUILD_DIR)/synth > $(BUILD_DIR)/synth/synth.log 2>&1 || { tail -20 $(BUILD_DIR)/synth/synth.log; exit 1; }
+	@grep -E "slack" $(BUILD_DIR)/synth/worst_path.rpt
+
 clean:
 	rm -rf $(BUILD_DIR)
