@@ -2,8 +2,9 @@
 // and one grant old, so the first step corrects them for the grant of the
 // previous cycle: its group moves on to the second entry, and the queue, cap
 // and pool counts it used must show two free places instead of one. The
-// oldest aged candidate wins outright, otherwise deficit round robin picks a
-// host and the host's older candidate is granted.
+// oldest aged candidate wins outright. Otherwise each host offers its oldest
+// candidate, a round robin over the subchannel queues picks a queue, and that
+// queue's deficit round robin picks the host.
 module mch_arb_select
   import mch_pkg::*;
 #(
@@ -47,6 +48,8 @@ module mch_arb_select
 );
 
   localparam int DEFICIT_W = 9;
+  localparam int QUEUES = SUBCH_PER_CHANNEL * 2;
+  localparam int QUEUE_INDEX_W = $clog2(QUEUES);
 
   // Previous grant
   logic                    last_valid_q;
@@ -115,101 +118,141 @@ module mch_arb_select
 
   assign aged_any = |aged_candidate;
 
-  // Hosts with a candidate
+  // Each host offers only its oldest candidate, to the deficit round robin
+  // of that candidate's queue. Every queue keeps its own pointer and
+  // deficits. A shared pointer would let a host whose queue fills only now
+  // and then be passed over for as long as its neighbours in the order keep
+  // asking for the same queue, which starved single hosts for close to the
+  // age limit.
+  logic [   QUEUES-1:0][NUM_ENTRIES-1:0] queue_member;
   logic [NUM_HOSTS-1:0][NUM_ENTRIES-1:0] host_member;
-  logic [NUM_HOSTS-1:0]                  host_candidate;
-  logic [NUM_HOSTS-1:0]                  host_backlog;
+  logic [   QUEUES-1:0][  NUM_HOSTS-1:0] host_candidate;
+  logic [   QUEUES-1:0][  NUM_HOSTS-1:0] host_backlog;
+  logic [   QUEUES-1:0]                  queue_candidate;
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_member
       assign host_member[h][e] = (entry_host_i[e] == HOST_INDEX_W'(h));
     end
-    assign host_candidate[h] = |(candidate & host_member[h]);
-    assign host_backlog[h]   = |(entry_valid_i & host_member[h]);
   end
 
-  // Deficit round robin over hosts
-  logic                                   current_valid_q;
-  logic [HOST_INDEX_W-1:0]                current_q;
-  logic [   NUM_HOSTS-1:0]                current_host;
-  logic [   NUM_HOSTS-1:0][DEFICIT_W-1:0] deficit_q;
-  logic [   NUM_HOSTS-1:0]                deficit_left;
-  logic                                   stay;
-  logic                                   turn_start;
-  logic [   NUM_HOSTS-1:0]                next_host;
-  logic                                   next_host_valid;
-  logic [HOST_INDEX_W-1:0]                next_host_index;
-  logic [   NUM_HOSTS-1:0]                host_select;
-  logic                                   round_robin_grant;
-
-  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_deficit_left
-    assign deficit_left[h] = (deficit_q[h] != '0);
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue
+    for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_member
+      assign queue_member[q][e] = ({entry_subch_i[e], entry_write_i[e]} == QUEUE_INDEX_W'(q));
+    end
+    for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+      assign host_candidate[q][h] = |(host_oldest & queue_member[q] & host_member[h]);
+      assign host_backlog[q][h]   = |(entry_valid_i & queue_member[q] & host_member[h]);
+    end
+    assign queue_candidate[q] = |(host_oldest & queue_member[q]);
   end
 
-  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_current
-    assign current_host[h] = current_valid_q && (current_q == HOST_INDEX_W'(h));
-  end
+  // Queue order
+  logic                     any_candidate;
+  logic                     round_robin_any;
+  logic [       QUEUES-1:0] queue_select;
+  logic                     unused_queue_valid;
+  logic [QUEUE_INDEX_W-1:0] unused_queue_index;
 
-  assign stay = |(host_candidate & current_host & deficit_left);
-  assign round_robin_grant = !aged_any && next_host_valid;
-  assign turn_start = round_robin_grant && !stay;
+  assign any_candidate   = |queue_candidate;
+  assign round_robin_any = !aged_any && any_candidate;
 
   mch_rr_pick #(
-      .N(NUM_HOSTS)
-  ) u_host_pick (
+      .N(QUEUES)
+  ) u_queue_pick (
       .clk          (clk),
       .rst_n        (rst_n),
-      .req_i        (host_candidate),
-      .advance_i    (turn_start),
-      .grant_o      (next_host),
-      .grant_valid_o(next_host_valid),
-      .grant_index_o(next_host_index)
+      .req_i        (queue_candidate),
+      .advance_i    (round_robin_any),
+      .grant_o      (queue_select),
+      .grant_valid_o(unused_queue_valid),
+      .grant_index_o(unused_queue_index)
   );
 
-  assign host_select = stay ? current_host : next_host;
+  // Deficit round robin over hosts, per queue
+  logic [QUEUES-1:0]                                  current_valid_q;
+  logic [QUEUES-1:0][HOST_INDEX_W-1:0]                current_q;
+  logic [QUEUES-1:0][   NUM_HOSTS-1:0]                current_host;
+  logic [QUEUES-1:0][   NUM_HOSTS-1:0][DEFICIT_W-1:0] deficit_q;
+  logic [QUEUES-1:0][   NUM_HOSTS-1:0]                deficit_left;
+  logic [QUEUES-1:0]                                  stay;
+  logic [QUEUES-1:0]                                  round_robin_grant;
+  logic [QUEUES-1:0]                                  turn_start;
+  logic [QUEUES-1:0][   NUM_HOSTS-1:0]                next_host;
+  logic [QUEUES-1:0]                                  unused_host_valid;
+  logic [QUEUES-1:0][HOST_INDEX_W-1:0]                next_host_index;
+  logic [QUEUES-1:0][   NUM_HOSTS-1:0]                host_select;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      current_valid_q <= 1'b0;
-      current_q       <= '0;
-    end else if (turn_start) begin
-      current_valid_q <= 1'b1;
-      current_q       <= next_host_index;
+  for (genvar q = 0; q < QUEUES; q++) begin : g_round_robin
+    for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+      assign deficit_left[q][h] = (deficit_q[q][h] != '0);
+      assign current_host[q][h] = current_valid_q[q] && (current_q[q] == HOST_INDEX_W'(h));
     end
-  end
 
-  // A turn adds the quantum to what is left from the last turn, carrying at
-  // most one quantum over so that a host held back by its cap cannot build up
-  // a long burst. A quantum of zero counts as one line.
-  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_deficit
-    logic [DEFICIT_W-1:0] quantum;
-    logic [DEFICIT_W-1:0] carried;
-    logic [DEFICIT_W-1:0] turn_deficit;
+    assign stay[q] = |(host_candidate[q] & current_host[q] & deficit_left[q]);
+    assign round_robin_grant[q] = round_robin_any && queue_select[q];
+    assign turn_start[q] = round_robin_grant[q] && !stay[q];
 
-    assign quantum = (regs_quantum_i[h] == '0) ? DEFICIT_W'(1) : DEFICIT_W'(regs_quantum_i[h]);
-    assign carried = (deficit_q[h] > quantum) ? quantum : deficit_q[h];
-    assign turn_deficit = carried + quantum - DEFICIT_W'(1);
+    mch_rr_pick #(
+        .N(NUM_HOSTS)
+    ) u_host_pick (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .req_i        (host_candidate[q]),
+        .advance_i    (turn_start[q]),
+        .grant_o      (next_host[q]),
+        .grant_valid_o(unused_host_valid[q]),
+        .grant_index_o(next_host_index[q])
+    );
+
+    assign host_select[q] = stay[q] ? current_host[q] : next_host[q];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        deficit_q[h] <= '0;
-      end else if (!host_backlog[h]) begin
-        deficit_q[h] <= '0;
-      end else if (turn_start && next_host[h]) begin
-        deficit_q[h] <= turn_deficit;
-      end else if (round_robin_grant && stay && current_host[h]) begin
-        deficit_q[h] <= deficit_q[h] - DEFICIT_W'(1);
+        current_valid_q[q] <= 1'b0;
+        current_q[q]       <= '0;
+      end else if (turn_start[q]) begin
+        current_valid_q[q] <= 1'b1;
+        current_q[q]       <= next_host_index[q];
+      end
+    end
+
+    // A turn adds the quantum to what is left from the last turn, carrying at
+    // most one quantum over so that a host held back by its cap cannot build
+    // up a long burst. A quantum of zero counts as one line.
+    for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_deficit
+      logic [DEFICIT_W-1:0] quantum;
+      logic [DEFICIT_W-1:0] carried;
+      logic [DEFICIT_W-1:0] turn_deficit;
+
+      assign quantum = (regs_quantum_i[h] == '0) ? DEFICIT_W'(1) : DEFICIT_W'(regs_quantum_i[h]);
+      assign carried = (deficit_q[q][h] > quantum) ? quantum : deficit_q[q][h];
+      assign turn_deficit = carried + quantum - DEFICIT_W'(1);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          deficit_q[q][h] <= '0;
+        end else if (!host_backlog[q][h]) begin
+          deficit_q[q][h] <= '0;
+        end else if (turn_start[q] && next_host[q][h]) begin
+          deficit_q[q][h] <= turn_deficit;
+        end else if (round_robin_grant[q] && stay[q] && current_host[q][h]) begin
+          deficit_q[q][h] <= deficit_q[q][h] - DEFICIT_W'(1);
+        end
       end
     end
   end
 
   // Grant
   for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_grant
+    logic [QUEUE_INDEX_W-1:0] queue;
+    assign queue = {entry_subch_i[e], entry_write_i[e]};
     assign grant_o[e] = aged_any ? aged_oldest[e]
-                                 : (host_oldest[e] && host_select[entry_host_i[e]]);
+                                 : (host_oldest[e] && queue_select[queue]
+                                    && host_select[queue][entry_host_i[e]]);
   end
 
-  assign grant_valid_o = aged_any || (|host_candidate);
+  assign grant_valid_o = aged_any || any_candidate;
 
   always_comb begin
     grant_host_o  = '0;

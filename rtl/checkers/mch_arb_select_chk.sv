@@ -5,7 +5,8 @@ module mch_arb_select_chk
     parameter int NUM_HOSTS = 16,
     parameter int NUM_ENTRIES = 64,
     localparam int HOST_INDEX_W = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1,
-    localparam int DEFICIT_W = 9
+    localparam int DEFICIT_W = 9,
+    localparam int QUEUES = SUBCH_PER_CHANNEL * 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,12 +19,12 @@ module mch_arb_select_chk
     input logic                   grant_valid_o,
 
     // Internal state
-    input logic [NUM_ENTRIES-1:0]                candidate,
-    input logic [NUM_ENTRIES-1:0]                aged_candidate,
-    input logic                                  round_robin_grant,
-    input logic                                  stay,
-    input logic [  NUM_HOSTS-1:0]                current_host,
-    input logic [  NUM_HOSTS-1:0][DEFICIT_W-1:0] deficit_q
+    input logic [NUM_ENTRIES-1:0]                               candidate,
+    input logic [NUM_ENTRIES-1:0]                               aged_candidate,
+    input logic [     QUEUES-1:0]                               round_robin_grant,
+    input logic [     QUEUES-1:0]                               stay,
+    input logic [     QUEUES-1:0][NUM_HOSTS-1:0]                current_host,
+    input logic [     QUEUES-1:0][NUM_HOSTS-1:0][DEFICIT_W-1:0] deficit_q
 );
 
   // Work conserving: a grant whenever any entry is a candidate
@@ -39,11 +40,16 @@ module mch_arb_select_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     aged_candidate != '0 |-> (grant_o & aged_candidate) != '0);
 
-  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
-    deficit_no_underflow_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      round_robin_grant && stay && current_host[h] |-> deficit_q[h] != '0);
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue
+    for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+      deficit_no_underflow_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        round_robin_grant[q] && stay[q] && current_host[q][h] |-> deficit_q[q][h] != '0);
+    end
   end
+
+  one_queue_per_grant_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(round_robin_grant));
 
   // Per entry: no older candidate of the same host was passed over, and the
   // oldest aged candidate wins. Every cycle in which an aged candidate loses,
