@@ -725,12 +725,15 @@ module mch_scheduler
   logic                   wq_page_valid;
   logic [            1:0] wq_page_class;
 
+  // An ACT goes before a PRE of the same class. When nearly every access
+  // misses, the ACT rate bounds the bandwidth, and PREs fit into the cycles
+  // that tRRD leaves free.
   mch_sched_pick #(
       .N(QUEUE_DEPTH)
   ) u_rq_page_pick (
       .candidate_i  (rq_page_candidate),
       .aged_i       (rq_pick_aged),
-      .preferred_i  ('0),
+      .preferred_i  (~rq_open_s2),
       .older_i      (queue_sched_rd_older_i),
       .grant_o      (rq_page_grant),
       .grant_valid_o(rq_page_valid),
@@ -742,7 +745,7 @@ module mch_scheduler
   ) u_wq_page_pick (
       .candidate_i  (wq_page_candidate),
       .aged_i       (wq_aged_s2),
-      .preferred_i  ('0),
+      .preferred_i  (~wq_open_s2),
       .older_i      (queue_sched_wr_older_i),
       .grant_o      (wq_page_grant),
       .grant_valid_o(wq_page_valid),
