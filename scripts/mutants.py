@@ -106,7 +106,8 @@ def draw(args):
     for key in picked:
         name, number, kind, text = by_key[key]
         old, new, _ = mutate(text)
-        rows.append({"id": f"M{len(rows) + 1:02d}", "file": f"rtl/{name}", "line": number,
+        next_id = max([int(r["id"][1:]) for r in rows], default=0) + 1
+        rows.append({"id": f"M{next_id:02d}", "file": f"rtl/{name}", "line": number,
                      "kind": kind, "old": text.strip(), "new": mutate(text)[2].strip(),
                      "test": UNIT_TESTS.get(name, DEFAULT_TEST), "in_ci": "no"})
     write_table(rows)
