@@ -79,9 +79,13 @@ goes straight to the ingress RAM read port. A request is granted two cycles
 after its new-request event at the earliest. Stage one of the arbiter
 registers per entry whether it heads its host and subchannel order, whether
 its queue and host cap have room, and whether it has aged. The select stage
-corrects these flags for the grant still in flight and picks one: the oldest
-aged request, otherwise the host chosen by deficit round robin, and within
-that host its older head.
+corrects these flags for the grant still in flight and picks one. The oldest
+aged request wins outright. Otherwise each host offers only its oldest
+candidate, to that candidate's queue, and each of the four queues (read and
+write of two subchannels) runs its own deficit round robin with its own
+pointer and deficits, with a round robin among the queues on top. A shared
+pointer let a host that waited right behind another host on a full queue lose
+almost every time an entry freed.
 
 ``sub_arb_wr_block_i`` high in cycle *t* bars a write insert to that
 subchannel in cycle *t* + ``WR_BLOCK_LEAD`` (3). The write path raises it for
