@@ -4,6 +4,7 @@ import statistics
 
 import cocotb
 
+from mch_tb import rs
 from mch_tb.env import SHARED_GRANULE, MchEnv, WatchdogError, effective_debt_limit
 from mch_tb.host_fields import FULL_MASK, LINE_BYTES, Op, Status
 from mch_tb.model import (
@@ -694,6 +695,120 @@ async def test_dr13_partial_writes_full_rate(dut):
     await read_back(env, {addr: hosts[0] for addr in lines})
     figure(dut, "dr13", partial_writes=count["sent"], longest_back_to_back=longest)
     assert longest >= 16, f"partial writes were taken back to back for only {longest} cycles"
+    await env.finish()
+
+
+# Same-line ordering across the replay window
+
+REPLAY_MARGIN = 200  # cycles, well past REPLAY_WINDOW
+
+
+def dram_holds(env, addr, data):
+    where = env.location(addr)
+    stored = env.dimms[where.sub].backdoor_read(where.bg, where.bank, where.row, where.col)
+    return stored == list(rs.encode_line(data))
+
+
+def merged(older, newer, byte_en):
+    return bytes(newer[b] if byte_en >> b & 1 else older[b] for b in range(LINE_BYTES))
+
+
+@cocotb.test()
+async def test_superseded_write_forward(dut):
+    """W1, a read R0 held at the data channel, then W2 to one line. After W2
+    has reached the DRAM and left the replay window, R1 is sent, and only then
+    is the channel released. R0 must return W1's data and R1 W2's. The first
+    round sends W1, R0 and W2 back to back, the second waits between them."""
+    env = await bring_up(dut)
+    host = some_hosts(env)[0]
+    for round_index, spaced in enumerate((False, True)):
+        sub = round_index * (env.num_subch - 1)
+        addr = lines_on_sub(env, host, sub, 1, start=512 + 256 * round_index)[0]
+        port = env.model.map.channel(addr)
+        env.preload(addr)
+        first = env.random_line()
+        second = env.random_line()
+
+        env.link.hold.add(("data", port))
+        w1 = env.request(host, Op.WRITE, addr, data=first)
+        if spaced:
+            await env.wait_for(lambda: w1.response_cycle is not None, 1000, "W1 completed")
+        held = env.request(host, Op.READ, addr)
+        if spaced:
+            await env.wait_for(lambda: held.accept is not None, 1000, "R0 accepted")
+            await env.wait_cycles(40)
+        w2 = env.request(host, Op.WRITE, addr, data=second)
+
+        # W2 in the DRAM and retired
+        await env.wait_for(lambda: w2.response_cycle is not None, 1000, "W2 completed")
+        await env.wait_for(lambda: dram_holds(env, addr, second), 2000, "W2 written to the DRAM")
+        landed = env.cycle
+        await env.wait_cycles(REPLAY_MARGIN)
+
+        late = env.request(host, Op.READ, addr)
+        await env.wait_for(lambda: late.accept is not None, 1000, "R1 accepted")
+        await env.wait_cycles(150)
+        assert held.response_cycle is None, "R0 was answered while its data channel was held"
+        env.link.hold.discard(("data", port))
+        await env.drain()
+
+        figure(dut, "superseded_write_forward", spaced=spaced, w2_in_dram=landed - w2.accept,
+               r1_accept=late.accept - landed)
+        assert held.status == Status.OK and held.line == first, \
+            f"R0 on line 0x{addr:x} returned status {held.status} and not W1's data"
+        assert late.status == Status.OK and late.line == second, \
+            f"R1 on line 0x{addr:x} returned status {late.status} and not W2's data"
+    await env.finish()
+
+
+@cocotb.test()
+async def test_retired_write_still_matchable(dut):
+    """A full write, then reads of its line in every cycle that credits allow,
+    from the cycle after the write until well after it has reached the DRAM
+    and left the replay window. Every read must return the write's data. The
+    second round puts a partial write behind the full write."""
+    env = await bring_up(dut)
+    host = some_hosts(env)[0]
+    # Let the host fill the read queue so the reads are not held back by HOST_CAP
+    await env.write(REG_HOST_CAP + 4 * host, env.queue_depth | 8 << 8)
+    if env.num_hosts > 1:
+        await env.concentrate_credits({host: 16})
+    recorder = Recorder(env)
+
+    for round_index, partial in enumerate((False, True)):
+        sub = round_index * (env.num_subch - 1)
+        addr = lines_on_sub(env, host, sub, 1, start=512 + 256 * round_index)[0]
+        env.preload(addr)
+        expected = env.random_line()
+        write = env.request(host, Op.WRITE, addr, data=expected)
+        if partial:
+            byte_en = env.rng.getrandbits(LINE_BYTES)
+            patch = env.random_line()
+            env.request(host, Op.WRITE_PARTIAL, addr, data=patch, byte_en=byte_en)
+            expected = merged(expected, patch, byte_en)
+
+        feeder = Feeder(env, [host], lambda h: env.request(h, Op.READ, addr), depth=4)
+        await env.wait_for(lambda: dram_holds(env, addr, expected), 2500, "line written to the DRAM")
+        landed = env.cycle
+        await env.wait_cycles(REPLAY_MARGIN)
+        feeder.stop()
+        await env.drain()
+
+        reads = [r for r in recorder.done if r.opcode == Op.READ and r.addr == addr]
+        wrong = [r for r in reads if r.status != Status.OK or r.line != expected]
+        before = sum(1 for r in reads if r.accept < landed)
+        after = sum(1 for r in reads if r.accept > landed + REPLAY_MARGIN // 2)
+        first_cycle = min(r.accept for r in reads)
+        around = sorted({r.accept for r in reads if landed - 16 <= r.accept <= landed + 48})
+        gap = max((b - a for a, b in zip(around, around[1:])), default=None)
+        figure(dut, "retired_write_still_matchable", partial=partial, reads=len(reads),
+               before_dram=before, after_retire=after, line_in_dram=landed - write.accept,
+               largest_gap_near_retirement=gap)
+        assert not wrong, f"{len(wrong)} of {len(reads)} reads of line 0x{addr:x} did not return " \
+            f"the written line, first {wrong[0]} with status {wrong[0].status}"
+        assert first_cycle <= write.accept + (2 if partial else 1) + 2, \
+            f"first read accepted {first_cycle - write.accept} cycles after the write"
+        assert before and after, f"reads before the DRAM write {before}, after retirement {after}"
     await env.finish()
 
 
