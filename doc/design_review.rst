@@ -39,7 +39,7 @@ last column names the test or run that covers it, or says that none does yet.
        P2's bytes.
      - A read or partial write matches the youngest older host write of any
        kind and waits for its merge.
-     - ``test_top.test_dr3_same_line_sequence`` and both Murphi models (``make model``)
+     - ``test_top.test_dr3_same_line_sequence``, both Murphi models (``make model``), and the models' counterexamples ``test_top.test_superseded_write_forward`` and ``test_top.test_retired_write_still_matchable``
    * - DR-4
      - high
      - A forward held by response back-pressure outlived its source write,
@@ -94,12 +94,12 @@ last column names the test or run that covers it, or says that none does yet.
        per host then starved the other subchannels.
      - Grant order per host and subchannel, and one refresh tick for all
        subchannels.
-     - ``test_top.test_dr11_one_subchannel_stalled`` (fails, see the README's known issues) and ``test_top.test_target_utilization``
+     - ``test_top.test_dr11_one_subchannel_stalled`` and ``test_top.test_target_utilization``
    * - DR-12
      - medium
      - Paying back a debt of eight at once blocked a subchannel for 2.36 us.
      - Pay back one refresh at a time and force exactly one at the limit.
-     - ``test_top.test_dr12_refresh_debt_read_burst`` (fails, see the README's known issues)
+     - ``test_top.test_dr12_refresh_debt_read_burst``
    * - DR-13
      - medium
      - A run of partial writes needed more than one write per cycle on the
@@ -111,7 +111,7 @@ last column names the test or run that covers it, or says that none does yet.
      - high
      - One host port caps 2:1 traffic at 75% of the data buses.
      - One host port per channel.
-     - ``test_top.test_target_utilization`` (fails at 73.0%, see the README's known issues)
+     - ``test_top.test_target_utilization`` (fails at 74.8%, see the README's known issues)
    * - R-1
      - high
      - Host A's checked write waits at its cap, A's extent is removed and the

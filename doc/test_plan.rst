@@ -187,6 +187,16 @@ while work is outstanding.
        split over both ports in two cycles, twelve times over all
        subchannels. R must return W1 merged with P2, and a final read W1, P2
        and P3. The test fails if the requests did not go out in those cycles.
+   * - ``test_superseded_write_forward``
+     - W1, R0 held at the data channel, and W2 to one line, back to back and
+       spaced. After W2 reaches the DRAM and leaves the replay window, R1 is
+       sent, and then the channel is released. R0 must return W1's data and
+       R1 W2's. This is a counterexample of the ordering model.
+   * - ``test_retired_write_still_matchable``
+     - A full write, and then a full and a partial write, followed by reads
+       of the line as fast as credits allow until well after the line is in
+       the DRAM and retired. Every read must return the written line. This is
+       a counterexample of the ordering model.
    * - ``test_dr4_forward_with_data_held``
      - Reads that hit a queued write, some behind a partial write, are held
        at a data channel that is not ready, while three queue depths of other

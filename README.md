@@ -73,13 +73,13 @@ Figures from the default build (16 hosts, two channels, depth 32, tracker
 
 | Target | Requirement | Measured | Make target and test |
 | --- | --- | --- | --- |
-| Data-bus utilization, 2:1 sequential traffic from 16 hosts, refresh on | at least 80% | 73.0% (missed) | `make test`, `top_default.test_target_utilization` |
-| Fairness, one host offering eight times its share | every other host at least 90% of its weighted bandwidth | 90.9% | `make test`, `top_default.test_target_fairness` |
-| Fairness, worst read latency of the other hosts | under 2 us (800 cycles) | 555 cycles (1.39 us) | `make test`, `top_default.test_target_fairness` |
+| Data-bus utilization, 2:1 sequential traffic from 16 hosts, refresh on | at least 80% | 74.8% (missed) | `make test`, `top_default.test_target_utilization` |
+| Fairness, one host offering eight times its share | every other host at least 90% of its weighted bandwidth | 99.5% | `make test`, `top_default.test_target_fairness` |
+| Fairness, worst read latency of the other hosts | under 2 us (800 cycles) | 189 cycles (0.47 us) | `make test`, `top_default.test_target_fairness` |
 | Correction cost | at most 8 cycles, no stall | 0 cycles (median 31 cycles clean and corrected) | `make test`, `top_default.test_stuck_chip_correction` |
 | Two-chip detection, model, 100,000 bursts | at least 99.9% uncorrectable | 100.000% | `make test`, `two_chip_campaign` |
 | Two-chip detection, decoder RTL, 1,000 bursts | at least 99.9% uncorrectable | 100.0% | `make test`, `rs_decoder.test_two_chip_detection` |
-| Full refresh debt during a read burst from all hosts | worst read under 2 us | 1,204 cycles (3.0 us) (missed) | `make test`, `top_default.test_dr12_refresh_debt_read_burst` |
+| Full refresh debt during a read burst from all hosts | worst read under 2 us | 484 cycles (1.21 us) | `make test`, `top_default.test_dr12_refresh_debt_read_burst` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
 | Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | worst slack -129 ps | `make synth` |
 
@@ -92,19 +92,13 @@ the mapping to the PDK's macros is not done yet (see below). Layout
 Each failing test below stays in the suite and is listed in
 `dv/known_failures.yaml`, so it is reported but does not fail `make test`.
 
-- `top_default.test_target_utilization`: the data buses are busy 73.0% of the
-  cycles against the 80% target. The 16 streams share banks with different
-  rows under the reset address map, and the write drains and refreshes cost
-  the rest.
-- `top_default.test_dr12_refresh_debt_read_burst`: the worst read waits 1,204
-  cycles (3.0 us) against 2 us. The slow reads occur before any forced
-  refresh, while one host's oldest read waits behind later reads of other
-  hosts, and the arbiter's age limit (1,024 cycles by default) alone cannot
-  bound the latency under 2 us.
-- `top_default.test_dr11_one_subchannel_stalled`: the worst read waits 848
-  cycles against 800 while one subchannel is stalled. It met the bound (443)
-  before the scheduler began to serve the oldest aged entry across both
-  queues first.
+- `top_default.test_target_utilization`: the data buses are busy 74.8% of
+  the cycles against the 80% target, after two attempts (73.0% at first).
+  The 16 streams share banks with different rows under the reset address
+  map, so nearly every access needs a PRE and an ACT, and the scheduler
+  places at most one such command per cycle (77% of those places are used).
+  Refresh costs about 8%. RD and WR with auto-precharge, or a second other
+  command in cycles without a column command, would be the next steps.
 - Timing: `make synth` misses 400 MHz by 129 ps at the slow corner before
   placement, in the read queue's age matrix and on the path from the
   arbiter's grant through the ingress RAM, which is built from registers
