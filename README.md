@@ -81,7 +81,7 @@ Figures from the default build (16 hosts, two channels, depth 32, tracker
 | Two-chip detection, decoder RTL, 1,000 bursts | at least 99.9% uncorrectable | 100.0% | `make test`, `rs_decoder.test_two_chip_detection` |
 | Full refresh debt during a read burst from all hosts | worst read under 2 us | 484 cycles (1.21 us) | `make test`, `top_default.test_dr12_refresh_debt_read_burst` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
-| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | worst slack -129 ps | `make synth` |
+| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | worst slack -306 ps (missed) | `make synth` |
 
 The synthesis figure builds the RAM wrapper's arrays from registers, because
 the mapping to the PDK's macros is not done yet (see below). Layout
@@ -99,10 +99,12 @@ Each failing test below stays in the suite and is listed in
   places at most one such command per cycle (77% of those places are used).
   Refresh costs about 8%. RD and WR with auto-precharge, or a second other
   command in cycles without a column command, would be the next steps.
-- Timing: `make synth` misses 400 MHz by 129 ps at the slow corner before
-  placement, in the read queue's age matrix and on the path from the
-  arbiter's grant through the ingress RAM, which is built from registers
-  until the RAM wrapper is mapped to the PDK's macros.
+- Timing: `make synth` misses 400 MHz by 306 ps at the slow corner before
+  placement, on the path from the arbiter's grant through the ingress RAM's
+  read, which is built from registers until the RAM wrapper is mapped to the
+  PDK's macros. Before the arbiter moved to one deficit round robin per
+  queue the worst slack was -129 ps, in the read queue's age matrix and on
+  the same grant path. No RTL change for timing has been made yet.
 - Not built yet: alert replay (the alert input is ignored), the patrol
   scrubber, the error log with its per-chip counters, failed-chip marking and
   record queue, the row-hammer tracker (`RH_ENTRIES` has no effect), and the
