@@ -882,7 +882,7 @@ order between a read event and a command event of one subchannel is free. A reco
 ``IRQ_STATUS.RECORD``.
 
 A record holds the kind, the source, the subchannel, the DRAM address, the
-chip, the syndromes and the host:
+line address, the chip, the syndromes and the host:
 
 .. list-table::
    :header-rows: 1
@@ -899,15 +899,25 @@ chip, the syndromes and the host:
    * - ``HOST``
      - The host of the read or partial write, 0 for a scrub, and for a row
        hammer the host of the ACT that made the row hot
+   * - Line address
+     - The line that the address map sends to the record's DRAM address,
+       found when the record enters the queue, with the ``MAP_SEL`` in force
+       in that cycle. Line address bit *i* is the DRAM address bit whose
+       field selects *i*, taken from the lowest such field, and 0 where no
+       field selects *i*. The channel bit is *S* / 2 and the subchannel bit
+       *S* mod 2 of the record's subchannel *S*. With one channel the
+       channel field selects nothing
    * - Syndromes
      - S0 = c(alpha) and S1 = c(alpha^2) of the first codeword, in codeword
        order, whose syndromes are not both zero, with that codeword's index,
        where c(x) is the received codeword with symbol *i* the coefficient of
        x^(9-i). All zero for a command event
 
-Software reads ``RECORD_INFO``, ``RECORD_ADDR`` and ``RECORD_SYNDROME`` and
-then writes ``RECORD_POP``. The DRAM address is given instead of the line
-address, which software obtains by inverting the address map.
+Software reads ``RECORD_INFO``, ``RECORD_ADDR``, ``RECORD_LINE_LO``,
+``RECORD_LINE_HI`` and ``RECORD_SYNDROME`` and then writes ``RECORD_POP``.
+Under a map that is one-to-one on the lines used, the line address is the
+line of the read, partial write, scrub or ACT that made the record. A map
+that is changed while records wait in the queue does not change them.
 
 Command parity alerts
 ---------------------
@@ -1304,6 +1314,11 @@ nothing. The software header ``sw/mch_regs.h`` gives the same map.
      - RW
      - bits 15:0, corrected errors of one chip that mark it failed, 0
        turns hardware marking off (16)
+   * - 0x007C
+     - ``RECORD_LINE_LO``
+     - RO
+     - The oldest record's line address, bits 31:0 (see Error log). Reads 0
+       when the queue is empty
    * - 0x0080
      - ``SCRUB_CTRL``
      - RW
@@ -1322,6 +1337,11 @@ nothing. The software header ``sw/mch_regs.h`` gives the same map.
      - ``SCRUB_COUNT[S]``
      - RO
      - bits 31:0, scrubs of subchannel S that completed, wrapping (0)
+   * - 0x00A0
+     - ``RECORD_LINE_HI``
+     - RO
+     - bits 1:0, the oldest record's line address bits 33:32. Reads 0 when
+       the queue is empty
    * - 0x00C0
      - ``REPLAY_RETRY_LIMIT``
      - RW
