@@ -26,11 +26,24 @@ def _import_galois():
 
 galois = _import_galois()
 
+
+def _build_code():
+    # galois checks the field's polynomial over GF(2) with a JIT-compiled
+    # evaluation, and builds the code's generator with the field's compiled
+    # ufuncs, about 2 and 12 CPU seconds of compiling. We build both with its
+    # plain Python arithmetic, which gives the same elements, and only then
+    # set the mode asked for, so a compiled ufunc is built on its first use.
+    galois.GF(2, compile="python-calculate")
+    field = galois.GF(2**8, compile="python-calculate")
+    code = galois.ReedSolomon(255, 253, field=field)
+    field.compile(os.environ.get("MCH_GALOIS_COMPILE", "auto"))
+    return field, code
+
+
 # The top-level tests encode a few hundred lines, where galois's compile on
 # first use costs more CPU time than its plain Python arithmetic, so their
 # test entries set MCH_GALOIS_COMPILE to python-calculate.
-GF = galois.GF(2**8, compile=os.environ.get("MCH_GALOIS_COMPILE", "auto"))
-RS = galois.ReedSolomon(255, 253, field=GF)
+GF, RS = _build_code()
 ALPHA = GF.primitive_element
 
 DATA_CHIPS = 8
