@@ -15,9 +15,17 @@ import yaml
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "test"
 COSTS = ROOT / "dv" / "test_costs.tsv"
+RUN_COCOTB = ROOT / "tools" / "run_cocotb.sh"
 
 # Jobs with no measured cost start first, so a new test is never left for last
 UNKNOWN_COST = 1e9
+# Cases of a split entry share one simulator run up to about this many CPU
+# seconds, so the build and the imports are paid once per pack
+PACK_CPU = 240
+# Start-up of one simulator run where none has been recorded for the entry
+START_UP_CPU = 25
+# Exit status of run_cocotb.sh when the simulator itself failed
+SIM_FAILED = 2
 
 
 def cocotb_cases(module_file):
@@ -34,19 +42,74 @@ def module_files(entry):
                 break
 
 
-def expand(entry, cases):
-    """One job per test case for split cocotb entries, else one per entry."""
+def case_cost(costs, entry, case):
+    return costs.get(f"{entry['name']}.{case}")
+
+
+def start_up_cost(costs, entry):
+    return costs.get(f"{entry['name']} (start-up)", START_UP_CPU)
+
+
+def pack(entry, cases, costs):
+    """Group the cases of a split entry into simulator runs of about PACK_CPU.
+
+    A case with no recorded cost, one over PACK_CPU and one that the entry
+    keeps alone runs by itself. The rest go best fit, longest first, and
+    every run keeps the cases in file order.
+    """
+    alone = set(entry.get("alone", []))
+    single, packed = [], []
+    for case in cases:
+        cost = case_cost(costs, entry, case)
+        if case in alone or cost is None or cost > PACK_CPU:
+            single.append(case)
+        else:
+            packed.append((cost, case))
+    groups = []
+    for cost, case in sorted(packed, key=lambda item: -item[0]):
+        fits = [group for group in groups if group[0] + cost <= PACK_CPU]
+        if fits:
+            group = max(fits, key=lambda group: group[0])
+            group[0] += cost
+            group[1].append(case)
+        else:
+            groups.append([cost, [case]])
+    runs = [[case] for case in single] + [group[1] for group in groups]
+    return [[case for case in cases if case in run] for run in runs]
+
+
+def cocotb_job(entry, cases, name=None):
+    if name is None and len(cases) == 1:
+        name = f"{entry['name']}.{cases[0]}"
+    elif name is None:
+        name = f"{entry['name']}.{cases[0]}+{len(cases) - 1}"
+    return dict(entry, cases=cases, job=name, filter=True,
+                timeout=entry.get("timeout", 1200) * len(cases))
+
+
+def expand(entry, cases, costs):
+    """Simulator runs of an entry: packs of cases for split cocotb entries, one
+    run per case with --case, else one run of the whole entry."""
     if entry["kind"] != "cocotb":
         return [] if cases else [dict(entry, job=entry["name"])]
-    if entry.get("split"):
-        found = [case for path in module_files(entry) for case in cocotb_cases(path)]
-        return [dict(entry, case=case, job=f"{entry['name']}.{case}")
-                for case in found if not cases or case in cases]
+    found = [case for path in module_files(entry) for case in cocotb_cases(path)]
     if cases:
-        found = {case for path in module_files(entry) for case in cocotb_cases(path)}
-        wanted = sorted(found & set(cases))
-        return [dict(entry, case="|".join(wanted), job=entry["name"])] if wanted else []
-    return [dict(entry, job=entry["name"])]
+        wanted = [case for case in found if case in cases]
+        if entry.get("split"):
+            return [cocotb_job(entry, [case]) for case in wanted]
+        return [cocotb_job(entry, wanted, entry["name"])] if wanted else []
+    if entry.get("split"):
+        return [cocotb_job(entry, run) for run in pack(entry, found, costs)]
+    return [dict(entry, cases=found, job=entry["name"])]
+
+
+def job_cost(job, costs):
+    if not job.get("split") or "cases" not in job:
+        return costs.get(job["job"], UNKNOWN_COST)
+    known = [case_cost(costs, job, case) for case in job["cases"]]
+    if None in known:
+        return UNKNOWN_COST
+    return start_up_cost(costs, job) + sum(known)
 
 
 def read_costs():
@@ -62,10 +125,46 @@ def read_costs():
 def write_costs(measured):
     costs = read_costs()
     costs.update(measured)
-    lines = ["# CPU seconds of each test job, used to start the longest first.",
-             "# Rewritten by scripts/run_tests.py --record-costs."]
+    lines = ["# CPU seconds of each test job, or of each case of a split entry, used to",
+             "# pack the cases into simulator runs and to start the longest run first.",
+             "# \"ENTRY (start-up)\" is what one run of a split entry spends before its",
+             "# first case. Rewritten by scripts/run_tests.py --record-costs."]
     lines += [f"{name}\t{seconds:.0f}" for name, seconds in sorted(costs.items())]
     COSTS.write_text("\n".join(lines) + "\n")
+
+
+def measured_costs(finished):
+    """CPU seconds per job, and for split entries per case and per start-up.
+
+    A case's share of its run's CPU time is its share of the run's wall time,
+    as the simulator runs on one thread.
+    """
+    measured = {}
+    start_up = {}
+    for job, outcome, log, wall, cpu, times in finished:
+        if cpu <= 0:
+            continue
+        if not job.get("split") or not times or wall <= 0:
+            measured[job["job"]] = cpu
+            continue
+        scale = cpu / wall
+        for case, seconds in times.items():
+            measured[f"{job['name']}.{case}"] = seconds * scale
+        if set(times) == set(job["cases"]):
+            start_up.setdefault(job["name"], []).append(max(0.0, cpu - sum(times.values()) * scale))
+    for name, values in start_up.items():
+        measured[f"{name} (start-up)"] = sorted(values)[len(values) // 2]
+    return measured
+
+
+def cocotb_environment():
+    """cocotb's settings, from the environment or looked up once for all runs."""
+    env = {}
+    for line in subprocess.run([str(RUN_COCOTB), "--env"], check=True, capture_output=True,
+                               text=True).stdout.splitlines():
+        name, _, value = line.partition("=")
+        env[name] = value
+    return env
 
 
 def command_for(job, build, env):
@@ -76,22 +175,24 @@ def command_for(job, build, env):
     if job["kind"] == "command":
         return [str(ROOT / word) if word.startswith(("scripts/", "dv/")) else word
                 for word in job["command"]], None
-    if "case" in job:
-        env["COCOTB_TEST_FILTER"] = f"(^|\\.)({job['case']})$"
+    if job.get("filter"):
+        env["COCOTB_TEST_FILTER"] = f"(^|\\.)({'|'.join(job['cases'])})$"
     params = []
     for name, value in job.get("params", {}).items():
         params.append(f"-G{name}={value}")
         env[f"MCH_{name}"] = str(value)
     sources = [s if s.startswith("-") else str(ROOT / s) for s in job["sources"]]
-    cmd = [str(ROOT / "tools" / "run_cocotb.sh"), str(build / "sim"), job["top"],
+    cmd = [str(RUN_COCOTB), str(build / "sim"), job["top"],
            job["module"], str(job.get("seed", 1))] + sources + params
     return cmd, build / "sim" / "results.xml"
 
 
-def run_job(job):
+def run_job(job, cocotb_env):
     build = BUILD / job["job"]
     build.mkdir(parents=True, exist_ok=True)
     env = dict(os.environ)
+    if job["kind"] == "cocotb":
+        env.update(cocotb_env)
     env["PYTHONPATH"] = os.pathsep.join(str(ROOT / p) for p in job.get("pythonpath", []))
     for key, value in job.get("env", {}).items():
         env[key] = str(value)
@@ -121,18 +222,18 @@ def run_job(job):
                 time.sleep(0.2)
         process.returncode = status
     wall = time.monotonic() - start
+    times = {}
     if job["kind"] == "command":
         outcome = {job["name"]: "pass" if status == 0 else "fail"}
+    elif job["kind"] == "pytest":
+        outcome = read_pytest_results(results, job, status)
     else:
-        outcome = read_results(results, job)
-        if status != 0 and all(state == "pass" for state in outcome.values()):
-            # every test passed but the run failed: a checker assertion fired
-            outcome = {name + " (run failed)": "fail" for name in outcome}
-    return outcome, log, wall, cpu
+        outcome, times = read_cocotb_results(results, job, status)
+    return outcome, log, wall, cpu, times
 
 
-def read_results(path, job):
-    """Map test case name to 'pass' or 'fail'; a missing or empty file is a failure."""
+def read_pytest_results(path, job, status):
+    """Map test name to 'pass' or 'fail'; a missing or empty file is a failure."""
     outcome = {}
     try:
         root = ET.parse(path).getroot()
@@ -145,10 +246,69 @@ def read_results(path, job):
         outcome[name] = "fail" if bad else "pass"
     if not outcome:
         outcome[job["job"] + " (no test ran)"] = "fail"
+    elif status != 0 and all(state == "pass" for state in outcome.values()):
+        outcome = {name + " (run failed)": "fail" for name in outcome}
     return outcome
 
 
-def run_all(jobs, workers, fail_fast, known):
+def read_cocotb_results(path, job, status):
+    """Outcome of every case of a simulator run, and the seconds each took.
+
+    A case that the results file does not report, because the run crashed or
+    timed out, fails as "(run failed)". When the simulator exits on a checker
+    assertion or $error, every case whose simulated time holds one of the
+    errors fails the same way, or every case of the run when an error cannot
+    be placed in exactly one case.
+    """
+    reported = {}
+    try:
+        root = ET.parse(path).getroot()
+    except (OSError, ET.ParseError):
+        root = None
+    for case in [] if root is None else root.iter("testcase"):
+        bad = case.find("failure") is not None or case.find("error") is not None \
+            or case.find("skipped") is not None
+        span = {item.get("name"): item.get("value") for item in case.iter("property")}
+        try:
+            span = (float(span["sim_time_start"]), float(span["sim_time_stop"]))
+        except (KeyError, TypeError, ValueError):
+            span = None
+        reported[case.get("name")] = ("fail" if bad else "pass", float(case.get("time") or 0), span)
+
+    cases = list(job["cases"]) + [case for case in reported if case not in job["cases"]]
+    if not cases:
+        return {job["job"] + " (no test ran)": "fail"}, {}
+    blamed = set()
+    if status == SIM_FAILED:
+        blamed = set(cases)
+        times = path.parent / "failure_times"
+        try:
+            errors = [float(word) for word in times.read_text().split()]
+        except (OSError, ValueError):
+            errors = []
+        placed = set()
+        for error in errors:
+            holding = [case for case, (_, _, span) in reported.items()
+                       if span and span[0] <= error <= span[1]]
+            if len(holding) != 1:
+                placed = set(cases)
+                break
+            placed.update(holding)
+        if placed:
+            blamed = placed
+    outcome = {}
+    for case in cases:
+        name = f"{job['name']}.{case}"
+        if case not in reported or case in blamed:
+            outcome[name + " (run failed)"] = "fail"
+        else:
+            outcome[name] = reported[case][0]
+    if status not in (0, SIM_FAILED) and all(state == "pass" for state in outcome.values()):
+        outcome = {name + " (run failed)": "fail" for name in outcome}
+    return outcome, {case: value[1] for case, value in reported.items()}
+
+
+def run_all(jobs, workers, fail_fast, known, cocotb_env):
     pending = list(jobs)
     lock = threading.Lock()
     stop = threading.Event()
@@ -161,11 +321,12 @@ def run_all(jobs, workers, fail_fast, known):
                     return
                 job = pending.pop(0)
             if stop.is_set():
-                outcome, log, wall, cpu = {job["job"] + " (not run after a failure)": "fail"}, None, 0.0, 0.0
+                outcome, log, wall, cpu, times = \
+                    {job["job"] + " (not run after a failure)": "fail"}, None, 0.0, 0.0, {}
             else:
-                outcome, log, wall, cpu = run_job(job)
+                outcome, log, wall, cpu, times = run_job(job, cocotb_env)
             with lock:
-                finished.append((job, outcome, log, wall, cpu))
+                finished.append((job, outcome, log, wall, cpu, times))
                 for name, state in outcome.items():
                     if state == "fail" and name not in known:
                         where = f" (log: {log.relative_to(ROOT)})" if log else ""
@@ -185,39 +346,40 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--only", action="append", default=[], help="entry names to run")
     parser.add_argument("--case", action="append", default=[],
-                        help="cocotb test case to run (with --only to pick the entry)")
+                        help="cocotb test case to run alone (with --only to pick the entry)")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--fail-fast", action="store_true",
                         help="start no further job once one has failed")
     parser.add_argument("--record-costs", action="store_true",
-                        help=f"store the CPU time of every job in {COSTS.relative_to(ROOT)}")
+                        help=f"store the CPU time of every case in {COSTS.relative_to(ROOT)}")
     args = parser.parse_args()
 
     entries = yaml.safe_load((ROOT / "dv" / "tests.yaml").read_text())
     known = yaml.safe_load((ROOT / "dv" / "known_failures.yaml").read_text()) or {}
     if args.only:
         entries = [e for e in entries if e["name"] in args.only]
-    jobs = [job for entry in entries for job in expand(entry, args.case)]
+    costs = read_costs()
+    jobs = [job for entry in entries for job in expand(entry, args.case, costs)]
     if not jobs:
         print("no test matches", args.only, args.case)
         return 1
-    costs = read_costs()
-    jobs.sort(key=lambda job: -costs.get(job["job"], UNKNOWN_COST))
+    jobs.sort(key=lambda job: -job_cost(job, costs))
+    cocotb_env = cocotb_environment() if any(job["kind"] == "cocotb" for job in jobs) else {}
 
     started = time.monotonic()
-    finished = run_all(jobs, args.jobs, args.fail_fast, known)
+    finished = run_all(jobs, args.jobs, args.fail_fast, known, cocotb_env)
     elapsed = time.monotonic() - started
 
     results = {}
-    for job, outcome, log, wall, cpu in finished:
+    for job, outcome, log, wall, cpu, times in finished:
         results.update(outcome)
     print(f"{'job':60s} {'wall s':>7s} {'CPU s':>7s}")
-    for job, outcome, log, wall, cpu in sorted(finished, key=lambda item: -item[4]):
+    for job, outcome, log, wall, cpu, times in sorted(finished, key=lambda item: -item[4]):
         print(f"{job['job']:60s} {wall:7.0f} {cpu:7.0f}")
     total_cpu = sum(item[4] for item in finished)
     print(f"{len(finished)} jobs, {elapsed:.0f} s wall, {total_cpu:.0f} CPU s")
     if args.record_costs:
-        write_costs({job["job"]: cpu for job, outcome, log, wall, cpu in finished if cpu > 0})
+        write_costs(measured_costs(finished))
 
     passed = sum(1 for s in results.values() if s == "pass")
     failed = [n for n, s in results.items() if s == "fail" and n not in known]
