@@ -192,7 +192,17 @@ def prove_equivalent(row, work):
     return "equivalent (proved by eqy)" if result.returncode == 0 else "survived (eqy did not prove it)"
 
 
+def share_cocotb_settings():
+    """Look up cocotb's settings once, for the test runs of every mutant."""
+    lookup = subprocess.run([str(ROOT / "tools" / "run_cocotb.sh"), "--env"], check=True,
+                            capture_output=True, text=True)
+    for line in lookup.stdout.splitlines():
+        name, _, value = line.partition("=")
+        os.environ.setdefault(name, value)
+
+
 def run(args):
+    share_cocotb_settings()
     table = read_table()
     waived = [r for r in table if r["test"].startswith("waived:")]
     if len(waived) > 2:
@@ -216,6 +226,7 @@ def run(args):
 
 def pick(args):
     """Try the given cases in order on each row and name the first that kills it."""
+    share_cocotb_settings()
     table = read_table()
     rows = [r for r in table if r["id"] in args.rows]
     cases = args.cases.split(",")

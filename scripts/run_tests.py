@@ -159,6 +159,9 @@ def measured_costs(finished):
 
 def cocotb_environment():
     """cocotb's settings, from the environment or looked up once for all runs."""
+    names = ("PYGPI_PYTHON_BIN", "GPI_USERS", "COCOTB_VPI_LIBRARY")
+    if all(os.environ.get(name) for name in names):
+        return {name: os.environ[name] for name in names}
     env = {}
     for line in subprocess.run([str(RUN_COCOTB), "--env"], check=True, capture_output=True,
                                text=True).stdout.splitlines():
