@@ -122,8 +122,9 @@ def read_costs():
     return costs
 
 
-def write_costs(measured):
-    costs = read_costs()
+def write_costs(measured, whole_suite):
+    # A run of the whole suite also drops the costs of cases that are gone
+    costs = {} if whole_suite else read_costs()
     costs.update(measured)
     lines = ["# CPU seconds of each test job, or of each case of a split entry, used to",
              "# pack the cases into simulator runs and to start the longest run first.",
@@ -382,7 +383,7 @@ def main():
     total_cpu = sum(item[4] for item in finished)
     print(f"{len(finished)} jobs, {elapsed:.0f} s wall, {total_cpu:.0f} CPU s")
     if args.record_costs:
-        write_costs(measured_costs(finished))
+        write_costs(measured_costs(finished), not args.only and not args.case)
 
     passed = sum(1 for s in results.values() if s == "pass")
     failed = [n for n, s in results.items() if s == "fail" and n not in known]
