@@ -382,11 +382,10 @@ async def test_scrub_same_line_race(dut):
     await env.finish()
 
 
-@cocotb.test()
-async def test_scrub_rate_and_bandwidth(dut):
-    """2:1 read/write streams from every host, with the scrub off, at a small
-    and at a large period, and off again. The scrub rate follows the period
-    and the hosts keep their bandwidth."""
+async def check_scrub_rate(dut, period):
+    """2:1 read/write streams from every host, with the scrub off, at the
+    period and off again. The scrub rate follows the period and the hosts
+    keep their bandwidth."""
     env, tap, log = await bring_up(dut, refresh=False)
     hosts = hosts_of(env)
     granule_lines = 1 << 22
@@ -412,15 +411,14 @@ async def test_scrub_rate_and_bandwidth(dut):
                 make(host)
 
     window = 2500
-    small, large = 64, 1024
     env.drive_hooks.append(feed)
     await env.wait_cycles(600)
     results = {}
-    for name, period in (("off", None), ("small", small), ("large", large), ("off_again", None)):
-        if period is None:
+    for name, scrub_period in (("off", None), ("on", period), ("off_again", None)):
+        if scrub_period is None:
             await log.stop_scrub()
         else:
-            await log.start_scrub(period, 0, 0xFFFF)
+            await log.start_scrub(scrub_period, 0, 0xFFFF)
         await env.wait_cycles(100)
         before = await log.scrub_counts()
         start = env.cycle
@@ -437,26 +435,37 @@ async def test_scrub_rate_and_bandwidth(dut):
 
     baseline = (results["off"][0] + results["off_again"][0]) / 2
     noise = abs(results["off"][0] - results["off_again"][0]) / baseline
-    figure(dut, "scrub_bandwidth", **{f"{name}_lines_per_cycle": f"{value[0]:.3f}"
-                                      for name, value in results.items()},
-           noise=f"{noise:.3f}", small_scrubs="/".join(map(str, results["small"][1])),
-           large_scrubs="/".join(map(str, results["large"][1])))
+    figure(dut, f"scrub_bandwidth_period_{period}",
+           **{f"{name}_lines_per_cycle": f"{value[0]:.3f}" for name, value in results.items()},
+           noise=f"{noise:.3f}", scrubs="/".join(map(str, results["on"][1])))
     assert not any(results["off"][1]), f"scrubs counted before the scrub was on: {results['off'][1]}"
     age_cap = env.model.registers.reset_value(REG_SCHED_AGE_CAP)
-    for name, period in (("small", small), ("large", large)):
-        lines, counts, span = results[name]
-        most = span // period + 2
-        least = max(span // (period + 2 * age_cap) - 1, 1)
-        for sub, count in enumerate(counts):
-            assert least <= count <= most, \
-                f"{count} scrubs of subchannel {sub} in {span} cycles at period {period}, " \
-                f"expected {least} to {most}"
-        # One clean scrub takes a RD burst, two data cycles per period
-        tolerance = 2 / period + 0.03
-        assert lines >= baseline * (1 - tolerance) or not env.default_build, \
-            f"hosts got {lines:.3f} lines per cycle at period {period}, {baseline:.3f} with " \
-            f"the scrub off, tolerance {tolerance:.1%}"
+    lines, counts, span = results["on"]
+    most = span // period + 2
+    least = max(span // (period + 2 * age_cap) - 1, 1)
+    for sub, count in enumerate(counts):
+        assert least <= count <= most, \
+            f"{count} scrubs of subchannel {sub} in {span} cycles at period {period}, " \
+            f"expected {least} to {most}"
+    # One clean scrub takes a RD burst, two data cycles per period
+    tolerance = 2 / period + 0.03
+    assert lines >= baseline * (1 - tolerance) or not env.default_build, \
+        f"hosts got {lines:.3f} lines per cycle at period {period}, {baseline:.3f} with " \
+        f"the scrub off, tolerance {tolerance:.1%}"
     await env.finish()
+
+
+# The two periods run as cases of their own, so that they can run side by side
+@cocotb.test()
+async def test_scrub_rate_period_64(dut):
+    """Scrub rate and host bandwidth at the small scrub period."""
+    await check_scrub_rate(dut, 64)
+
+
+@cocotb.test()
+async def test_scrub_rate_period_1024(dut):
+    """Scrub rate and host bandwidth at the large scrub period."""
+    await check_scrub_rate(dut, 1024)
 
 
 # Error log
