@@ -518,13 +518,15 @@ checks, because the specification does not say whether a waiting scrub keeps
        host, and two hosts), at offsets from -36 to +36 cycles of the
        scrub's RD. Host results are judged as if the scrub were absent, and
        at the end every line in the DRAM must equal the model's line.
-   * - ``test_scrub_rate_and_bandwidth``
-     - 2:1 read/write streams from every host in four windows of 2,500
-       cycles: scrub off, period 64, period 1,024, and off again. Per
-       subchannel and window, the scrubs counted must be at most one per
-       period plus two and at least span / (period + 2 x ``SCHED_AGE_CAP``)
-       less one. The hosts' lines per cycle must be at least the mean of
-       the two windows with the scrub off times (1 - 2 / period - 0.03).
+   * - ``test_scrub_rate_period_64``, ``test_scrub_rate_period_1024``
+     - 2:1 read/write streams from every host in three windows of 2,500
+       cycles: scrub off, scrub at the case's period, and off again. Per
+       subchannel, the scrubs counted with the scrub on must be at most one
+       per period plus two and at least span / (period + 2 x
+       ``SCHED_AGE_CAP``) less one, and none in the first window. The hosts'
+       lines per cycle must be at least the mean of the two windows with the
+       scrub off times (1 - 2 / period - 0.03). The two periods are two
+       cases, so that they can run side by side.
    * - ``test_chip_threshold``
      - Chip 5 of subchannel 0 is stuck and ``ERROR_THRESHOLD`` is 6. Host
        reads, one at a time, and the scrub of one row reach it. After each
@@ -740,22 +742,32 @@ Running the tests
 -----------------
 
 ``make test`` runs every entry of ``dv/tests.yaml`` through
-``scripts/run_tests.py``. Entries marked ``split`` run one simulator per
-test case, so the cases of one file spread over the cores. The jobs start
-longest first, by the CPU seconds recorded in ``dv/test_costs.tsv``, and a
-job with no recorded cost starts ahead of them. At the end the runner prints
-the wall and CPU seconds of every job, then the known issues, and last the
-line with the counts of passed and failed tests. ``--only ENTRY`` runs one
-entry, ``--case NAME`` one cocotb case of it, and ``--record-costs`` stores
-the measured CPU seconds for the next run.
+``scripts/run_tests.py``. Every simulator run pays about 20 CPU seconds
+before its first case, because the simulator builds the design again for
+each run (its build folder cannot be shared by runs that load cocotb) and
+the testbench is imported again. The cases of an entry marked ``split`` are
+therefore packed into runs of up to about 240 CPU seconds, by the costs
+recorded in ``dv/test_costs.tsv``. A case with no recorded cost, a longer
+one, and one listed under ``alone`` run by themselves. For example, the 32
+cases of ``top_default`` share about a dozen runs, and the runs of all
+entries spread over the cores, longest first.
 
-Every top-level case pays about 15 CPU seconds before its first cycle,
-because the simulator builds the design again for each run (its build folder
-cannot be shared by runs that load cocotb). The top-level entries set
-``MCH_GALOIS_COMPILE`` to ``python-calculate``, which skips galois's compile
-step (about 20 CPU seconds a case) and gives the same codewords. On two cores
-a split only pays off for a case far longer than that, so the cases stay
-whole.
+Every case is still reported under its own name. A case that a crashed or
+timed-out run did not report fails as ``ENTRY.CASE (run failed)``, and so
+does the case whose simulated time holds a checker assertion or ``$error``,
+or every case of the run when the error cannot be placed in one case. At the
+end the runner prints the wall and CPU seconds of every run, then the known
+issues, and last the line with the counts of passed and failed tests.
+``--only ENTRY`` runs one entry, ``--case NAME`` runs one cocotb case alone
+in its own simulator, and ``--record-costs`` stores the measured CPU seconds
+of every case for the next run.
+
+The cases of ``sub_failed_default`` and ``sub_failed_small`` run alone
+because they force ``phy_sub_failed`` or ``phy_regs_alert`` and never
+release it, so the force would stay on in a later case of the same run.
+
+The top-level entries set ``MCH_GALOIS_COMPILE`` to ``python-calculate``,
+which skips galois's compile step on first use and gives the same codewords.
 
 The planted faults of ``dv/mutants.tsv`` each name one test case,
 ``entry.case``, the cheapest case found to fail with the fault in place.
