@@ -83,6 +83,8 @@ def cocotb_job(entry, cases, name=None):
         name = f"{entry['name']}.{cases[0]}"
     elif name is None:
         name = f"{entry['name']}.{cases[0]}+{len(cases) - 1}"
+    # A pack gets the time that its cases had as runs of their own, so a slow
+    # case never times out only because it shares a run
     return dict(entry, cases=cases, job=name, filter=True,
                 timeout=entry.get("timeout", 1200) * len(cases))
 
