@@ -200,7 +200,14 @@ def run(args):
         return 1
     for row in waived:
         print(f"{row['id']} {row['file']}:{row['line']} waived ({row['test'][7:].strip()})")
-    rows = [r for r in table if (r["in_ci"] == "yes" or args.all) and r not in waived]
+    if args.only:
+        unknown = sorted(set(args.only) - {r["id"] for r in table})
+        if unknown:
+            print(f"no such mutant: {' '.join(unknown)}")
+            return 1
+        rows = [r for r in table if r["id"] in args.only and r not in waived]
+    else:
+        rows = [r for r in table if (r["in_ci"] == "yes" or args.all) and r not in waived]
     if not rows:
         print("no mutant is enabled for this run")
         return 1
@@ -247,6 +254,7 @@ def main():
     r = sub.add_parser("run")
     r.add_argument("--jobs", type=int, default=os.cpu_count())
     r.add_argument("--all", action="store_true")
+    r.add_argument("--only", action="append", metavar="ID", help="run this row alone, repeatable")
     p = sub.add_parser("pick")
     p.add_argument("--jobs", type=int, default=os.cpu_count())
     p.add_argument("--cases", required=True, help="comma-separated cases, cheapest first")
