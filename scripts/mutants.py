@@ -21,7 +21,7 @@ FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "in_ci"]
 HEADER = ("# Deliberate test bugs (mutants). Each row is one-line fault applied to a copy\n"
           "# of the RTL and run against the named test case (entry.case of dv/tests.yaml),\n"
           "# which must fail for the fault to count as caught, or that eqy must prove\n"
-          "# equal to the original (test \"eqy\").\n"
+          "# equal to the original (test \"eqy\", or \"eqy:\" and the reason it holds).\n"
           "# A row whose test starts with \"waived:\" gives its reason there; at most two.\n"
           "# Rows are only added; a row leaves only if its line is gone or it does not build.\n")
 
@@ -152,7 +152,7 @@ def run_one(row, case=None):
                            cwd=work, capture_output=True, text=True)
     if build.returncode != 0:
         return row, "does not build"
-    if row["test"] == "eqy":
+    if row["test"].partition(":")[0] == "eqy":
         return row, prove_equivalent(row, work)
     entry, _, named = row["test"].partition(".")
     command = [sys.executable, "scripts/run_tests.py", "--only", entry, "--jobs", "1"]
@@ -180,12 +180,96 @@ use sat
 depth 2
 """
 
+# Rows that the plain check above cannot take, each with the reason it is sound.
+#
+# cut: the mutated statement assigns only the signals named second, so the two
+# sides can differ only there. Both sides keep those signals alone, with the
+# signals named first made inputs, and the rest of the module is the same
+# logic on both sides.
+#
+# reset: the fault is a reset value, which matters only in states reached from
+# reset. Both sides start from reset, the nets named are left unmatched so
+# that the state guarding the changed bits sits in their partitions, and pdr
+# takes what induction cannot. The host arbiter runs at two hosts and four
+# entries, because its partition step does not finish at 64 entries. Every
+# use of the changed bits is per entry or per pair and gated by the valid bits
+# of those entries, which is the same at any size.
+SMALL_ARBITER = {"params": {"NUM_HOSTS": 2, "QUEUE_DEPTH": 8}, "package": {"INGRESS_SLOTS": 2}}
+EQY_SETUPS = {
+    "M17": {"cut": (["tail_hit"], ["hit_index"])},
+    "M31": dict(SMALL_ARBITER, reset=[
+        "entry_write_q", "entry_valid_q", "entry_first_q", "entry_second_q", "entry_queue_*_q",
+        "entry_cap_*_q", "u_select.entry_*", "u_select.g_candidate.*", "u_select.g_grant.*",
+        "u_select.queue_member", "u_select.candidate", "u_select.aged_candidate",
+        "u_select.host_oldest", "u_select.aged_oldest"]),
+    "M32": dict(SMALL_ARBITER, reset=[
+        "pair_same_host_q", "entry_same_host", "group_older", "entry_older",
+        "u_age_matrix.valid_q", "u_age_matrix.older_o", "u_select.entry_older_i",
+        "u_select.entry_same_host_i"]),
+    "M38": {"cut": (["release_valid", "release_host"], ["grant_lag_host_q"])},
+}
+
+
+def eqy_side(rtl, module, setup):
+    params = "".join(f" -G {name}={value}" for name, value in setup.get("params", {}).items())
+    lines = [f"read_slang -F {rtl}/mch.f --top {module}{params}", f"prep -top {module}"]
+    if "cut" in setup:
+        inputs, kept = setup["cut"]
+        lines += [f"select -assert-min 1 w:{name}" for name in inputs + kept]
+        lines += ["expose -cut " + " ".join(f"w:{name}" for name in inputs),
+                  "delete -output o:*",
+                  "expose " + " ".join(f"w:{name}" for name in kept),
+                  "opt_clean",
+                  "delete -input i:* i:* c:* %ci1 %i %d",
+                  "opt_clean -purge"]
+    if "reset" in setup:
+        lines += ["flatten", "sim -clock clk -resetn rst_n -n 1 -rstlen 1 -w"]
+    return "\n".join(lines) + "\n"
+
+
+def set_package(rtl, values):
+    """Give package constants smaller values in a proof copy; False if one is not found."""
+    package = rtl / "mch_pkg.sv"
+    text = package.read_text()
+    for name, value in values.items():
+        text, count = re.subn(rf"(localparam int {name} = )\d+;", rf"\g<1>{value};", text)
+        if count != 1:
+            return False
+    package.write_text(text)
+    return True
+
+
+def eqy_config(row, work, module):
+    setup = EQY_SETUPS.get(row["id"])
+    if setup is None:
+        return EQY_CONFIG.format(root=ROOT, work=work, file=row["file"], module=module)
+    gold, gate = ROOT / "rtl", work / "rtl"
+    if "package" in setup:
+        gold, gate = work / "eqy_gold", work / "eqy_gate"
+        shutil.copytree(ROOT / "rtl", gold)
+        shutil.copytree(work / "rtl", gate)
+        if not (set_package(gold, setup["package"]) and set_package(gate, setup["package"])):
+            return None
+    text = f"[gold]\n{eqy_side(gold, module, setup)}\n[gate]\n{eqy_side(gate, module, setup)}\n"
+    if "reset" in setup:
+        text += f"[match {module}]\n"
+        for name in setup["reset"]:
+            text += f"gold-nomatch {name}\ngate-nomatch {name}\n"
+        text += "\n"
+    text += "[strategy simple]\nuse sat\ndepth 2\n"
+    if "reset" in setup:
+        text += "\n[strategy reachable]\nuse sby\nengine abc pdr\n"
+    return text
+
 
 def prove_equivalent(row, work):
     """A mutant that no test can catch counts only when eqy proves it equal to the original."""
     module = Path(row["file"]).stem
+    text = eqy_config(row, work, module)
+    if text is None:
+        return "survived (eqy set-up does not apply)"
     config = work / "equiv.eqy"
-    config.write_text(EQY_CONFIG.format(root=ROOT, work=work, file=row["file"], module=module))
+    config.write_text(text)
     result = subprocess.run(["eqy", "-f", "equiv.eqy", "-j", "8"], cwd=work,
                             capture_output=True, text=True)
     (work / "equiv.log").write_text(result.stdout + result.stderr)
