@@ -198,10 +198,11 @@ SMALL_ARBITER = {"params": {"NUM_HOSTS": 2, "QUEUE_DEPTH": 8}, "package": {"INGR
 EQY_SETUPS = {
     "M17": {"cut": (["tail_hit"], ["hit_index"])},
     "M31": dict(SMALL_ARBITER, reset=[
-        "entry_write_q", "entry_valid_q", "entry_first_q", "entry_second_q", "entry_queue_*_q",
-        "entry_cap_*_q", "u_select.entry_*", "u_select.g_candidate.*", "u_select.g_grant.*",
-        "u_select.queue_member", "u_select.candidate", "u_select.aged_candidate",
-        "u_select.host_oldest", "u_select.aged_oldest"]),
+        "entry_write_q", "entry_valid_q", "entry_first", "entry_first_q", "entry_second",
+        "entry_second_q", "entry_queue_*_q", "entry_cap_*_q", "u_select.entry_*",
+        "u_select.g_candidate.*", "u_select.g_grant.*", "u_select.queue_member",
+        "u_select.candidate", "u_select.aged_candidate", "u_select.host_oldest",
+        "u_select.aged_oldest"]),
     "M32": dict(SMALL_ARBITER, reset=[
         "pair_same_host_q", "entry_same_host", "group_older", "entry_older",
         "u_age_matrix.valid_q", "u_age_matrix.older_o", "u_select.entry_older_i",
