@@ -506,6 +506,10 @@ every pair of entries at once (120 comparators of 16 bits at 16 entries):
 entry *i* is the minimum when its count is below that of every lower entry
 and at most that of every higher one. Each entry computes its incremented
 count and lowered reference in parallel, so the chosen entry only selects.
+Each entry also computes its count minus reference after a hit, and the rise
+of the chosen row is registered with the new word, so the hot check needs no
+subtraction. A new row always starts one above its reference, so a miss
+registers a rise of 1 without waiting for the choice.
 
 Pipeline
 ^^^^^^^^
@@ -528,13 +532,13 @@ An operation takes one slot of the pipeline. It is an ACT report when
      - Update
      - The word is taken from the RAM or a bypass. Releases of the bank are
        applied, the entries are compared with the row and the chosen entry
-       is updated. The new word and the new chosen entry with its index are
-       registered
+       is updated. The new word, the chosen entry's index and its count
+       minus reference are registered
    * - *t* + 2
      - Write-back
-     - The new word is written. For an ACT report, the hot check runs on the
-       new entry, and the hot table and the event register are loaded at the
-       end of the cycle
+     - The new word is written. For an ACT report, the hot check compares
+       the registered rise with the limit, and the hot table and the event
+       register are loaded at the end of the cycle
    * - *t* + 3
      -
      - The row is in ``rh_sched_hot_o``, the event and ``rh_regs_hot_o``
@@ -565,9 +569,14 @@ and *t* - 2. The update stage therefore takes, in this order of priority:
 
 So operations on one bank can follow each other in every cycle. The choice
 is made in the issue cycle, from the banks and generations of the two
-operations ahead and the empty flag as it will be, and registered. Both
-bypass words come from flops too, so the update stage starts its compares
-after one wide select.
+operations ahead and the empty flag as it will be, and registered one-hot
+with a copy for each entry, because one select flop would otherwise drive all
+768 bits of the word. The choice is worked out for the ACT report and for
+every hot-table entry at once, and the release pick only selects among them.
+Both bypass words come from flops too, so the update stage starts its
+compares after one AND-OR level. The RAM is read in every cycle with an ACT
+report or a released hot-table entry, whether or not a release issues, so
+its read enable does not wait for the release pick.
 
 Hot table and waiting row
 ^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -1,7 +1,7 @@
 // Row-hammer tracker of one subchannel. Each bank's space-saving table is one
-// RAM word, read at the issue of an ACT report, updated with every entry
-// compared at once, and written back two cycles later, with bypasses so one
-// bank can be updated in every cycle. Rows whose count has risen by the limit
+// RAM word, read at the issue of an ACT report, updated in one cycle, and
+// written back two cycles later, with bypasses so one bank can be updated in
+// every cycle. Rows whose count has risen by the limit
 // since they entered or since their last RFM go into a four-entry hot table
 // that holds them, asks for their RFM and logs them. A placed RFM releases the
 // hot rows of its banks through the same pipeline, in cycles without an ACT.
@@ -145,37 +145,101 @@ module mch_rh_tracker
 
   // The word's source is chosen here, so that the update stage only selects.
   // The operation now in the update stage will be in write-back, and the one
-  // in write-back will be the written copy.
+  // in write-back will be the written copy. The source is worked out for the
+  // ACT and for each hot row at once, and the issue choice only selects, to
+  // keep the release pick off the bank lookups.
   logic issue_from_write;
   logic issue_from_written;
   logic issue_empty;
-  logic update_from_write_q;
-  logic update_from_written_q;
-  logic update_empty_q;
 
-  assign issue_from_write = update_op_q.valid && (update_op_q.bank_id == issue_op.bank_id)
-                            && (update_op_q.generation == issue_op.generation);
-  assign issue_from_written = write_op_q.valid && (write_op_q.bank_id == issue_op.bank_id)
-                              && (write_op_q.generation == issue_op.generation);
-  assign issue_empty = clear_q || (empty_q[issue_op.bank_id] && !(write_op_q.valid
-      && (write_op_q.generation == generation_q) && (write_op_q.bank_id == issue_op.bank_id)));
+  typedef struct packed {
+    logic from_write;
+    logic from_written;
+    logic empty;
+  } word_source_t;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      update_op_q           <= '0;
-      update_from_write_q   <= 1'b0;
-      update_from_written_q <= 1'b0;
-      update_empty_q        <= 1'b0;
-    end else if (issue_op.valid || update_op_q.valid) begin
-      update_op_q           <= issue_op;
-      update_from_write_q   <= issue_from_write;
-      update_from_written_q <= issue_from_written;
-      update_empty_q        <= issue_empty;
+  function automatic word_source_t source_of(input logic [BANK_ID_W-1:0] bank_id);
+    word_source_t source;
+    source.from_write = update_op_q.valid && (update_op_q.bank_id == bank_id)
+                        && (update_op_q.generation == generation_q);
+    source.from_written = write_op_q.valid && (write_op_q.bank_id == bank_id)
+                          && (write_op_q.generation == generation_q);
+    source.empty = clear_q || (empty_q[bank_id] && !source.from_written);
+    return source;
+  endfunction
+
+  word_source_t                   act_source;
+  word_source_t [RH_HOT_ROWS-1:0] release_source;
+  word_source_t                   issue_source;
+
+  // Procedural, so that the state that the function reads is in the sensitivity
+  always_comb begin
+    act_source = source_of({phy_rh_act_i.bg, phy_rh_act_i.bank});
+    for (int h = 0; h < RH_HOT_ROWS; h++) begin
+      release_source[h] = source_of(hot_q[h].bank_id);
     end
   end
 
-  // Table RAM
+  always_comb begin
+    issue_source = act_source;
+    if (!act_take) begin
+      issue_source = '0;
+      for (int h = 0; h < RH_HOT_ROWS; h++) begin
+        issue_source = issue_source | (release_pick[h] ? release_source[h] : '0);
+      end
+    end
+  end
+
+  assign issue_from_write   = issue_source.from_write;
+  assign issue_from_written = issue_source.from_written;
+  assign issue_empty        = issue_source.empty;
+
+  // The choice goes to the update stage one-hot, with a copy for each entry,
+  // because a single select would drive every bit of the word
+  typedef struct packed {
+    logic write;
+    logic written;
+    logic ram;
+  } word_pick_t;
+
+  word_pick_t                  issue_pick;
+  word_pick_t [RH_ENTRIES-1:0] update_pick_q;
+
+  assign issue_pick = '{
+          write: issue_from_write,
+          written: !issue_from_write && issue_from_written,
+          ram: !issue_from_write && !issue_from_written && !issue_empty
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_op_q <= '0;
+    end else if (issue_op.valid || update_op_q.valid) begin
+      update_op_q <= issue_op;
+    end
+  end
+
+  // The choice is loaded in every cycle, because it means nothing without a
+  // valid operation and its enable would sit behind the release pick
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_pick_q <= '0;
+    end else begin
+      update_pick_q <= {RH_ENTRIES{issue_pick}};
+    end
+  end
+
+  // Table RAM. It is read whenever an ACT or a release may issue, which
+  // keeps the read enable of the macros off the release pick.
   table_word_t ram_word;
+  logic        read_enable;
+
+  always_comb begin
+    read_enable = act_take;
+    for (int h = 0; h < RH_HOT_ROWS; h++) begin
+      read_enable = read_enable || (hot_q[h].state == HOT_RELEASED);
+    end
+  end
 
   mch_ram_1r1w #(
       .WIDTH(WORD_W),
@@ -185,7 +249,7 @@ module mch_rh_tracker
       .wr_en_i  (write_op_q.valid),
       .wr_addr_i(write_op_q.bank_id),
       .wr_data_i(write_word_q),
-      .rd_en_i  (issue_op.valid),
+      .rd_en_i  (read_enable),
       .rd_addr_i(issue_op.bank_id),
       .rd_data_o(ram_word)
   );
@@ -213,16 +277,10 @@ module mch_rh_tracker
   // Update stage: current word
   table_word_t word;
 
-  always_comb begin
-    if (update_from_write_q) begin
-      word = write_word_q;
-    end else if (update_from_written_q) begin
-      word = written_word_q;
-    end else if (update_empty_q) begin
-      word = '0;
-    end else begin
-      word = ram_word;
-    end
+  for (genvar i = 0; i < RH_ENTRIES; i++) begin : g_current
+    assign word[i] = (update_pick_q[i].write ? write_word_q[i] : '0)
+                     | (update_pick_q[i].written ? written_word_q[i] : '0)
+                     | (update_pick_q[i].ram ? ram_word[i] : '0);
   end
 
   // Releases of this bank, applied before the ACT's own update
@@ -246,15 +304,16 @@ module mch_rh_tracker
     end
   end
 
-  // Hit and smallest count, every pair compared once
-  logic [RH_ENTRIES-1:0]                 hit;
-  logic [RH_ENTRIES-1:0][RH_ENTRIES-1:0] count_below;
-  logic [RH_ENTRIES-1:0]                 smallest;
-  logic [RH_ENTRIES-1:0]                 chosen;
+  // Hit and smallest count
+  logic [RH_ENTRIES-1:0] hit;
+  logic [RH_ENTRIES-1:0] smallest;
+  logic [RH_ENTRIES-1:0] chosen;
 
   for (genvar i = 0; i < RH_ENTRIES; i++) begin : g_hit
     assign hit[i] = update_op_q.is_act && (word[i].count != '0) && (word[i].row == update_op_q.row);
   end
+
+  logic [RH_ENTRIES-1:0][RH_ENTRIES-1:0] count_below;
 
   for (genvar i = 0; i < RH_ENTRIES; i++) begin : g_below_row
     for (genvar j = 0; j < RH_ENTRIES; j++) begin : g_below_column
@@ -266,7 +325,6 @@ module mch_rh_tracker
     end
   end
 
-  // Entry i is smallest when below every lower entry and not above any higher one
   always_comb begin
     for (int i = 0; i < RH_ENTRIES; i++) begin
       smallest[i] = 1'b1;
@@ -289,9 +347,9 @@ module mch_rh_tracker
   logic        [    RH_ENTRIES-1:0][RH_COUNT_W-1:0] hit_reference;
   logic        [    RH_ENTRIES-1:0][RH_COUNT_W-1:0] ref_down;
   logic        [    RH_ENTRIES-1:0][RH_COUNT_W-1:0] miss_reference;
+  logic        [    RH_ENTRIES-1:0][RH_COUNT_W-1:0] hit_rise;
   table_word_t                                      word_next;
-  logic        [    RH_COUNT_W-1:0]                 chosen_count;
-  logic        [    RH_COUNT_W-1:0]                 chosen_ref;
+  logic        [    RH_COUNT_W-1:0]                 chosen_rise;
   logic        [RH_ENTRY_IDX_W-1:0]                 chosen_index;
 
   // A saturated count moves the reference down instead
@@ -314,11 +372,21 @@ module mch_rh_tracker
       end
     end
     assign miss_reference[i] = saturated[i] ? COUNT_MAX - COUNT_ONE : word[i].count;
+
+    // Rise after a hit, count_up - hit_reference, with the release taken
+    // last so that the subtraction does not wait for the release compare
+    always_comb begin
+      if (released[i]) begin
+        hit_rise[i] = COUNT_ONE;
+      end else if (saturated[i]) begin
+        hit_rise[i] = COUNT_MAX - ref_down[i];
+      end else begin
+        hit_rise[i] = word[i].count - word[i].ref_count + COUNT_ONE;
+      end
+    end
   end
 
   always_comb begin
-    chosen_count = '0;
-    chosen_ref   = '0;
     chosen_index = '0;
     for (int i = 0; i < RH_ENTRIES; i++) begin
       word_next[i] = '{row: word[i].row, count: word[i].count, ref_count: base_ref[i]};
@@ -328,15 +396,25 @@ module mch_rh_tracker
             count: count_up[i],
             ref_count: hit[i] ? hit_reference[i] : miss_reference[i]
         };
-        chosen_count = word_next[i].count;
-        chosen_ref = word_next[i].ref_count;
         chosen_index = RH_ENTRY_IDX_W'(i);
       end
     end
   end
 
-  logic [    RH_COUNT_W-1:0] write_count_q;
-  logic [    RH_COUNT_W-1:0] write_ref_q;
+  // Rise of the chosen row, count minus reference after the update. A new
+  // row always starts one above its reference, so only a hit needs its entry's
+  // rise, which is worked out for every entry beside the choice.
+  always_comb begin
+    chosen_rise = '0;
+    for (int i = 0; i < RH_ENTRIES; i++) begin
+      chosen_rise = chosen_rise | (hit[i] ? hit_rise[i] : '0);
+    end
+    if (!(|hit)) begin
+      chosen_rise = update_op_q.is_act ? COUNT_ONE : '0;
+    end
+  end
+
+  logic [    RH_COUNT_W-1:0] write_rise_q;
   logic [RH_ENTRY_IDX_W-1:0] write_index_q;
 
   logic                      write_covered_q;
@@ -354,8 +432,7 @@ module mch_rh_tracker
   always_ff @(posedge clk) begin
     if (update_op_q.valid) begin
       write_word_q  <= word_next;
-      write_count_q <= chosen_count;
-      write_ref_q   <= chosen_ref;
+      write_rise_q  <= chosen_rise;
       write_index_q <= chosen_index;
     end
   end
@@ -369,7 +446,7 @@ module mch_rh_tracker
   mch_hot_wait_t                   check_row;
 
   assign limit = (regs_rh_cfg_i.limit == '0) ? COUNT_ONE : regs_rh_cfg_i.limit;
-  assign rise  = write_count_q - write_ref_q;
+  assign rise  = write_rise_q;
 
   for (genvar h = 0; h < RH_HOT_ROWS; h++) begin : g_already_hot
     assign already_hot[h] = (hot_q[h].state != HOT_FREE) && (hot_q[h].bank_id == write_op_q.bank_id)

@@ -1,32 +1,45 @@
 // Assertions on the row-hammer tracker
 module mch_rh_tracker_chk
   import mch_pkg::*;
-(
-    input logic                              clk,
-    input logic                              rst_n,
-    input mch_rh_cfg_t                       regs_rh_cfg_i,
-    input mch_act_report_t                   phy_rh_act_i,
-    input mch_rfm_t                          ref_rh_rfm_i,
-    input mch_hot_rows_t                     rh_sched_hot_o,
-    input logic                              rh_sched_hot_full_o,
-    input mch_rfm_t                          rh_ref_rfm_req_o,
-    input mch_event_t                        rh_log_event_o,
-    input logic                              rh_regs_hot_o,
-    input logic                              act_take,
-    input mch_rh_op_t                        issue_op,
-    input mch_rh_op_t                        update_op_q,
-    input mch_rh_op_t                        write_op_q,
-    input logic            [ RH_COUNT_W-1:0] write_count_q,
-    input logic            [ RH_COUNT_W-1:0] write_ref_q,
-    input mch_hot_entry_t  [RH_HOT_ROWS-1:0] hot_q,
-    input mch_hot_wait_t                     waiting_q,
-    input logic            [RH_HOT_ROWS-1:0] enter,
-    input logic                              wait_check,
-    input logic            [RH_HOT_ROWS-1:0] claim,
-    input logic            [RH_HOT_ROWS-1:0] release_issue
+#(
+    parameter  int RH_ENTRIES = 16,
+    localparam int ENTRY_W    = ROW_W + 2 * RH_COUNT_W
+) (
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input mch_rh_cfg_t                              regs_rh_cfg_i,
+    input mch_act_report_t                          phy_rh_act_i,
+    input mch_rfm_t                                 ref_rh_rfm_i,
+    input mch_hot_rows_t                            rh_sched_hot_o,
+    input logic                                     rh_sched_hot_full_o,
+    input mch_rfm_t                                 rh_ref_rfm_req_o,
+    input mch_event_t                               rh_log_event_o,
+    input logic                                     rh_regs_hot_o,
+    input logic                                     act_take,
+    input mch_rh_op_t                               issue_op,
+    input mch_rh_op_t                               update_op_q,
+    input mch_rh_op_t                               write_op_q,
+    input logic            [        RH_COUNT_W-1:0] write_rise_q,
+    input logic            [    RH_ENTRY_IDX_W-1:0] write_index_q,
+    input logic            [RH_ENTRIES*ENTRY_W-1:0] write_word_q,
+    input logic            [        RH_ENTRIES-1:0] hit,
+    input mch_hot_entry_t  [       RH_HOT_ROWS-1:0] hot_q,
+    input mch_hot_wait_t                            waiting_q,
+    input logic            [       RH_HOT_ROWS-1:0] enter,
+    input logic                                     wait_check,
+    input logic            [       RH_HOT_ROWS-1:0] claim,
+    input logic            [       RH_HOT_ROWS-1:0] release_issue
 );
 
-  logic [ RH_COUNT_W-1:0] limit_expected;
+  logic [RH_COUNT_W-1:0] limit_expected;
+  logic [RH_COUNT_W-1:0] write_count;
+  logic [RH_COUNT_W-1:0] write_ref;
+  logic [   ENTRY_W-1:0] write_entry;
+
+  // Entry written back, with its count above its reference in the low bits
+  assign write_entry = write_word_q[write_index_q*ENTRY_W+:ENTRY_W];
+  assign write_count = write_entry[2*RH_COUNT_W-1:RH_COUNT_W];
+  assign write_ref   = write_entry[RH_COUNT_W-1:0];
   logic [RH_HOT_ROWS-1:0] rfm_covers;
   logic [RH_HOT_ROWS-1:0] in_use;
   logic [RH_HOT_ROWS-1:0] held;
@@ -73,8 +86,15 @@ module mch_rh_tracker_chk
 
   count_not_below_reference_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (write_op_q.valid && write_op_q.is_act) |-> (write_count_q > write_ref_q)
-                                                 || (write_count_q == '1));
+    (write_op_q.valid && write_op_q.is_act) |-> (write_count > write_ref)
+                                                 || (write_count == '1));
+
+  rise_of_written_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (write_op_q.valid && write_op_q.is_act) |-> (write_rise_q == write_count - write_ref));
+
+  one_hit_at_most_a :
+  assert property (@(posedge clk) disable iff (!rst_n) update_op_q.valid |-> $onehot0(hit));
 
   // Hot table entries and the waiting row are distinct rows
   for (genvar h = 0; h < RH_HOT_ROWS; h++) begin : g_unique
@@ -95,12 +115,12 @@ module mch_rh_tracker_chk
   direct_entry_over_limit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     ((|enter) && !waiting_q.valid) |-> (write_op_q.valid && write_op_q.is_act
-                                        && ((write_count_q - write_ref_q) >= limit_expected)));
+                                        && ((write_count - write_ref) >= limit_expected)));
 
   waiting_entry_over_limit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     wait_check |-> (write_op_q.valid && write_op_q.is_act
-                    && ((write_count_q - write_ref_q) >= limit_expected)));
+                    && ((write_count - write_ref) >= limit_expected)));
 
   entry_only_into_free_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(enter) && ((enter & in_use) == '0));
@@ -152,4 +172,4 @@ module mch_rh_tracker_chk
 
 endmodule
 
-bind mch_rh_tracker mch_rh_tracker_chk u_chk (.*);
+bind mch_rh_tracker mch_rh_tracker_chk #(.RH_ENTRIES(RH_ENTRIES)) u_chk (.*);
