@@ -194,16 +194,17 @@ module mch_rh_tracker
   assign issue_from_written = issue_source.from_written;
   assign issue_empty        = issue_source.empty;
 
-  // The choice goes to the update stage one-hot, with a copy for each entry,
-  // because a single select would drive every bit of the word
+  // The choice goes to the update stage one-hot, with a copy for each entry
+  // and one for the count order, because a single select would drive every
+  // bit of the word
   typedef struct packed {
     logic write;
     logic written;
     logic ram;
   } word_pick_t;
 
-  word_pick_t                  issue_pick;
-  word_pick_t [RH_ENTRIES-1:0] update_pick_q;
+  word_pick_t                issue_pick;
+  word_pick_t [RH_ENTRIES:0] update_pick_q;
 
   assign issue_pick = '{
           write: issue_from_write,
@@ -225,7 +226,7 @@ module mch_rh_tracker
     if (!rst_n) begin
       update_pick_q <= '0;
     end else begin
-      update_pick_q <= {RH_ENTRIES{issue_pick}};
+      update_pick_q <= {(RH_ENTRIES + 1) {issue_pick}};
     end
   end
 
@@ -313,18 +314,44 @@ module mch_rh_tracker
     assign hit[i] = update_op_q.is_act && (word[i].count != '0) && (word[i].row == update_op_q.row);
   end
 
-  logic [RH_ENTRIES-1:0][RH_ENTRIES-1:0] count_below;
+  // Count order, bit (i, j) for j < i set when entry i is below entry j. Each
+  // source word is compared on its own and the results are selected, so the
+  // compares start from flops rather than after the word choice. The written
+  // copy keeps the order worked out for it in the cycle before.
+  typedef logic [RH_ENTRIES-1:0][RH_ENTRIES-1:0] order_t;
 
-  for (genvar i = 0; i < RH_ENTRIES; i++) begin : g_below_row
-    for (genvar j = 0; j < RH_ENTRIES; j++) begin : g_below_column
-      if (j < i) begin : g_compare
-        assign count_below[i][j] = word[i].count < word[j].count;
-      end else begin : g_mirror
-        assign count_below[i][j] = 1'b0;
+  function automatic order_t order_of(input table_word_t source);
+    order_t below;
+    below = '0;
+    for (int i = 0; i < RH_ENTRIES; i++) begin
+      for (int j = 0; j < i; j++) begin
+        below[i][j] = source[i].count < source[j].count;
       end
+    end
+    return below;
+  endfunction
+
+  order_t count_below;
+  order_t write_below;
+  order_t ram_below;
+  order_t written_below_q;
+
+  always_comb begin
+    write_below = order_of(write_word_q);
+    ram_below   = order_of(ram_word);
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_op_q.valid) begin
+      written_below_q <= write_below;
     end
   end
 
+  assign count_below = (update_pick_q[RH_ENTRIES].write ? write_below : '0)
+                       | (update_pick_q[RH_ENTRIES].written ? written_below_q : '0)
+                       | (update_pick_q[RH_ENTRIES].ram ? ram_below : '0);
+
+  // Entry i is smallest when below every lower entry and not above any higher one
   always_comb begin
     for (int i = 0; i < RH_ENTRIES; i++) begin
       smallest[i] = 1'b1;
