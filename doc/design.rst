@@ -504,7 +504,9 @@ count 4 and reference 3, and a hit on an entry with count 10 and reference 2
 gives count 11 and reference 2. The smallest count is found by comparing
 every pair of entries at once (120 comparators of 16 bits at 16 entries):
 entry *i* is the minimum when its count is below that of every lower entry
-and at most that of every higher one. Each entry computes its incremented
+and at most that of every higher one. The pairs are compared in each source
+word on its own, before the word is chosen (see Bypass), which takes 240
+comparators. Each entry computes its incremented
 count and lowered reference in parallel, so the chosen entry only selects.
 Each entry also computes its count minus reference after a hit, and the rise
 of the chosen row is registered with the new word, so the hot check needs no
@@ -573,8 +575,10 @@ operations ahead and the empty flag as it will be, and registered one-hot
 with a copy for each entry, because one select flop would otherwise drive all
 768 bits of the word. The choice is worked out for the ACT report and for
 every hot-table entry at once, and the release pick only selects among them.
-Both bypass words come from flops too, so the update stage starts its
-compares after one AND-OR level. The RAM is read in every cycle with an ACT
+Both bypass words come from flops too. The count order is worked out from
+the write-back word and from the RAM word directly, the written copy keeps
+the order worked out for it in the cycle before, and the choice selects among
+the three results, so the compares start from flops as well. The RAM is read in every cycle with an ACT
 report or a released hot-table entry, whether or not a release issues, so
 its read enable does not wait for the release pick.
 
