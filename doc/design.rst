@@ -760,7 +760,7 @@ RD, WR, refresh, RFM and MRW, and the closing PREab. An entry holds:
      - 11
    * - Cycles since the entry before it was driven, saturating at 511
      - 9
-   * - Cycle in which it was last driven
+   * - Cycles since it was last driven
      - 9
    * - Closing PREab of a recovery
      - 1
@@ -770,7 +770,11 @@ entries are pushed per cycle, at most one of them a column command. A cycle
 without a column command can carry an ACT and a PRE.
 
 The window retires in order, up to two entries per cycle, and at most one of
-them may be a column command, because ``phy_retire_o`` carries one. The head
+them may be a column command, because ``phy_retire_o`` carries one. Each
+entry's age is a counter that is set to 1 in the cycle after the entry is
+placed and counts up from there, wrapping at 512 as a difference of cycle
+counts would. Every entry compares its age with ``REPLAY_WINDOW`` in every
+cycle, so the head only selects a due flag. The head
 entry retires when it is due, and the entry behind it retires in the same
 cycle when it is due too and the two are not both column commands. Otherwise
 it waits for the next cycle, and so does everything behind it. In normal
@@ -805,7 +809,11 @@ that opened the bank) follows the retiring commands: an ACT opens its bank at
 its row with its host, and PRE, PREsb and PREab close banks. It is the bank
 state just before the oldest unretired command, which is what the reopen step
 needs. Because the closing PREab is an entry of the window, the table stays
-right across recoveries.
+right across recoveries. The retiring commands are registered before they
+update the table, so it follows them one cycle late. The recovery reads the
+table only at its precharge, and nothing retires in that cycle or the one
+before it (retirement stops from the alert on, and settle takes at least a
+cycle), so the delay is never seen. The sequencer's checker asserts this.
 
 **Guard.** One register counts the DRAM clocks until every command driven so
 far allows any later command. Each driven command at clock *D* raises it to
@@ -847,6 +855,15 @@ column.
 The guard is conservative across banks, which costs a few cycles per
 recovery and nothing in normal traffic.
 
+The lanes driven in a cycle are registered in the guard before any
+arithmetic: each lane's distance, its slot, and a flag that says whether the
+distance reaches past the next cycle from that slot (q + slot > 4). The flags
+of each type come from its distance register alone, so they are ready early
+and the lane only selects one. In the next cycle the lane's reach (q + slot - 4) joins the count,
+and the guard reads clear when the count is zero and neither flag is set.
+This gives the same clear cycle as adding the reach at once, and it keeps the
+recovery's lane choice and the additions out of one path.
+
 **Sequence.** A small state machine runs the steps of the specification:
 run, settle, precharge, reopen, replay, close, resume and failed. It is only
 active after an alert, and the replay drives up to two commands a cycle at
@@ -860,7 +877,13 @@ are still driven, and none after. Settle waits for the alert to be high, for
 the guard, and for the read aligner to hold no record. Reopen picks the lowest
 open bank of the head state each time the ACT spacing allows, with the row and
 host of that bank. Replay walks the window from its head with a pointer and a
-gap counter. It reads each entry one cycle before driving it, in the cycle
+gap counter. The two entries at the pointer are kept in read-ahead registers,
+loaded in the cycle after the rewind and shifted by each replay, which also
+reads the next ones, so the replay decision starts from flops rather than
+from the 64-way read. Nothing is pushed during a replay, so the copies cannot
+go stale, and the first replay comes two cycles after the rewind at the
+soonest. The compare of the gap counter with the first entry's gap is also
+made a cycle early, for each way the two can change, and registered. It reads each entry one cycle before driving it, in the cycle
 where the scheduler would have placed it, so that the write path, the aligner
 and the read return see a replayed command with the timing of an issue. Each
 entry goes out in its own DFI slot. The first entry waits for the guard, and

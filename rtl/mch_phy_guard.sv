@@ -17,26 +17,24 @@ module mch_phy_guard
   localparam int Q_W = NCK_W + 2;
   localparam logic [Q_W-1:0] SLOT_CLOCKS = Q_W'(SLOTS_PER_CYCLE);
 
-  logic [Q_W-1:0] act_q;
-  logic [Q_W-1:0] read_q;
-  logic [Q_W-1:0] write_q;
-  logic [Q_W-1:0] precharge_q;
-  logic [Q_W-1:0] refresh_all_q;
-  logic [Q_W-1:0] refresh_same_q;
-  logic [Q_W-1:0] mode_q;
+  logic [  Q_W-1:0] act_q;
+  logic [  Q_W-1:0] read_q;
+  logic [  Q_W-1:0] write_q;
+  logic [  Q_W-1:0] precharge_q;
+  logic [  Q_W-1:0] refresh_all_q;
+  logic [  Q_W-1:0] refresh_same_q;
+  logic [  Q_W-1:0] mode_q;
   logic [NCK_W-1:0] act_gap_q;
-  logic [Q_W-1:0] count_q;
-  logic [Q_W-1:0] reach_q;
+  logic [  Q_W-1:0] count_q;
 
-  logic [Q_W-1:0] act_q_next;
-  logic [Q_W-1:0] read_q_next;
-  logic [Q_W-1:0] write_q_next;
-  logic [Q_W-1:0] refresh_same_q_next;
-  logic [Q_W-1:0] mode_q_next;
-  logic [Q_W-1:0] act_spacing;
-  logic [Q_W-1:0] faw_quarter;
-  logic [Q_W-1:0] count_next;
-  logic [1:0][Q_W-1:0] lane_reach;
+  logic [  Q_W-1:0] act_q_next;
+  logic [  Q_W-1:0] read_q_next;
+  logic [  Q_W-1:0] write_q_next;
+  logic [  Q_W-1:0] refresh_same_q_next;
+  logic [  Q_W-1:0] mode_q_next;
+  logic [  Q_W-1:0] act_spacing;
+  logic [  Q_W-1:0] faw_quarter;
+  logic [  Q_W-1:0] count_next;
 
   function automatic logic [Q_W-1:0] largest(input logic [Q_W-1:0] a, input logic [Q_W-1:0] b);
     return (a > b) ? a : b;
@@ -45,6 +43,26 @@ module mch_phy_guard
   function automatic logic [Q_W-1:0] nck(input logic [NCK_W-1:0] value);
     return Q_W'(value);
   endfunction
+
+  // A WR's distance sums three terms, so its parts are registered first and
+  // it follows a register write one cycle after the others
+  logic [Q_W-1:0] write_after_q;
+  logic [Q_W-1:0] write_latency_q;
+  logic [Q_W-1:0] write_column_q;
+  logic [Q_W-1:0] write_after_next;
+  logic [Q_W-1:0] write_column_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_after_q   <= '0;
+      write_latency_q <= '0;
+      write_column_q  <= '0;
+    end else begin
+      write_after_q   <= write_after_next;
+      write_latency_q <= nck(regs_guard_timing_i.t_cwl);
+      write_column_q  <= write_column_next;
+    end
+  end
 
   // Distance per command type, registered from the timing registers
   always_comb begin
@@ -67,16 +85,16 @@ module mch_phy_guard
     );
     read_q_next = largest(read_q_next, nck(regs_guard_timing_i.t_cl) + Q_W'(BEATS_PER_CYCLE));
 
-    write_q_next = largest(
+    write_after_next = largest(
       largest(
         nck(regs_guard_timing_i.t_wr), nck(regs_guard_timing_i.t_wtr_l)
       ),
       nck(
         regs_guard_timing_i.t_wtr_s)
-    );
-    write_q_next = write_q_next + nck(regs_guard_timing_i.t_cwl) + Q_W'(BEATS_PER_CYCLE);
-    write_q_next = largest(write_q_next, largest(nck(regs_guard_timing_i.t_ccd_s),
-                                                 nck(regs_guard_timing_i.t_ccd_l_wr)));
+    ) + Q_W'(BEATS_PER_CYCLE);
+    write_column_next =
+        largest(nck(regs_guard_timing_i.t_ccd_s), nck(regs_guard_timing_i.t_ccd_l_wr));
+    write_q_next = largest(write_after_q + write_latency_q, write_column_q);
 
     refresh_same_q_next =
         largest(nck(regs_guard_timing_i.t_rfcsb), nck(regs_guard_timing_i.t_refsbrd));
@@ -110,40 +128,85 @@ module mch_phy_guard
     end
   end
 
-  // Reach of each lane, in DRAM clocks past slot 0 of the next cycle
+  // Whether a command of each type reaches past the next cycle from each
+  // slot (distance + slot > 4). These come from the distance registers alone,
+  // so they are ready long before a lane picks one.
+  function automatic logic [SLOTS_PER_CYCLE-1:0] past(input logic [Q_W-1:0] distance);
+    logic [SLOTS_PER_CYCLE-1:0] reaches;
+    for (int k = 0; k < SLOTS_PER_CYCLE; k++) begin
+      reaches[k] = distance > (SLOT_CLOCKS - Q_W'(k));
+    end
+    return reaches;
+  endfunction
+
+  // Lane stage. Each driven lane's distance, slot and reach flag wait in
+  // registers, and the reach itself is worked out in the next cycle, to keep
+  // the recovery's lane choice and the arithmetic out of one path.
+  logic [1:0]                 lane_past_q;
+  logic [1:0][       Q_W-1:0] lane_distance_q;
+  logic [1:0][SLOT_IDX_W-1:0] lane_slot_q;
+  logic [1:0][       Q_W-1:0] lane_reach;
+
   for (genvar i = 0; i < 2; i++) begin : g_lane
-    logic [Q_W-1:0] distance;
+    logic [            Q_W-1:0] distance;
+    logic [SLOTS_PER_CYCLE-1:0] reaches;
 
     always_comb begin
       unique case (seq_guard_cmd_i[i].cmd.cmd)
-        CMD_ACT:                       distance = act_q;
-        CMD_RD:                        distance = read_q;
-        CMD_WR:                        distance = write_q;
-        CMD_PRE, CMD_PREAB, CMD_PRESB: distance = precharge_q;
-        CMD_REFAB, CMD_RFMAB:          distance = refresh_all_q;
-        CMD_REFSB, CMD_RFMSB:          distance = refresh_same_q;
-        CMD_MRW:                       distance = mode_q;
-        default:                       distance = '0;
+        CMD_ACT: begin
+          distance = act_q;
+          reaches  = past(act_q);
+        end
+        CMD_RD: begin
+          distance = read_q;
+          reaches  = past(read_q);
+        end
+        CMD_WR: begin
+          distance = write_q;
+          reaches  = past(write_q);
+        end
+        CMD_PRE, CMD_PREAB, CMD_PRESB: begin
+          distance = precharge_q;
+          reaches  = past(precharge_q);
+        end
+        CMD_REFAB, CMD_RFMAB: begin
+          distance = refresh_all_q;
+          reaches  = past(refresh_all_q);
+        end
+        CMD_REFSB, CMD_RFMSB: begin
+          distance = refresh_same_q;
+          reaches  = past(refresh_same_q);
+        end
+        CMD_MRW: begin
+          distance = mode_q;
+          reaches  = past(mode_q);
+        end
+        default: begin
+          distance = '0;
+          reaches  = '0;
+        end
       endcase
     end
 
-    assign lane_reach[i] = (seq_guard_cmd_i[i].valid
-                            && (distance + Q_W'(seq_guard_cmd_i[i].slot) > SLOT_CLOCKS)) ?
-        distance + Q_W'(seq_guard_cmd_i[i].slot) - SLOT_CLOCKS : '0;
-  end
-
-  // Guard count. The reach of the last cycle's lanes waits in its own
-  // register and joins the count a cycle later, to keep the lane decode and
-  // the comparison out of one path.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reach_q <= '0;
-    end else begin
-      reach_q <= largest(lane_reach[0], lane_reach[1]);
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_past_q[i]     <= 1'b0;
+        lane_distance_q[i] <= '0;
+        lane_slot_q[i]     <= '0;
+      end else begin
+        lane_past_q[i]     <= seq_guard_cmd_i[i].valid && reaches[seq_guard_cmd_i[i].slot];
+        lane_distance_q[i] <= distance;
+        lane_slot_q[i]     <= seq_guard_cmd_i[i].slot;
+      end
     end
+
+    // Reach in DRAM clocks past slot 0 of the cycle after the lane's
+    assign lane_reach[i] = lane_past_q[i] ?
+        lane_distance_q[i] + Q_W'(lane_slot_q[i]) - SLOT_CLOCKS : '0;
   end
 
-  assign count_next = largest(count_q, reach_q);
+  // Guard count. A lane joins the count a cycle after it was driven.
+  assign count_next = largest(count_q, largest(lane_reach[0], lane_reach[1]));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -153,7 +216,7 @@ module mch_phy_guard
     end
   end
 
-  assign guard_seq_clear_o   = (count_q == '0) && (reach_q == '0);
+  assign guard_seq_clear_o   = (count_q == '0) && (lane_past_q == '0);
   assign guard_seq_act_gap_o = act_gap_q;
 
 endmodule

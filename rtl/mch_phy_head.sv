@@ -1,7 +1,10 @@
 // Head-state table of one subchannel: the open bank rows as they stood just
 // before the oldest unretired command. It follows the commands that retire
 // from the replay window, up to two a cycle and in window order, and the
-// recovery reopens these rows after its precharge.
+// recovery reopens these rows after its precharge. The retired commands are
+// registered before they update the table, which keeps the window's head read
+// off the 32 bank rows. The table is read only at a precharge, and nothing
+// retires in the two cycles before one, so the extra cycle is never seen.
 module mch_phy_head
   import mch_pkg::*;
 (
@@ -15,9 +18,29 @@ module mch_phy_head
     output logic         [NUM_BANKS-1:0][HOST_W-1:0] head_seq_host_o
 );
 
-  logic [NUM_BANKS-1:0]             open_q;
-  logic [NUM_BANKS-1:0][ ROW_W-1:0] row_q;
-  logic [NUM_BANKS-1:0][HOST_W-1:0] host_q;
+  logic         [NUM_BANKS-1:0]             open_q;
+  logic         [NUM_BANKS-1:0][ ROW_W-1:0] row_q;
+  logic         [NUM_BANKS-1:0][HOST_W-1:0] host_q;
+
+  // Retired commands of the last cycle
+  logic         [          1:0]             retired_q;
+  mch_dfi_cmd_t [          1:0]             retired_cmd_q;
+  logic         [          1:0][HOST_W-1:0] retired_host_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retired_q <= '0;
+    end else if ((|window_head_valid_i) || (|retired_q)) begin
+      retired_q <= window_head_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|window_head_valid_i) begin
+      retired_cmd_q  <= window_head_cmd_i;
+      retired_host_q <= window_head_host_i;
+    end
+  end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     localparam logic [BG_W-1:0] GROUP = BG_W'(b >> BANK_W);
@@ -32,11 +55,11 @@ module mch_phy_head
       logic     same_bank;
       logic     here;
 
-      assign command = window_head_cmd_i[i].cmd;
-      assign same_bank = (window_head_cmd_i[i].bank == BANK);
-      assign here = (window_head_cmd_i[i].bg == GROUP) && same_bank;
-      assign opens[i] = window_head_valid_i[i] && (command == CMD_ACT) && here;
-      assign closes[i] = window_head_valid_i[i]
+      assign command = retired_cmd_q[i].cmd;
+      assign same_bank = (retired_cmd_q[i].bank == BANK);
+      assign here = (retired_cmd_q[i].bg == GROUP) && same_bank;
+      assign opens[i] = retired_q[i] && (command == CMD_ACT) && here;
+      assign closes[i] = retired_q[i]
                          && ((command == CMD_PREAB) || ((command == CMD_PRESB) && same_bank)
                              || ((command == CMD_PRE) && here));
     end
@@ -66,11 +89,11 @@ module mch_phy_head
 
     always_ff @(posedge clk) begin
       if (opens[1]) begin
-        row_q[b]  <= window_head_cmd_i[1].row;
-        host_q[b] <= window_head_host_i[1];
+        row_q[b]  <= retired_cmd_q[1].row;
+        host_q[b] <= retired_host_q[1];
       end else if (opens[0]) begin
-        row_q[b]  <= window_head_cmd_i[0].row;
-        host_q[b] <= window_head_host_i[0];
+        row_q[b]  <= retired_cmd_q[0].row;
+        host_q[b] <= retired_host_q[0];
       end
     end
   end

@@ -251,7 +251,6 @@ module mch_phy_seq
       .clk                    (clk),
       .rst_n                  (rst_n),
       .regs_window_cycles_i   (regs_phy_replay_window_i),
-      .seq_window_now_i       (now_q),
       .seq_window_cmd_i       (lanes),
       .seq_window_push_i      (window_push),
       .seq_window_host_i      (window_host),

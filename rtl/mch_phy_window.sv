@@ -10,17 +10,16 @@ module mch_phy_window
     parameter int TIME_W = 9,
     parameter int GAP_W  = 9
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic           [       7:0]             regs_window_cycles_i,
-    input logic           [TIME_W-1:0]             seq_window_now_i,
-    input mch_sched_cmd_t [       1:0]             seq_window_cmd_i,
-    input logic           [       1:0]             seq_window_push_i,
-    input logic           [       1:0][HOST_W-1:0] seq_window_host_i,
-    input logic                                    seq_window_stop_i,
-    input logic                                    seq_window_rewind_i,
-    input logic           [       1:0]             seq_window_take_i,
-    input logic                                    seq_window_close_i,
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic           [7:0]             regs_window_cycles_i,
+    input mch_sched_cmd_t [1:0]             seq_window_cmd_i,
+    input logic           [1:0]             seq_window_push_i,
+    input logic           [1:0][HOST_W-1:0] seq_window_host_i,
+    input logic                             seq_window_stop_i,
+    input logic                             seq_window_rewind_i,
+    input logic           [1:0]             seq_window_take_i,
+    input logic                             seq_window_close_i,
 
     output mch_sched_cmd_t [1:0]             window_replay_cmd_o,
     output logic           [1:0][HOST_W-1:0] window_replay_host_o,
@@ -65,7 +64,7 @@ module mch_phy_window
   } window_entry_t;
 
   window_entry_t                 entry_q       [ENTRIES];
-  logic          [   TIME_W-1:0] placed_cycle_q[ENTRIES];
+  logic          [   TIME_W-1:0] age_q         [ENTRIES];
   logic          [POINTER_W-1:0] head_q;
   logic          [POINTER_W-1:0] tail_q;
   logic          [  POINTER_W:0] count_q;
@@ -122,7 +121,9 @@ module mch_phy_window
   logic          [        1:0] pop;
   logic          [        1:0] pop_count;
 
-  assign kept = seq_window_push_i & {seq_window_cmd_i[1].valid, seq_window_cmd_i[0].valid};
+  // A push comes only with a valid lane, so the lane's valid bit, which a
+  // replay decides late, stays off the write enables
+  assign kept = seq_window_push_i;
   assign swap = (kept == 2'b11) ? (seq_window_cmd_i[1].slot < seq_window_cmd_i[0].slot) : kept[1];
 
   assign first_entry = '{
@@ -164,17 +165,32 @@ module mch_phy_window
     end
   end
 
-  // Placement cycles of new and replayed entries
-  always_ff @(posedge clk) begin
+  // Age of every entry, in cycles since it was last placed, so that the
+  // retirement compares without a subtraction. It wraps like a difference of
+  // cycle counts would, far beyond any window.
+  logic [ENTRIES-1:0] placed;
+
+  always_comb begin
+    placed = '0;
     if (push_count != '0) begin
-      placed_cycle_q[tail_q] <= seq_window_now_i;
+      placed[tail_q] = 1'b1;
     end else if (seq_window_take_i[0]) begin
-      placed_cycle_q[replay_q] <= seq_window_now_i;
+      placed[replay_q] = 1'b1;
     end
     if (push_count == 2'd2) begin
-      placed_cycle_q[tail_q+POINTER_W'(1)] <= seq_window_now_i;
+      placed[tail_q+POINTER_W'(1)] = 1'b1;
     end else if (seq_window_take_i[1]) begin
-      placed_cycle_q[replay_q+POINTER_W'(1)] <= seq_window_now_i;
+      placed[replay_q+POINTER_W'(1)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < ENTRIES; k++) begin
+      if (placed[k]) begin
+        age_q[k] <= TIME_W'(1);
+      end else begin
+        age_q[k] <= age_q[k] + TIME_W'(1);
+      end
     end
   end
 
@@ -192,18 +208,21 @@ module mch_phy_window
   // Retirement. An entry was placed the cycle before it was driven and the
   // retirement is registered, so an age of W cycles here reports it W cycles
   // after it was driven. A second column command waits for the next cycle.
-  window_entry_t              head_entry[2];
-  logic          [TIME_W-1:0] head_age  [2];
-  logic          [       1:0] head_due;
+  // Every entry's age is checked at once, so the head only selects a flag.
+  window_entry_t               head_entry[2];
+  logic          [ENTRIES-1:0] entry_due;
+  logic          [        1:0] head_due;
+
+  for (genvar k = 0; k < ENTRIES; k++) begin : g_age
+    assign entry_due[k] = age_q[k] >= TIME_W'(regs_window_cycles_i);
+  end
 
   for (genvar i = 0; i < 2; i++) begin : g_head
     logic [POINTER_W-1:0] where;
 
     assign where = head_q + POINTER_W'(i);
     assign head_entry[i] = entry_q[where];
-    assign head_age[i] = seq_window_now_i - placed_cycle_q[where];
-    assign head_due[i] = (count_q > (POINTER_W + 1)'(i))
-                         && (head_age[i] >= TIME_W'(regs_window_cycles_i));
+    assign head_due[i] = (count_q > (POINTER_W + 1)'(i)) && entry_due[where];
   end
 
   assign pop[0] = !seq_window_stop_i && head_due[0];
@@ -279,25 +298,87 @@ module mch_phy_window
     end
   end
 
-  window_entry_t replay_entry[2];
+  // Replay entries, read ahead. The two entries at the pointer sit in
+  // registers, so a replay decision starts from flops instead of the 64-way
+  // read. They are loaded in the cycle after a rewind, which is safe because
+  // the recovery takes nothing before the cycle after that, and each take
+  // shifts them and reads the next ones. Nothing is pushed during a replay,
+  // so the read-ahead copies cannot go stale.
+  logic                          reload_q;
+  window_entry_t                 replay_entry_q[2];
+  logic          [POINTER_W-1:0] fetch_where   [2];
+  window_entry_t                 fetch_entry   [2];
 
-  for (genvar i = 0; i < 2; i++) begin : g_replay
-    assign replay_entry[i] = entry_q[replay_q+POINTER_W'(i)];
-    assign window_replay_cmd_o[i] = '{
-            valid: replay_left_q > (POINTER_W + 1)'(i),
-            slot: replay_entry[i].slot,
-            cmd: unpack_command(replay_entry[i].command),
-            src: replay_entry[i].src,
-            index: replay_entry[i].index,
-            ret_slot: replay_entry[i].ret_slot,
-            host: replay_entry[i].host
-        };
-    assign window_replay_host_o[i] = replay_entry[i].host;
-    assign window_replay_close_o[i] = replay_entry[i].close;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reload_q <= 1'b0;
+    end else if (seq_window_rewind_i || reload_q) begin
+      reload_q <= seq_window_rewind_i;
+    end
   end
 
-  assign window_replay_due_o = (replay_left_q != '0) && (since_q == replay_entry[0].gap);
-  assign window_replay_pair_o = (replay_left_q > (POINTER_W + 1)'(1)) && (replay_entry[1].gap == '0);
+  for (genvar i = 0; i < 2; i++) begin : g_fetch
+    assign fetch_where[i] = replay_q + (reload_q ? POINTER_W'(i) : POINTER_W'(i + 2));
+    assign fetch_entry[i] = entry_q[fetch_where[i]];
+  end
+
+  always_ff @(posedge clk) begin
+    if (reload_q || seq_window_take_i[1]) begin
+      replay_entry_q[0] <= fetch_entry[0];
+      replay_entry_q[1] <= fetch_entry[1];
+    end else if (seq_window_take_i[0]) begin
+      replay_entry_q[0] <= replay_entry_q[1];
+      replay_entry_q[1] <= fetch_entry[0];
+    end
+  end
+
+  for (genvar i = 0; i < 2; i++) begin : g_replay
+    assign window_replay_cmd_o[i] = '{
+            valid: replay_left_q > (POINTER_W + 1)'(i),
+            slot: replay_entry_q[i].slot,
+            cmd: unpack_command(replay_entry_q[i].command),
+            src: replay_entry_q[i].src,
+            index: replay_entry_q[i].index,
+            ret_slot: replay_entry_q[i].ret_slot,
+            host: replay_entry_q[i].host
+        };
+    assign window_replay_host_o[i] = replay_entry_q[i].host;
+    assign window_replay_close_o[i] = replay_entry_q[i].close;
+  end
+
+  // The gap compare for the next cycle is made now, for each way that the
+  // count and the first read-ahead entry can change, so that the replay
+  // decision starts from a flag
+  logic [GAP_W-1:0] since_next;
+  logic             gap_met_q;
+  logic             gap_met_next;
+
+  assign since_next = (since_q != GAP_MAX) ? since_q + GAP_W'(1) : GAP_MAX;
+
+  always_comb begin
+    if (reload_q || seq_window_take_i[1]) begin
+      gap_met_next = ((push_count != '0) || seq_window_take_i[0]) ?
+          (fetch_entry[0].gap == GAP_W'(1)) : (fetch_entry[0].gap == since_next);
+    end else if (seq_window_take_i[0]) begin
+      gap_met_next = (replay_entry_q[1].gap == GAP_W'(1));
+    end else if (push_count != '0) begin
+      gap_met_next = (replay_entry_q[0].gap == GAP_W'(1));
+    end else begin
+      gap_met_next = (replay_entry_q[0].gap == since_next);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_met_q <= 1'b0;
+    end else begin
+      gap_met_q <= gap_met_next;
+    end
+  end
+
+  assign window_replay_due_o = (replay_left_q != '0) && gap_met_q;
+  assign window_replay_pair_o = (replay_left_q > (POINTER_W + 1)'(1))
+                                && (replay_entry_q[1].gap == '0);
   assign window_replay_done_o = (replay_left_q == '0);
 
   assign window_queue_retire_o = retire_q;

@@ -29,7 +29,9 @@ module mch_phy_seq_chk
     input logic                                  missing_error,
     input logic                                  window_seq_overflow,
     input logic                                  alert_n_q,
-    input logic                                  init_seq_reset_guard
+    input logic                                  init_seq_reset_guard,
+    input logic                                  recovery_window_rewind,
+    input logic            [                1:0] window_head_valid
 );
 
   localparam int CWL_MIN = 16;
@@ -335,6 +337,14 @@ module mch_phy_seq_chk
   data_enable_only_after_write :
   assert property (@(posedge clk) disable iff (!rst_n)
     (seq_dfi_wrdata_en_o != '0) |-> phy_init_done_o);
+
+  // The head state follows a retirement one cycle late, so nothing may retire
+  // in the cycle of a precharge or the one before, when the recovery reads it
+  head_settled_at_precharge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    recovery_window_rewind |-> (window_head_valid == '0) && ($past(
+      window_head_valid
+  ) == '0));
 
 endmodule
 

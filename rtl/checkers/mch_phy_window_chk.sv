@@ -31,14 +31,15 @@ module mch_phy_window_chk
   endfunction
 
   // Own record of each entry's first gap and slot, and of the last placement
-  logic [   CYCLE_W-1:0] cycle_q;
-  logic [   CYCLE_W-1:0] last_place_q;
-  logic [   CYCLE_W-1:0] gap_q        [ENTRIES];
-  logic [SLOT_IDX_W-1:0] slot_q       [ENTRIES];
-  logic                  column_q     [ENTRIES];
-  logic                  started_q;
-  logic                  pushed_swap;
-  logic [           5:0] take_second;
+  logic         [   CYCLE_W-1:0] cycle_q;
+  logic         [   CYCLE_W-1:0] last_place_q;
+  logic         [   CYCLE_W-1:0] gap_q        [ENTRIES];
+  logic         [SLOT_IDX_W-1:0] slot_q       [ENTRIES];
+  logic                          column_q     [ENTRIES];
+  mch_dfi_cmd_t                  command_q    [ENTRIES];
+  logic                          started_q;
+  logic                          pushed_swap;
+  logic         [           5:0] take_second;
 
   assign pushed_swap = (seq_window_push_i == 2'b11)
                        && (seq_window_cmd_i[1].slot < seq_window_cmd_i[0].slot);
@@ -68,13 +69,20 @@ module mch_phy_window_chk
       slot_q[tail_q] <= seq_window_cmd_i[pushed_swap?1 : (seq_window_push_i[0]?0 : 1)].slot;
       column_q[tail_q] <= seq_window_cmd_i[pushed_swap ? 1 : (seq_window_push_i[0] ? 0 : 1)].cmd.cmd
                           inside {CMD_RD, CMD_WR};
+      command_q[tail_q] <= seq_window_cmd_i[pushed_swap?1 : (seq_window_push_i[0]?0 : 1)].cmd;
     end
     if (push_count == 2'd2) begin
       gap_q[tail_q+6'd1]    <= '0;
       slot_q[tail_q+6'd1]   <= seq_window_cmd_i[pushed_swap ? 0 : 1].slot;
       column_q[tail_q+6'd1] <= seq_window_cmd_i[pushed_swap ? 0 : 1].cmd.cmd inside {CMD_RD, CMD_WR};
+      command_q[tail_q+6'd1] <= seq_window_cmd_i[pushed_swap ? 0 : 1].cmd;
     end
   end
+
+  pushes_valid_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (seq_window_push_i[0] |-> seq_window_cmd_i[0].valid)
+    and (seq_window_push_i[1] |-> seq_window_cmd_i[1].valid));
 
   // Retirement
   one_column_retires :
@@ -123,6 +131,33 @@ module mch_phy_window_chk
     seq_window_take_i[0] |-> (window_replay_cmd_o[0].slot == slot_q[replay_q])
                              && (!seq_window_take_i[1]
                                  || (window_replay_cmd_o[1].slot == slot_q[take_second])));
+
+  // The read-ahead copies must match the entries at the pointer
+  function automatic logic same_command(input mch_dfi_cmd_t replayed, input mch_dfi_cmd_t pushed);
+    logic same;
+    same = (replayed.cmd == pushed.cmd) && (replayed.bg == pushed.bg)
+           && (replayed.bank == pushed.bank);
+    unique case (pushed.cmd)
+      CMD_ACT: same = same && (replayed.row == pushed.row);
+      CMD_RD, CMD_WR: same = same && (replayed.col == pushed.col);
+      CMD_MRW:
+      same = same && (replayed.mr_addr == pushed.mr_addr) && (replayed.mr_op == pushed.mr_op);
+      default: ;
+    endcase
+    return same;
+  endfunction
+
+  replay_keeps_command :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_window_take_i[0] |-> same_command(
+      window_replay_cmd_o[0].cmd, command_q[replay_q]
+  ) && (!seq_window_take_i[1] || same_command(
+      window_replay_cmd_o[1].cmd, command_q[take_second]
+  )))
+  else $error("replayed entry %0d is not the command pushed there", replay_q);
+
+  no_take_before_reload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_window_rewind_i |=> !seq_window_take_i[0]);
 
 endmodule
 
