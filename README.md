@@ -109,7 +109,7 @@ Figures from the default build (16 hosts, two channels, depth 32, tracker
 | One host hammering one row (limit 8) while the others stream | every other host at least 90% of its weighted bandwidth, worst read under 2 us | 97.7%, 279 cycles, at most 8 ACTs to the row between RFMs | `make test`, `rowhammer_default.test_one_host_hammers_one_row` |
 | Hammering with full refresh debt and a read burst from all hosts | worst read under 2 us | 270 cycles | `make test`, `rowhammer_default.test_hammer_with_full_refresh_debt` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
-| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | worst slack -319 ps (missed), in the scheduler's third-stage column command | `make synth` |
+| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | worst slack -325 ps (missed), in the scheduler's third-stage column command | `make synth` |
 
 The figures come from `make test` at seed 1 and `make synth`, both on this
 tree. The RAM wrapper builds the ingress copies
@@ -130,17 +130,19 @@ so they are reported but do not fail `make test`.
   burst whose second half alone is missing, with no alert to replay it,
   never completes its read, although `STATUS.PHY_ERROR` is set.
 - Timing: `make synth` misses 400 MHz at the slow corner before placement,
-  after two attempts at the grant path. The worst slack is -319 ps, in the
+  after two attempts at the grant path. The worst slack is -325 ps, in the
   scheduler's third-stage column command register. Next come the host
-  arbiter's deficit update (-313 ps), the scheduler's other command register
-  (-292 ps), the PHY sequencer's replay guard (-225 ps), the row-hammer
-  tracker's write-back registers (-196 ps) and the arbiter's entry flags
-  (-174 ps). The guard and the tracker came with alert recovery and row-hammer
-  tracking and have had timing work only in a synthesis of their own units.
-  Registering the grant ahead of the ingress RAM, mapping the ingress copies
-  and write buffers to the PDK's macros and registering the read queue's
-  allocation pick took the earlier worst path (-306 ps, grant to ingress RAM)
-  off the list.
+  arbiter's deficit update (-288 ps), the scheduler's other command register
+  (-212 ps), and the arbiter's entry flags (-210 ps) and sent flags
+  (-204 ps). The PHY sequencer and the row-hammer tracker have no end point
+  among the 400 worst of the report, which reach -117 ps, so the report does
+  not tell whether they meet the clock. Registering the grant ahead of the
+  ingress RAM, mapping the ingress copies and write buffers to the PDK's
+  macros and registering the read queue's allocation pick took the earlier
+  worst path (-306 ps, grant to ingress RAM) off the list, and read-ahead
+  replay entries, a registered guard lane and per-source count compares in
+  the tracker took the sequencer's replay guard (-225 ps) and the tracker's
+  write-back registers (-196 ps) off it.
 - Failed subchannel: the bound of `QUEUE_DEPTH` + 16 cycles for freeing
   the write entries after a failure is measured in two test cases, not
   proven for the worst case.
