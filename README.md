@@ -126,9 +126,9 @@ so they are reported but do not fail `make test`.
   in the replay window, because the scheduler's hold input also closes its
   banks and so serves only recoveries. Without alerts the window holds at
   most 48 entries, but a run of alerts that each come just after a resume
-  could fill it. `STATUS.INIT_DONE` comes one cycle later than stated. A
-  burst whose second half alone is missing, with no alert to replay it,
-  never completes its read, although `STATUS.PHY_ERROR` is set.
+  could fill it. A burst whose second half alone is missing, with no alert
+  to replay it, never completes its read, although `STATUS.PHY_ERROR` is
+  set.
 - Timing: `make synth` misses 400 MHz at the slow corner before placement,
   after two attempts at the grant path. The worst slack is -325 ps, in the
   scheduler's third-stage column command register. Next come the host
