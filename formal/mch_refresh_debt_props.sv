@@ -9,14 +9,15 @@ module mch_refresh_debt_props
     input logic                          clk,
     input logic                          rst_n,
     input mch_refresh_cfg_t              regs_ref_cfg_i,
-    input mch_rh_cfg_t                   regs_ref_rh_i,
     input logic                          tick_ref_refresh_i,
     input logic                          phy_ref_failed_i,
     input logic                          phy_ref_init_done_i,
     input logic                          sched_ref_done_i,
     input mch_ref_req_t                  ref_sched_req_o,
     input logic             [DEBT_W-1:0] ref_regs_debt_o,
-    input logic                          ref_regs_lost_o
+    input logic                          ref_regs_lost_o,
+    input logic                          raa_wanted,
+    input logic                          tracker_q
 );
 
   localparam int COUNT_W = $clog2(TICK_GAP + 1);
@@ -39,10 +40,19 @@ module mch_refresh_debt_props
     end
   end
 
-  // The subchannel does not fail, which the refresh checker covers in simulation
-  always_comb begin
-    assume (!phy_ref_failed_i);
+  // Environment: a failed subchannel stays failed until reset
+  logic failed_previous_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_previous_q <= 1'b0;
+    end else begin
+      failed_previous_q <= phy_ref_failed_i;
+    end
   end
+
+  failed_held :
+  assume property (@(posedge clk) disable iff (!rst_n) !failed_previous_q || phy_ref_failed_i);
 
   // Reference limit and state
   logic [DEBT_W-1:0] limit;
@@ -62,6 +72,8 @@ module mch_refresh_debt_props
   // Like the scheduler, the model registers the request, may place it in the
   // next cycle and answers with a done one cycle after placing. After a place
   // it waits two cycles, as the scheduler does while the REF is in flight.
+  // A failed subchannel places nothing, but a REF placed before still
+  // completes.
   (* anyseq *) logic place_choice;
 
   mch_ref_req_t stage_q;
@@ -69,7 +81,8 @@ module mch_refresh_debt_props
   logic         place;
   logic         placed_previous_q;
 
-  assign place = stage_q.valid && !flight_q.valid && !placed_previous_q && place_choice;
+  assign place = stage_q.valid && !flight_q.valid && !placed_previous_q && !phy_ref_failed_i
+                 && place_choice;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -85,12 +98,6 @@ module mch_refresh_debt_props
 
   scheduler_done :
   assume property (@(posedge clk) disable iff (!rst_n) sched_ref_done_i == flight_q.valid);
-
-  // Environment: RFM requests come from the tracker input, which is free.
-  // The activation counts are off, because they would only add requests of
-  // the same kind.
-  counts_off :
-  assume property (@(posedge clk) !regs_ref_rh_i.enable);
 
   // Environment: refresh, once turned off, stays off until every REF in
   // flight is done
@@ -110,8 +117,12 @@ module mch_refresh_debt_props
 
   // Reference round and debt
   // A REFab done pays one refresh. A REFsb done must name the next bank of the
-  // round, and the fourth pays one refresh. An RFM done pays nothing.
+  // round, and the fourth pays one refresh. An RFM done pays nothing. A
+  // failed subchannel adds no tick and loses none.
   logic ref_flight;
+  logic tick_counted;
+
+  assign tick_counted = active && tick_ref_refresh_i && !phy_ref_failed_i;
 
   assign ref_flight = flight_q.valid && !flight_q.rfm;
 
@@ -126,8 +137,8 @@ module mch_refresh_debt_props
   assign refresh_done = active && ref_flight
                         && (flight_q.all_bank || (round_bank_q == LAST_BANK));
   assign debt_paid = debt_q - DEBT_W'(refresh_done && (debt_q != '0));
-  assign tick_added = active && tick_ref_refresh_i && (debt_paid != DEBT_MAX);
-  assign tick_lost = active && tick_ref_refresh_i && (debt_paid == DEBT_MAX);
+  assign tick_added = tick_counted && (debt_paid != DEBT_MAX);
+  assign tick_lost = tick_counted && (debt_paid == DEBT_MAX);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -189,7 +200,7 @@ module mch_refresh_debt_props
   // Request
   force_at_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(active_previous_q && !done_previous_q)
+    !(active_previous_q && !done_previous_q && !failed_previous_q)
     || ((ref_sched_req_o.force_now && !ref_sched_req_o.rfm)
         == (ref_regs_debt_o >= limit_previous_q)));
 
@@ -199,6 +210,24 @@ module mch_refresh_debt_props
 
   request_drops_after_done :
   assert property (@(posedge clk) disable iff (!rst_n) !done_previous_q || !ref_sched_req_o.valid);
+
+  // Failed subchannel
+  logic [DEBT_W-1:0] debt_previous_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      debt_previous_q <= '0;
+    end else begin
+      debt_previous_q <= ref_regs_debt_o;
+    end
+  end
+
+  failed_asks_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) !failed_previous_q || !ref_sched_req_o.valid);
+
+  failed_debt_never_rises :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(failed_previous_q && active_previous_q) || (ref_regs_debt_o <= debt_previous_q));
 
 `ifdef REFRESH_TIMED
   // Environment: ticks at least TICK_GAP cycles apart
@@ -234,7 +263,8 @@ module mch_refresh_debt_props
 
   forced_refresh_placed :
   assume property (@(posedge clk) disable iff (!rst_n)
-    !(stage_q.valid && stage_q.force_now) || place || (force_wait_q < FORCE_WAIT_MAX));
+    !(stage_q.valid && stage_q.force_now) || place || phy_ref_failed_i
+    || (force_wait_q < FORCE_WAIT_MAX));
 
   // Ceiling of the debt. In normal operation it is the limit plus one. Once
   // the debt is above the limit, it is one above the lowest debt seen since,
@@ -261,15 +291,16 @@ module mch_refresh_debt_props
   tick_never_lost :
   assert property (@(posedge clk) disable iff (!rst_n) !ref_regs_lost_o);
 
-  // Ticks since the last completed refresh
+  // Ticks since the last completed refresh. A failed subchannel refreshes
+  // nothing and its ticks are not counted.
   logic [DEBT_W:0] ticks_since_refresh_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ticks_since_refresh_q <= '0;
     end else if (!active || refresh_done) begin
-      ticks_since_refresh_q <= (DEBT_W + 1)'(active && tick_ref_refresh_i);
-    end else if (tick_ref_refresh_i && (ticks_since_refresh_q != '1)) begin
+      ticks_since_refresh_q <= (DEBT_W + 1)'(tick_counted);
+    end else if (tick_counted && (ticks_since_refresh_q != '1)) begin
       ticks_since_refresh_q <= ticks_since_refresh_q + (DEBT_W + 1)'(1);
     end
   end
@@ -310,6 +341,19 @@ module mch_refresh_debt_props
   debt_above_lowered_limit :
   cover property (@(posedge clk) disable iff (!rst_n)
     (ref_regs_debt_o > limit + DEBT_W'(1)) && ref_sched_req_o.force_now);
+
+  rfm_from_counts :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    raa_wanted && ref_sched_req_o.valid && ref_sched_req_o.rfm && !tracker_q);
+
+  failed_with_refresh_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    phy_ref_failed_i && !failed_previous_q && ref_sched_req_o.valid && ref_sched_req_o.force_now
+    && tick_ref_refresh_i);
+
+  failed_refresh_completes :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    phy_ref_failed_i && refresh_done && (debt_q != '0));
 
   tick_added_above_limit :
   cover property (@(posedge clk) disable iff (!rst_n)
