@@ -5,7 +5,8 @@ module mch_queues_conserve_props
 #(
     parameter  int QUEUE_DEPTH = 4,
     localparam int INDEX_W     = $clog2(QUEUE_DEPTH),
-    localparam int COUNT_W     = QIDX_W + 1
+    localparam int COUNT_W     = QIDX_W + 1,
+    localparam int SETTLE_W    = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,7 +34,18 @@ module mch_queues_conserve_props
     input logic                              scrub_queue_result_valid_i,
     input logic                              scrub_queue_result_write_back_i,
     input logic                              queue_scrub_done_valid_o,
+    input logic                              phy_queue_failed_i,
+    input logic                              queue_rdp_failed_o,
+    input logic                              queue_rdp_poison_valid_o,
+    input logic                 [HOST_W-1:0] queue_rdp_poison_host_o,
+    input logic                              rdp_queue_poison_ready_i,
     input logic                              scrub_cancelled,
+    input logic                 [SETTLE_W-1:0] settle_count,
+    input logic                 [QUEUE_DEPTH-1:0] read_linked,
+    input logic                 [QUEUE_DEPTH-1:0] read_unlink_entry,
+    input mch_wbuf_idx_t                     unlink,
+    input logic                 [QUEUE_DEPTH-1:0] read_poison_entry,
+    input logic                 [QUEUE_DEPTH-1:0] write_drop_entry,
 
     // Entry choices and states inside the queues
     input logic                   read_hit,
@@ -77,6 +89,47 @@ module mch_queues_conserve_props
     end
   end
 
+  // Failed subchannel
+  // The queues act on a failure eight cycles after it, and the failure lasts
+  // until reset.
+  localparam logic [SETTLE_W-1:0] SETTLE_CYCLES = SETTLE_W'(8);
+
+  logic                failed_previous_q;
+  logic [SETTLE_W-1:0] failed_cycles_q;
+  logic                settled;
+  logic                settled_previous_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_previous_q  <= 1'b0;
+      failed_cycles_q    <= '0;
+      settled_previous_q <= 1'b0;
+    end else begin
+      failed_previous_q  <= phy_queue_failed_i;
+      settled_previous_q <= settled;
+      if (phy_queue_failed_i && !settled) begin
+        failed_cycles_q <= failed_cycles_q + SETTLE_W'(1);
+      end
+    end
+  end
+
+  assign settled = (failed_cycles_q == SETTLE_CYCLES);
+
+  failed_held :
+  assume property (@(posedge clk) disable iff (!rst_n) !failed_previous_q || phy_queue_failed_i);
+
+  // Environment: nothing retires once the subchannel has failed, because the
+  // window stops in the cycle after the deciding alert
+  nothing_retires_when_failed :
+  assume property (@(posedge clk) disable iff (!rst_n)
+    !(phy_queue_failed_i && phy_queue_retire_i.valid));
+
+  settled_after_eight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (queue_rdp_failed_o == settled) && (settle_count == failed_cycles_q)
+    && ((failed_cycles_q == '0) || failed_previous_q) && (failed_cycles_q <= SETTLE_CYCLES)
+    && (!settled_previous_q || settled));
+
   // Events
   logic               read_insert;
   logic               write_insert;
@@ -114,12 +167,25 @@ module mch_queues_conserve_props
   logic [QUEUE_DEPTH-1:0]              rd_issued_q;
   logic [QUEUE_DEPTH-1:0]              rd_fwd_sent_q;
   logic [QUEUE_DEPTH-1:0]              rd_served_q;
+  logic [QUEUE_DEPTH-1:0]              rd_poison_q;
+  logic [QUEUE_DEPTH-1:0]              rd_unlinked_q;
+  logic [QUEUE_DEPTH-1:0]              poison_taken;
+
+  // A failed subchannel answers POISON for every read that is not
+  // forwarding and whose RD has not been driven. A read that was forwarding
+  // from a write entry first gives up its count there (unlink). The return
+  // slot of a driven RD answers for it.
+  assign poison_taken = read_poison_entry
+                        & {QUEUE_DEPTH{!queue_rdp_poison_valid_o || rdp_queue_poison_ready_i}};
 
   for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_read
     logic issued_here;
     logic retired_here;
     logic fwd_sent_here;
     logic fwd_done_here;
+    logic fwd_held_here;
+    logic settle_poison_here;
+    logic settle_served_here;
 
     assign issued_here = sched_queue_issue_i.valid && (sched_queue_issue_i.src == SRC_RQ)
                          && (issue_index == INDEX_W'(k));
@@ -127,6 +193,11 @@ module mch_queues_conserve_props
                           && (retire_index == INDEX_W'(k));
     assign fwd_sent_here = fwd_accepted && (queue_rdp_fwd_req_o.rq_index == QIDX_W'(k));
     assign fwd_done_here = rdp_queue_fwd_done_i.valid && (fwd_rq_index == INDEX_W'(k));
+    assign fwd_held_here = queue_rdp_fwd_req_o.valid && (queue_rdp_fwd_req_o.rq_index == QIDX_W'(k));
+    assign settle_served_here = settled && rd_valid_q[k] && !rd_served_q[k] && rd_issued_q[k];
+    assign settle_poison_here = settled && rd_valid_q[k] && !rd_served_q[k] && !rd_poison_q[k]
+                                && !rd_issued_q[k]
+                                && !(rd_forward_q[k] && (rd_fwd_sent_q[k] || fwd_held_here));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -137,6 +208,8 @@ module mch_queues_conserve_props
         rd_issued_q[k]   <= 1'b0;
         rd_fwd_sent_q[k] <= 1'b0;
         rd_served_q[k]   <= 1'b0;
+        rd_poison_q[k]   <= 1'b0;
+        rd_unlinked_q[k] <= 1'b0;
       end else if (read_insert_entry[k]) begin
         rd_valid_q[k]    <= 1'b1;
         rd_host_q[k]     <= arb_queue_insert_i.host[0];
@@ -145,21 +218,31 @@ module mch_queues_conserve_props
         rd_issued_q[k]   <= 1'b0;
         rd_fwd_sent_q[k] <= 1'b0;
         rd_served_q[k]   <= 1'b0;
+        rd_poison_q[k]   <= phy_queue_failed_i;
+        rd_unlinked_q[k] <= 1'b0;
       end else if (read_release_entry[k]) begin
         rd_valid_q[k]    <= 1'b0;
         rd_forward_q[k]  <= 1'b0;
         rd_issued_q[k]   <= 1'b0;
         rd_fwd_sent_q[k] <= 1'b0;
         rd_served_q[k]   <= 1'b0;
+        rd_poison_q[k]   <= 1'b0;
+        rd_unlinked_q[k] <= 1'b0;
       end else begin
-        if (issued_here || retired_here) begin
+        if (issued_here || retired_here || settle_served_here) begin
           rd_issued_q[k] <= issued_here;
         end
         if (fwd_sent_here || fwd_done_here) begin
           rd_fwd_sent_q[k] <= fwd_sent_here;
         end
-        if (retired_here || fwd_done_here) begin
+        if (retired_here || fwd_done_here || poison_taken[k] || settle_served_here) begin
           rd_served_q[k] <= 1'b1;
+        end
+        if (settle_poison_here) begin
+          rd_poison_q[k] <= 1'b1;
+        end
+        if (read_unlink_entry[k]) begin
+          rd_unlinked_q[k] <= 1'b1;
         end
       end
     end
@@ -194,8 +277,14 @@ module mch_queues_conserve_props
   assign scrub_inserted = scrub_accepted && !read_hit;
   assign scrub_written_back = scrub_queue_result_valid_i && scrub_queue_result_write_back_i
                               && !scrub_cancelled;
+  // A failed subchannel also ends a scrub whose RD has not been driven, or
+  // whose WR has been driven but has not retired
+  logic scrub_abandoned;
+
+  assign scrub_abandoned = settled && wr_valid_q[SCRUB] && !wr_retired_q[SCRUB]
+                           && (wr_issued_q[SCRUB] || !(wr_mrd_issued_q[SCRUB] || wr_mrd_retired_q[SCRUB]));
   assign scrub_freed = (scrub_queue_result_valid_i && !scrub_written_back)
-                       || wr_retired_q[SCRUB];
+                       || wr_retired_q[SCRUB] || scrub_abandoned;
 
   for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_write
     logic wr_issued_here;
@@ -215,6 +304,10 @@ module mch_queues_conserve_props
                               && (retire_index == INDEX_W'(k));
     assign merge_sent_here = merge_accepted && (queue_wrp_merge_req_o.dst_index == QIDX_W'(k));
     assign merge_done_here = wrp_queue_merge_done_i.valid && (merge_dst_index == INDEX_W'(k));
+
+    logic scrub_written_back_here;
+
+    assign scrub_written_back_here = (k == SCRUB) && scrub_written_back;
 
     logic insert_here;
     logic release_here;
@@ -250,7 +343,7 @@ module mch_queues_conserve_props
         wr_merge_sent_q[k]  <= 1'b0;
         wr_mrd_issued_q[k]  <= 1'b0;
         wr_mrd_retired_q[k] <= 1'b0;
-        wr_merged_q[k]      <= (k != SCRUB) && !arb_queue_insert_i.partial;
+        wr_merged_q[k]      <= (k != SCRUB) && (!arb_queue_insert_i.partial || phy_queue_failed_i);
         wr_issued_q[k]      <= 1'b0;
         wr_retired_q[k]     <= 1'b0;
         wr_line_q[k]        <= (k == SCRUB) ? scrub_queue_insert_line_i
@@ -269,14 +362,15 @@ module mch_queues_conserve_props
         if (merge_sent_here || (merge_done_here && wrp_queue_merge_done_i.src_is_buffer)) begin
           wr_merge_sent_q[k] <= merge_sent_here;
         end
-        if (mrd_issued_here || mrd_retired_here) begin
+        if (mrd_issued_here || mrd_retired_here || write_drop_entry[k]
+            || (merge_done_here && !wrp_queue_merge_done_i.src_is_buffer) || scrub_written_back_here) begin
           wr_mrd_issued_q[k] <= mrd_issued_here;
         end
         if (mrd_retired_here || (merge_done_here && !wrp_queue_merge_done_i.src_is_buffer)
-            || ((k == SCRUB) && scrub_written_back)) begin
+            || scrub_written_back_here) begin
           wr_mrd_retired_q[k] <= mrd_retired_here;
         end
-        if (merge_done_here || ((k == SCRUB) && scrub_written_back)) begin
+        if (merge_done_here || scrub_written_back_here || write_drop_entry[k]) begin
           wr_merged_q[k] <= 1'b1;
         end
         if (wr_issued_here || wr_retired_here) begin
@@ -289,16 +383,41 @@ module mch_queues_conserve_props
     end
   end
 
-  // Reads and merges that still need a write entry's line
+  // Reads and merges that still count on a write entry. A read gives up its
+  // count one cycle after it is unlinked.
+  logic [QUEUE_DEPTH-1:0] rd_counted;
+  logic [QUEUE_DEPTH-1:0] rd_needed;
   logic [QUEUE_DEPTH-1:0] wr_needed;
+  logic                   unlink_pending_q;
+  logic [    INDEX_W-1:0] unlink_source_q;
 
-  always_comb begin
-    wr_needed = '0;
-    for (int r = 0; r < QUEUE_DEPTH; r++) begin
-      if (rd_valid_q[r] && rd_forward_q[r] && !rd_served_q[r]) begin
-        wr_needed[rd_source_q[r]] = 1'b1;
+  assign rd_counted = rd_valid_q & rd_forward_q & ~rd_served_q & ~rd_unlinked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unlink_pending_q <= 1'b0;
+      unlink_source_q  <= '0;
+    end else begin
+      unlink_pending_q <= |read_unlink_entry;
+      for (int r = 0; r < QUEUE_DEPTH; r++) begin
+        if (read_unlink_entry[r]) begin
+          unlink_source_q <= rd_source_q[r];
+        end
       end
     end
+  end
+
+  always_comb begin
+    rd_needed = '0;
+    for (int r = 0; r < QUEUE_DEPTH; r++) begin
+      if (rd_counted[r]) begin
+        rd_needed[rd_source_q[r]] = 1'b1;
+      end
+    end
+    if (unlink_pending_q) begin
+      rd_needed[unlink_source_q] = 1'b1;
+    end
+    wr_needed = rd_needed;
     for (int w = 0; w < QUEUE_DEPTH; w++) begin
       if (wr_valid_q[w] && wr_from_buffer_q[w] && !wr_merged_q[w]) begin
         wr_needed[wr_source_q[w]] = 1'b1;
@@ -388,12 +507,14 @@ module mch_queues_conserve_props
     !rdp_queue_fwd_done_i.valid
     || (rd_fwd_sent_q[fwd_rq_index] && (rd_source_q[fwd_rq_index] == fwd_wq_index)));
 
+  // Once the failure has settled, the read return answers a merge RD or
+  // scrub RD that was driven but did not retire with a poisoned line
   merge_done_of_sent :
   assume property (@(posedge clk) disable iff (!rst_n)
     !wrp_queue_merge_done_i.valid
     || (wrp_queue_merge_done_i.src_is_buffer ?
           (wr_merge_sent_q[merge_dst_index] && (wr_source_q[merge_dst_index] == merge_src_index)) :
-          wr_mrd_retired_q[merge_dst_index]));
+          (wr_mrd_retired_q[merge_dst_index] || (settled && wr_mrd_issued_q[merge_dst_index]))));
 
   merge_done_not_scrub :
   assume property (@(posedge clk) disable iff (!rst_n)
@@ -401,7 +522,7 @@ module mch_queues_conserve_props
 
   scrub_result_of_retired :
   assume property (@(posedge clk) disable iff (!rst_n)
-    !scrub_queue_result_valid_i || wr_mrd_retired_q[SCRUB]);
+    !scrub_queue_result_valid_i || wr_mrd_retired_q[SCRUB] || (settled && wr_mrd_issued_q[SCRUB]));
 
   // Nothing lost: every insert takes a free entry, which stays held until it
   // is released
@@ -431,13 +552,15 @@ module mch_queues_conserve_props
 
   scrub_insert_into_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (queue_scrub_insert_ready_o == (!arb_queue_insert_i.valid && !wr_valid_q[SCRUB]))
+    (queue_scrub_insert_ready_o
+     == (!arb_queue_insert_i.valid && !wr_valid_q[SCRUB] && !phy_queue_failed_i))
     && (write_insert_entry[SCRUB] == scrub_inserted) && !write_tail[SCRUB]);
 
   scrub_freed_when_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !scrub_freed || (wr_valid_q[SCRUB] && (wr_retired_q[SCRUB]
-                                           || (wr_mrd_retired_q[SCRUB] && !wr_merged_q[SCRUB]))));
+    !scrub_freed || (wr_valid_q[SCRUB] && (wr_retired_q[SCRUB] || scrub_abandoned
+                                           || ((wr_mrd_retired_q[SCRUB] || (settled && wr_mrd_issued_q[SCRUB]))
+                                               && !wr_merged_q[SCRUB]))));
 
   scrub_done_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -487,10 +610,62 @@ module mch_queues_conserve_props
       read_release_entry
   ) && ((read_release_entry & ~(rd_valid_q & rd_served_q)) == '0));
 
+  // Once the failure has settled, a write whose WR did not retire is released
+  // with full data, so that no merge is still writing its buffer line
   write_release_when_retired :
   assert property (@(posedge clk) disable iff (!rst_n) at_most_one(
       write_release_entry
-  ) && ((write_release_entry & ~(wr_valid_q & wr_retired_q & ~wr_needed)) == '0));
+  ) && ((write_release_entry & ~(wr_valid_q & (wr_retired_q | ({QUEUE_DEPTH{settled}} & wr_merged_q))
+                                 & ~wr_needed)) == '0));
+
+  // Failed subchannel: POISON answers, unlinks and dropped merges
+  logic               poison_answer_q;
+  logic               poison_host_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_answer_q <= 1'b0;
+      poison_host_q   <= 1'b0;
+    end else begin
+      poison_answer_q <= (|poison_taken) || (poison_answer_q && !rdp_queue_poison_ready_i);
+      if (|poison_taken) begin
+        poison_host_q <= |(poison_taken & rd_host_q);
+      end
+    end
+  end
+
+  read_poison_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n) at_most_one(
+      read_poison_entry
+  ) && ((read_poison_entry & ~(rd_valid_q & rd_poison_q & ~rd_served_q & ~rd_counted)) == '0));
+
+  poison_answer_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (queue_rdp_poison_valid_o == poison_answer_q)
+    && (!poison_answer_q || (queue_rdp_poison_host_o == HOST_W'(poison_host_q))));
+
+  read_unlink_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n) at_most_one(
+      read_unlink_entry
+  ) && ((read_unlink_entry & ~(rd_counted & rd_poison_q)) == '0));
+
+  unlink_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (unlink.valid == unlink_pending_q) && (!unlink_pending_q || settled)
+    && (!unlink_pending_q || (unlink.index == QIDX_W'(unlink_source_q))));
+
+  for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_drop
+    logic merge_held_here;
+
+    assign merge_held_here = queue_wrp_merge_req_o.valid
+                             && (queue_wrp_merge_req_o.dst_index == QIDX_W'(k));
+
+    write_drop_when_unneeded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !write_drop_entry[k]
+      || (settled && (k != SCRUB) && wr_valid_q[k] && !wr_merged_q[k] && !wr_merge_sent_q[k]
+          && !merge_held_here && !wr_mrd_issued_q[k] && !wr_mrd_retired_q[k] && !rd_needed[k]));
+  end
 
   release_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -504,7 +679,8 @@ module mch_queues_conserve_props
     read_ready_waits :
     assert property (@(posedge clk) disable iff (!rst_n)
       !queue_sched_rd_cand_o[k].ready
-      || (rd_valid_q[k] && !rd_forward_q[k] && !rd_issued_q[k] && !rd_served_q[k]));
+      || (rd_valid_q[k] && !rd_forward_q[k] && !rd_issued_q[k] && !rd_served_q[k]
+          && !rd_poison_q[k]));
 
     write_ready_waits :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -518,7 +694,7 @@ module mch_queues_conserve_props
           && !wr_mrd_issued_q[k] && !wr_mrd_retired_q[k]));
   end
 
-  // Once shown, ready holds until the command issues
+  // Once shown, ready holds until the command issues or the subchannel fails
   logic [QUEUE_DEPTH-1:0] rd_ready_kept_q;
   logic [QUEUE_DEPTH-1:0] wr_ready_kept_q;
   logic [QUEUE_DEPTH-1:0] mrd_ready_kept_q;
@@ -545,7 +721,8 @@ module mch_queues_conserve_props
 
     ready_held_until_issue :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (!rd_ready_kept_q[k] || queue_sched_rd_cand_o[k].ready)
+      phy_queue_failed_i
+      || (!rd_ready_kept_q[k] || queue_sched_rd_cand_o[k].ready)
       && (!wr_ready_kept_q[k] || queue_sched_wr_cand_o[k].ready)
       && (!mrd_ready_kept_q[k] || queue_sched_mrd_cand_o[k].ready));
   end
@@ -558,6 +735,7 @@ module mch_queues_conserve_props
         && rd_forward_q[queue_rdp_fwd_req_o.rq_index[INDEX_W-1:0]]
         && !rd_fwd_sent_q[queue_rdp_fwd_req_o.rq_index[INDEX_W-1:0]]
         && !rd_served_q[queue_rdp_fwd_req_o.rq_index[INDEX_W-1:0]]
+        && !rd_poison_q[queue_rdp_fwd_req_o.rq_index[INDEX_W-1:0]]
         && (rd_source_q[queue_rdp_fwd_req_o.rq_index[INDEX_W-1:0]]
             == queue_rdp_fwd_req_o.wq_index[INDEX_W-1:0])
         && wr_valid_q[queue_rdp_fwd_req_o.wq_index[INDEX_W-1:0]]
@@ -576,12 +754,24 @@ module mch_queues_conserve_props
         && wr_merged_q[queue_wrp_merge_req_o.src_index[INDEX_W-1:0]]));
 
   // Induction invariants: the queue state follows the reference entries
+  localparam logic [QIDX_W-1:0] INDEX_END = QIDX_W'(QUEUE_DEPTH);
+
+  indices_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!queue_rdp_fwd_req_o.valid
+     || ((queue_rdp_fwd_req_o.rq_index < INDEX_END) && (queue_rdp_fwd_req_o.wq_index < INDEX_END)))
+    && (!queue_wrp_merge_req_o.valid
+        || ((queue_wrp_merge_req_o.dst_index < INDEX_END)
+            && (queue_wrp_merge_req_o.src_index < INDEX_END)))
+    && (!unlink.valid || (unlink.index < INDEX_END)));
+
   localparam logic [2:0] RQ_FREE = 3'd0;
   localparam logic [2:0] RQ_DRAM = 3'd1;
   localparam logic [2:0] RQ_ISSUED = 3'd2;
   localparam logic [2:0] RQ_FORWARD = 3'd3;
   localparam logic [2:0] RQ_FORWARD_SENT = 3'd4;
   localparam logic [2:0] RQ_RELEASE = 3'd5;
+  localparam logic [2:0] RQ_POISON = 3'd6;
   localparam logic [1:0] WQ_FREE = 2'd0;
   localparam logic [1:0] WQ_WAIT = 2'd1;
   localparam logic [1:0] WQ_ISSUED = 2'd2;
@@ -609,6 +799,8 @@ module mch_queues_conserve_props
         rd_expected = RQ_FREE;
       end else if (rd_served_q[k]) begin
         rd_expected = RQ_RELEASE;
+      end else if (rd_poison_q[k]) begin
+        rd_expected = RQ_POISON;
       end else if (!rd_forward_q[k]) begin
         rd_expected = rd_issued_q[k] ? RQ_ISSUED : RQ_DRAM;
       end else begin
@@ -631,9 +823,9 @@ module mch_queues_conserve_props
         merge_expected = (wr_mrd_issued_q[k] || wr_mrd_retired_q[k]) ? MG_MRD_ISSUED : MG_MRD;
       end
 
-      needed_count = '0;
+      needed_count = COUNT_W'(unlink_pending_q && (unlink_source_q == INDEX_W'(k)));
       for (int r = 0; r < QUEUE_DEPTH; r++) begin
-        if (rd_valid_q[r] && rd_forward_q[r] && !rd_served_q[r] && (rd_source_q[r] == INDEX_W'(k))) begin
+        if (rd_counted[r] && (rd_source_q[r] == INDEX_W'(k))) begin
           needed_count = needed_count + COUNT_W'(1);
         end
         if (wr_valid_q[r] && wr_from_buffer_q[r] && !wr_merged_q[r]
@@ -647,7 +839,8 @@ module mch_queues_conserve_props
     assert property (@(posedge clk) disable iff (!rst_n)
       (read_state[k] == rd_expected) && (read_ready[k] == (rd_expected == RQ_DRAM))
       && (!rd_valid_q[k] || (read_host[k] == HOST_W'(rd_host_q[k])))
-      && (!rd_valid_q[k] || !rd_forward_q[k] || (read_source[k] == QIDX_W'(rd_source_q[k]))));
+      && (!rd_valid_q[k] || !rd_forward_q[k] || (read_source[k] == QIDX_W'(rd_source_q[k])))
+      && (read_linked[k] == (rd_counted[k] && !rd_fwd_sent_q[k] && !fwd_held)));
 
     // A scrub freed by its result keeps its merge state, which nothing reads
     // while the entry is free
@@ -677,11 +870,34 @@ module mch_queues_conserve_props
       && (!wr_issued_q[k] || (wr_valid_q[k] && !wr_retired_q[k]))
       && (!wr_retired_q[k] || wr_valid_q[k])
       && ((k != SCRUB) || !wr_valid_q[k] || (wr_partial_q[k] && !wr_from_buffer_q[k]))
-      && (rd_valid_q[k] || !(rd_forward_q[k] || rd_issued_q[k] || rd_fwd_sent_q[k] || rd_served_q[k]))
+      && (rd_valid_q[k] || !(rd_forward_q[k] || rd_issued_q[k] || rd_fwd_sent_q[k] || rd_served_q[k]
+                             || rd_poison_q[k] || rd_unlinked_q[k]))
+      && (!rd_poison_q[k] || (phy_queue_failed_i && !rd_issued_q[k] && !rd_fwd_sent_q[k]))
+      && (!rd_unlinked_q[k] || (rd_forward_q[k] && rd_poison_q[k]))
+      && (!(rd_poison_q[k] && rd_forward_q[k]) || settled)
+      && (!settled_previous_q
+          || !(rd_valid_q[k] && !rd_served_q[k]
+               && (rd_issued_q[k]
+                   || (!rd_poison_q[k] && !(rd_forward_q[k] && (rd_fwd_sent_q[k] || fwd_held))))))
       && (wr_valid_q[k] ? (wr_partial_q[k] || wr_merged_q[k])
                         : !(wr_partial_q[k] || wr_from_buffer_q[k] || wr_merge_sent_q[k]
                             || wr_mrd_issued_q[k] || wr_mrd_retired_q[k] || wr_merged_q[k]
                             || wr_issued_q[k] || wr_retired_q[k])));
+
+    // A partial write that finds a tail takes the tail over, so at most one
+    // merge counts on an entry
+    logic [QUEUE_DEPTH-1:0] merges_from;
+
+    always_comb begin
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        merges_from[j] = wr_valid_q[j] && wr_from_buffer_q[j] && !wr_merged_q[j]
+                         && (wr_source_q[j] == INDEX_W'(k));
+      end
+    end
+
+    one_merge_per_source :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      at_most_one(merges_from) && ((merges_from == '0) || !write_tail[k]));
 
     // A tail is a host write whose WR has not retired, one per line
     write_tail_unique :
@@ -690,10 +906,12 @@ module mch_queues_conserve_props
                          && ((write_tail & ~(QUEUE_DEPTH'(1) << k)
                               & (wr_line_q[k] ? wr_line_q : ~wr_line_q)) == '0)));
 
-    // Sources of forwards and merges are held until they are served
+    // Sources of forwards and merges are held until they are served. A read
+    // that gave up its count for a POISON answer no longer reads its source.
     source_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (!(rd_valid_q[k] && rd_forward_q[k] && !rd_served_q[k]) || wr_valid_q[rd_source_q[k]])
+      (!rd_counted[k] || wr_valid_q[rd_source_q[k]])
+      && (!unlink_pending_q || wr_valid_q[unlink_source_q])
       && (!(wr_valid_q[k] && wr_from_buffer_q[k] && !wr_merged_q[k]) || wr_valid_q[wr_source_q[k]]));
   end
 
@@ -717,5 +935,23 @@ module mch_queues_conserve_props
   merged_from_dram_released :
   cover property (@(posedge clk) disable iff (!rst_n)
     |(write_release_entry & wr_partial_q & ~wr_from_buffer_q));
+
+  poisoned_read_released :
+  cover property (@(posedge clk) disable iff (!rst_n) |(read_release_entry & rd_poison_q));
+
+  forwarding_read_unlinked :
+  cover property (@(posedge clk) disable iff (!rst_n) |read_unlink_entry);
+
+  issued_read_at_failure :
+  cover property (@(posedge clk) disable iff (!rst_n) settled && |(rd_valid_q & rd_issued_q));
+
+  write_released_without_wr :
+  cover property (@(posedge clk) disable iff (!rst_n) |(write_release_entry & ~wr_retired_q));
+
+  merge_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) |write_drop_entry);
+
+  scrub_abandoned_at_failure :
+  cover property (@(posedge clk) disable iff (!rst_n) scrub_abandoned);
 
 endmodule

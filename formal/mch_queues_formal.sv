@@ -38,7 +38,10 @@ module mch_queues_formal
     input logic scrub_insert_valid_i,
     input logic scrub_insert_line_i,
     input logic scrub_result_valid_i,
-    input logic scrub_result_write_back_i
+    input logic scrub_result_write_back_i,
+
+    input logic failed_i,
+    input logic poison_ready_i
 );
 
   // Narrow inputs widened to the queue's ports
@@ -98,6 +101,9 @@ module mch_queues_formal
   mch_release_t                                       queue_arb_release;
   logic                                               queue_scrub_insert_ready;
   logic                                               queue_scrub_done_valid;
+  logic                                               queue_rdp_poison_valid;
+  logic            [         HOST_W-1:0]              queue_rdp_poison_host;
+  logic                                               queue_rdp_failed;
 
   mch_queues #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
@@ -110,7 +116,7 @@ module mch_queues_formal
       .phy_queue_retire_i     (phy_queue_retire),
       .rdp_queue_fwd_done_i   (rdp_queue_fwd_done),
       .wrp_queue_merge_done_i (wrp_queue_merge_done),
-      .phy_queue_failed_i     (1'b0),
+      .phy_queue_failed_i     (failed_i),
       .queue_sched_rd_cand_o  (queue_sched_rd_cand),
       .queue_sched_rd_older_o (queue_sched_rd_older),
       .queue_sched_wr_cand_o  (queue_sched_wr_cand),
@@ -131,11 +137,11 @@ module mch_queues_formal
       .queue_rdp_ret_alloc_o  (queue_rdp_ret_alloc),
       .queue_rdp_fwd_req_o    (queue_rdp_fwd_req),
       .rdp_queue_fwd_ready_i  (fwd_ready_i),
-      .queue_rdp_poison_valid_o(),
-      .queue_rdp_poison_host_o(),
+      .queue_rdp_poison_valid_o(queue_rdp_poison_valid),
+      .queue_rdp_poison_host_o(queue_rdp_poison_host),
       .queue_rdp_poison_tag_o (),
-      .rdp_queue_poison_ready_i(1'b0),
-      .queue_rdp_failed_o     (),
+      .rdp_queue_poison_ready_i(poison_ready_i),
+      .queue_rdp_failed_o     (queue_rdp_failed),
       .queue_wrp_merge_req_o  (queue_wrp_merge_req),
       .wrp_queue_merge_ready_i(merge_ready_i),
       .queue_arb_release_o    (queue_arb_release)
@@ -168,7 +174,18 @@ module mch_queues_formal
       .scrub_queue_result_valid_i     (scrub_result_valid_i),
       .scrub_queue_result_write_back_i(scrub_result_write_back_i),
       .queue_scrub_done_valid_o       (queue_scrub_done_valid),
+      .phy_queue_failed_i     (failed_i),
+      .queue_rdp_failed_o     (queue_rdp_failed),
+      .queue_rdp_poison_valid_o(queue_rdp_poison_valid),
+      .queue_rdp_poison_host_o(queue_rdp_poison_host),
+      .rdp_queue_poison_ready_i(poison_ready_i),
       .scrub_cancelled        (u_queues.u_write_queue.scrub_cancelled_q),
+      .settle_count           (u_queues.settle_count_q),
+      .read_linked            (u_queues.u_read_queue.linked_q),
+      .read_unlink_entry      (u_queues.u_read_queue.unlink_grant),
+      .unlink                 (u_queues.u_read_queue.unlink_q),
+      .read_poison_entry      (u_queues.u_read_queue.poison_grant),
+      .write_drop_entry       (u_queues.u_write_queue.drop_grant),
       .read_hit               (u_queues.wq_rq_hit),
       .read_hit_index         (u_queues.wq_rq_hit_index),
       .read_insert_entry      (u_queues.u_read_queue.insert_onehot),
@@ -191,11 +208,5 @@ module mch_queues_formal
       .write_needed_count     (u_queues.u_write_queue.count_q),
       .write_addr             (u_queues.u_write_queue.addr_q)
   );
-
-  // The failure input is tied low, so the failed-state logic never starts.
-  // The induction needs this stated, or it may begin in a failed state.
-  failed_never_settles :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (u_queues.settle_count_q == '0) && !u_queues.u_read_queue.unlink_q.valid);
 
 endmodule
