@@ -14,6 +14,9 @@ build=$(cd "$1" && pwd)
 # Yosys's abc can hang under a long TMPDIR
 export TMPDIR=/tmp
 
+# Tasks of one file run side by side, at most this many at once
+jobs=${FORMAL_JOBS:-3}
+
 # First line of the [engines] section and the depth a task ran to
 engine_of() {
   awk '/^\[engines\]/ { in_section = 1; next }
@@ -44,7 +47,7 @@ describe_depth() {
       ;;
     bmc) echo "bounded, depth $depth" ;;
     cover)
-      steps=$(grep -o 'reached cover statement .* step [0-9]*' "$log" | awk '{print $NF}' | sort -n | tail -1)
+      steps=$(grep -io 'reached cover statement in step [0-9]*' "$log" | awk '{print $NF}' | sort -n | tail -1)
       if [ "$result" = PASS ]; then
         echo "cover, every point reached within depth $depth (deepest step ${steps:-none})"
       else
@@ -63,10 +66,10 @@ for job in *.sby; do
   name=${job%.sby}
   tasks=$(sby --dumptasks "$job")
   if [ -z "$tasks" ]; then
-    sby -f -d "$build/$name" "$job" > "$build/$name.log" 2>&1
+    sby -f -j "$jobs" -d "$build/$name" "$job" > "$build/$name.log" 2>&1
     workdirs=("$build/$name")
   else
-    sby -f --prefix "$build/$name" "$job" > "$build/$name.log" 2>&1
+    sby -f -j "$jobs" --prefix "$build/$name" "$job" > "$build/$name.log" 2>&1
     workdirs=()
     for task in $tasks; do
       workdirs+=("$build/${name}_$task")
