@@ -136,6 +136,10 @@ module mch_refresh_chk
       phy_ref_failed_i
   ) |-> !ref_sched_req_o.valid);
 
+  failed_debt_never_rises :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (phy_ref_failed_i && active) |=> (ref_regs_debt_o <= $past(ref_regs_debt_o)));
+
   debt_never_above_eight :
   assert property (@(posedge clk) disable iff (!rst_n) ref_regs_debt_o <= DEBT_MAX);
 
@@ -189,9 +193,10 @@ module mch_refresh_chk
       queue_ref_idle_i
   ));
 
+  // A failed subchannel asks for nothing, so it forces nothing either
   force_at_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (active && !sched_ref_done_i) |=> ((ref_sched_req_o.force_now && !ref_sched_req_o.rfm)
+    (active && !sched_ref_done_i && !phy_ref_failed_i) |=> ((ref_sched_req_o.force_now && !ref_sched_req_o.rfm)
                                        == (ref_regs_debt_o >= $past(
       debt_limit
   ))));
