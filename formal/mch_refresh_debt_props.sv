@@ -9,6 +9,7 @@ module mch_refresh_debt_props
     input logic                          clk,
     input logic                          rst_n,
     input mch_refresh_cfg_t              regs_ref_cfg_i,
+    input mch_rh_cfg_t                   regs_ref_rh_i,
     input logic                          tick_ref_refresh_i,
     input logic                          phy_ref_failed_i,
     input logic                          phy_ref_init_done_i,
@@ -98,6 +99,14 @@ module mch_refresh_debt_props
 
   scheduler_done :
   assume property (@(posedge clk) disable iff (!rst_n) sched_ref_done_i == flight_q.valid);
+
+`ifdef REFRESH_COUNTS_OFF
+  // A cover needs only one trace, and a trace with the activation counts off
+  // is also a trace with them free. Their 32 counters slow the long timed
+  // search past its time limit, so that search holds them off.
+  counts_off :
+  assume property (@(posedge clk) !regs_ref_rh_i.enable);
+`endif
 
   // Environment: refresh, once turned off, stays off until every REF in
   // flight is done
@@ -342,9 +351,11 @@ module mch_refresh_debt_props
   cover property (@(posedge clk) disable iff (!rst_n)
     (ref_regs_debt_o > limit + DEBT_W'(1)) && ref_sched_req_o.force_now);
 
+`ifndef REFRESH_COUNTS_OFF
   rfm_from_counts :
   cover property (@(posedge clk) disable iff (!rst_n)
     raa_wanted && ref_sched_req_o.valid && ref_sched_req_o.rfm && !tracker_q);
+`endif
 
   failed_with_refresh_waiting :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -27,7 +27,7 @@ cover_timed: smtbmc bitwuzla
 bound: read_slang mch_pkg.sv mch_refresh.sv mch_refresh_debt_props.sv --top mch_refresh
 lowered: read_slang -D REFRESH_TIMED mch_pkg.sv mch_refresh.sv mch_refresh_debt_props.sv --top mch_refresh
 interval: read_slang -D REFRESH_TIMED -D REFRESH_LIMIT_FIXED mch_pkg.sv mch_refresh.sv mch_refresh_debt_props.sv --top mch_refresh
-cover_timed: read_slang -D REFRESH_TIMED mch_pkg.sv mch_refresh.sv mch_refresh_debt_props.sv --top mch_refresh
+cover_timed: read_slang -D REFRESH_TIMED -D REFRESH_COUNTS_OFF mch_pkg.sv mch_refresh.sv mch_refresh_debt_props.sv --top mch_refresh
 cover: read_slang mch_pkg.sv mch_refresh.sv mch_refresh_debt_props.sv --top mch_refresh
 prep -top mch_refresh
 
