@@ -4,11 +4,11 @@ prove
 cover
 
 [options]
-timeout 1800
+timeout 3600
 prove: mode prove
 prove: depth 4
 cover: mode cover
-cover: depth 12
+cover: depth 14
 
 [engines]
 prove: smtbmc bitwuzla
