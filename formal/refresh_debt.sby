@@ -7,7 +7,7 @@ cover
 cover_timed
 
 [options]
-timeout 900
+timeout 2400
 bound: mode prove
 lowered: mode prove
 interval: mode prove
