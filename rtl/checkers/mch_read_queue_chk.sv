@@ -16,6 +16,13 @@ module mch_read_queue_chk
     input logic            [     HOST_W-1:0]      queue_rdp_poison_host_o,
     input logic            [      TAG_W-1:0]      queue_rdp_poison_tag_o,
     input mch_wbuf_idx_t                          rq_wq_unlink_o,
+    input logic            [QUEUE_DEPTH-1:0]      unlink_grant,
+    input logic                                   unlink_grant_valid,
+    input logic            [    INDEX_W-1:0]      unlink_grant_index,
+    input logic            [QUEUE_DEPTH-1:0]      poison_grant,
+    input logic                                   poison_grant_valid,
+    input logic            [    INDEX_W-1:0]      poison_grant_index,
+    input logic                                   poison_load,
     input mch_sched_cand_t [QUEUE_DEPTH-1:0]      queue_sched_rd_cand_o,
     input mch_col_issue_t                         sched_queue_issue_i,
     input mch_fwd_done_t                          rdp_queue_fwd_done_i,
@@ -119,6 +126,15 @@ module mch_read_queue_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       state_q[k] == RQ_POISON |-> phy_queue_failed_i);
 
+    // A read gives up its count on a write entry before its POISON answer
+    unlink_of_linked_read_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      unlink_grant[k] |-> (state_q[k] == RQ_POISON) && linked_q[k]);
+
+    poison_of_unlinked_read_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (poison_grant[k] && poison_load) |-> (state_q[k] == RQ_POISON) && !linked_q[k]);
+
     linked_only_while_waiting_a :
     assert property (@(posedge clk) disable iff (!rst_n)
       linked_q[k] |-> (state_q[k] == RQ_FORWARD) || (state_q[k] == RQ_POISON));
@@ -168,6 +184,31 @@ module mch_read_queue_chk
   ) && $stable(
       queue_rdp_poison_tag_o
   ));
+
+  // The queues act on a failure eight cycles after it
+  settled_eight_after_failure_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    failed_settled_i == (phy_queue_failed_i && $past(
+      phy_queue_failed_i, 8
+  )));
+
+  poison_answer_follows_grant_a :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_rdp_poison_valid_o == $past(
+      (poison_grant_valid && poison_load) || (queue_rdp_poison_valid_o && !rdp_queue_poison_ready_i)
+  ));
+
+  poison_answer_names_host_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (poison_grant_valid && poison_load) |=> (queue_rdp_poison_host_o == $past(
+      host_q[poison_grant_index]
+  )));
+
+  unlink_names_source_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (rq_wq_unlink_o.valid == $past(
+      unlink_grant_valid
+  )) && (!rq_wq_unlink_o.valid || (rq_wq_unlink_o.index == $past(
+      source_q[unlink_grant_index]
+  ))));
 
   poison_and_unlink_when_failed_a :
   assert property (@(posedge clk) disable iff (!rst_n)

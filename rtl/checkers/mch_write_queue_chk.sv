@@ -6,52 +6,58 @@ module mch_write_queue_chk
     localparam int INDEX_W     = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1,
     localparam int COUNT_W     = QIDX_W + 1
 ) (
-    input logic                                               clk,
-    input logic                                               rst_n,
-    input logic                                               phy_queue_failed_i,
-    input logic                                               failed_settled_i,
-    input mch_wbuf_idx_t                                      rq_wq_unlink_i,
-    input logic            [QUEUE_DEPTH-1:0]                  drop_grant,
-    input logic            [QUEUE_DEPTH-1:0]                  drop_counted,
-    input logic            [QUEUE_DEPTH-1:0]                  merging,
-    input logic            [QUEUE_DEPTH-1:0]                  merge_dependent,
-    input mch_col_issue_t                                     sched_queue_issue_i,
-    input mch_fwd_done_t                                      rdp_queue_fwd_done_i,
-    input mch_merge_done_t                                    wrp_queue_merge_done_i,
-    input logic                                               wrp_queue_merge_ready_i,
-    input mch_merge_req_t                                     queue_wrp_merge_req_o,
-    input mch_wbuf_idx_t                                      queue_wrp_alloc_o,
-    input mch_ret_alloc_t                                     wq_rdp_ret_alloc_o,
-    input logic                                               wq_arb_release_valid_o,
-    input logic            [     HOST_W-1:0]                  wq_arb_release_host_o,
-    input mch_insert_t                                        arb_queue_insert_i,
-    input logic            [     HOST_W-1:0]                  host_q                 [QUEUE_DEPTH],
-    input logic            [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] queue_sched_wr_older_o,
-    input logic            [       QIDX_W:0]                  queue_sched_wr_count_o,
-    input logic            [QUEUE_DEPTH-1:0][            1:0] state_q,
-    input logic            [QUEUE_DEPTH-1:0][            2:0] merge_q,
-    input logic            [QUEUE_DEPTH-1:0]                  tail_q,
-    input logic            [QUEUE_DEPTH-1:0]                  valid,
-    input logic            [QUEUE_DEPTH-1:0]                  blocking,
-    input logic            [QUEUE_DEPTH-1:0]                  wr_ready_q,
-    input logic            [QUEUE_DEPTH-1:0]                  mrd_ready_q,
-    input logic            [QUEUE_DEPTH-1:0]                  predecessor_wait_q,
-    input logic            [     QIDX_W-1:0]                  predecessor_q          [QUEUE_DEPTH],
-    input logic            [QUEUE_DEPTH-1:0]                  wait_read_q            [QUEUE_DEPTH],
-    input logic            [    COUNT_W-1:0]                  count_q                [QUEUE_DEPTH],
-    input mch_dram_addr_t                                     addr_q                 [QUEUE_DEPTH],
-    input logic                                               scrub_cancelled_q,
-    input logic                                               host_write,
-    input logic                                               counts_on_tail,
-    input logic            [QUEUE_DEPTH-1:0]                  tail_hit,
-    input logic            [QUEUE_DEPTH-1:0]                  host_free,
-    input logic                                               issue_wr,
-    input logic                                               issue_mrd,
-    input logic                                               retire_wr,
-    input logic            [    INDEX_W-1:0]                  issue_index,
-    input logic            [    INDEX_W-1:0]                  retire_index,
-    input logic            [QUEUE_DEPTH-1:0]                  release_grant,
-    input logic                                               release_grant_valid
+    input logic clk,
+    input logic rst_n,
+    input logic phy_queue_failed_i,
+    input logic failed_settled_i,
+    input mch_wbuf_idx_t rq_wq_unlink_i,
+    input logic [QUEUE_DEPTH-1:0] drop_grant,
+    input logic [QUEUE_DEPTH-1:0] drop_counted,
+    input logic [QUEUE_DEPTH-1:0] merging,
+    input logic [QUEUE_DEPTH-1:0] merge_dependent,
+    input mch_col_issue_t sched_queue_issue_i,
+    input mch_fwd_done_t rdp_queue_fwd_done_i,
+    input mch_merge_done_t wrp_queue_merge_done_i,
+    input logic wrp_queue_merge_ready_i,
+    input mch_merge_req_t queue_wrp_merge_req_o,
+    input mch_wbuf_idx_t queue_wrp_alloc_o,
+    input mch_ret_alloc_t wq_rdp_ret_alloc_o,
+    input logic wq_arb_release_valid_o,
+    input logic [HOST_W-1:0] wq_arb_release_host_o,
+    input mch_insert_t arb_queue_insert_i,
+    input logic [HOST_W-1:0] host_q[QUEUE_DEPTH],
+    input logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] queue_sched_wr_older_o,
+    input logic [QIDX_W:0] queue_sched_wr_count_o,
+    input logic [QUEUE_DEPTH-1:0][1:0] state_q,
+    input logic [QUEUE_DEPTH-1:0][2:0] merge_q,
+    input logic [QUEUE_DEPTH-1:0] tail_q,
+    input logic [QUEUE_DEPTH-1:0] valid,
+    input logic [QUEUE_DEPTH-1:0] blocking,
+    input logic [QUEUE_DEPTH-1:0] wr_ready_q,
+    input logic [QUEUE_DEPTH-1:0] mrd_ready_q,
+    input logic [QUEUE_DEPTH-1:0] predecessor_wait_q,
+    input logic [QIDX_W-1:0] predecessor_q[QUEUE_DEPTH],
+    input logic [QUEUE_DEPTH-1:0] wait_read_q[QUEUE_DEPTH],
+    input logic [COUNT_W-1:0] count_q[QUEUE_DEPTH],
+    input mch_dram_addr_t addr_q[QUEUE_DEPTH],
+    input logic scrub_cancelled_q,
+    input logic host_insert,
+    input logic queue_scrub_insert_ready_o,
+    input logic queue_scrub_done_valid_o,
+    input logic scrub_queue_result_valid_i,
+    input logic scrub_drop,
+    input logic scrub_free,
+    input logic host_write,
+    input logic counts_on_tail,
+    input logic [QUEUE_DEPTH-1:0] tail_hit,
+    input logic [QUEUE_DEPTH-1:0] host_free,
+    input logic issue_wr,
+    input logic issue_mrd,
+    input logic retire_wr,
+    input logic [INDEX_W-1:0] issue_index,
+    input logic [INDEX_W-1:0] retire_index,
+    input logic [QUEUE_DEPTH-1:0] release_grant,
+    input logic release_grant_valid
 );
 
   // Encodings of the queue's entry and merge states
@@ -219,6 +225,14 @@ module mch_write_queue_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       tail_q[k] |-> valid[k] && (state_q[k] != WQ_RETIRED));
 
+    wr_ready_only_when_waiting_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wr_ready_q[k] |-> (state_q[k] == WQ_WAIT) && (merge_q[k] == MG_FULL));
+
+    mrd_ready_only_when_waiting_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      mrd_ready_q[k] |-> (state_q[k] == WQ_WAIT) && (merge_q[k] == MG_MRD));
+
     wr_ready_holds_a :
     assert property (@(posedge clk) disable iff (!rst_n)
       wr_ready_q[k] && !(issue_wr && (issue_index == INDEX_W'(k))) && !failed_settled_i
@@ -248,6 +262,22 @@ module mch_write_queue_chk
   // Inserts into a failed subchannel link to nothing
   failed_insert_unlinked_a :
   assert property (@(posedge clk) disable iff (!rst_n) phy_queue_failed_i |-> tail_hit == '0);
+
+  // Scrub entry
+  scrub_offered_when_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_scrub_insert_ready_o == (!host_insert && !valid[SCRUB] && !phy_queue_failed_i));
+
+  scrub_freed_when_done_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scrub_free |-> valid[SCRUB]
+                   && ((state_q[SCRUB] == WQ_RETIRED) || failed_settled_i
+                       || (scrub_queue_result_valid_i && (merge_q[SCRUB] == MG_MRD_ISSUED))));
+
+  scrub_done_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_scrub_done_valid_o == $past(
+      scrub_drop || scrub_free
+  ));
 
   scrub_never_tail_a :
   assert property (@(posedge clk) disable iff (!rst_n) !tail_q[SCRUB]);
