@@ -138,7 +138,9 @@ module mch_refresh_chk
 
   failed_debt_never_rises :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (phy_ref_failed_i && active) |=> (ref_regs_debt_o <= $past(ref_regs_debt_o)));
+    (phy_ref_failed_i && active) |=> (ref_regs_debt_o <= $past(
+      ref_regs_debt_o
+  )));
 
   debt_never_above_eight :
   assert property (@(posedge clk) disable iff (!rst_n) ref_regs_debt_o <= DEBT_MAX);
