@@ -197,18 +197,28 @@ module mch_read_queue_chk
       (poison_grant_valid && poison_load) || (queue_rdp_poison_valid_o && !rdp_queue_poison_ready_i)
   ));
 
+  // Host and source of the last grants, kept in flops because Verilator
+  // takes no $past of an unpacked array element
+  logic [HOST_W-1:0] poison_host_expected_q;
+  logic [QIDX_W-1:0] unlink_source_expected_q;
+
+  always_ff @(posedge clk) begin
+    if (poison_grant_valid && poison_load) begin
+      poison_host_expected_q <= host_q[poison_grant_index];
+    end
+    if (unlink_grant_valid) begin
+      unlink_source_expected_q <= source_q[unlink_grant_index];
+    end
+  end
+
   poison_answer_names_host_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (poison_grant_valid && poison_load) |=> (queue_rdp_poison_host_o == $past(
-      host_q[poison_grant_index]
-  )));
+    (poison_grant_valid && poison_load) |=> (queue_rdp_poison_host_o == poison_host_expected_q));
 
   unlink_names_source_a :
   assert property (@(posedge clk) disable iff (!rst_n) (rq_wq_unlink_o.valid == $past(
       unlink_grant_valid
-  )) && (!rq_wq_unlink_o.valid || (rq_wq_unlink_o.index == $past(
-      source_q[unlink_grant_index]
-  ))));
+  )) && (!rq_wq_unlink_o.valid || (rq_wq_unlink_o.index == unlink_source_expected_q)));
 
   poison_and_unlink_when_failed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -257,11 +267,19 @@ module mch_read_queue_chk
     end
   end
 
+  // Host of the released entry, in a flop because Verilator takes no $past
+  // of an unpacked array element
+  logic [HOST_W-1:0] release_host_expected_q;
+
+  always_ff @(posedge clk) begin
+    if (release_grant_valid) begin
+      release_host_expected_q <= host_q[$clog2(release_grant)];
+    end
+  end
+
   release_names_entry_host_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    release_grant_valid |=> rq_arb_release_host_o == $past(
-      host_q[$clog2(release_grant)]
-  ));
+    release_grant_valid |=> rq_arb_release_host_o == release_host_expected_q);
 
   for (genvar h = 0; h < HOSTS; h++) begin : g_host
     held_matches_inserts_less_releases_a :

@@ -323,11 +323,19 @@ module mch_write_queue_chk
     end
   end
 
+  // Host of the released entry, in a flop because Verilator takes no $past
+  // of an unpacked array element
+  logic [HOST_W-1:0] release_host_expected_q;
+
+  always_ff @(posedge clk) begin
+    if (release_grant_valid) begin
+      release_host_expected_q <= host_q[$clog2(release_grant)];
+    end
+  end
+
   release_names_entry_host_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    release_grant_valid |=> wq_arb_release_host_o == $past(
-      host_q[$clog2(release_grant)]
-  ));
+    release_grant_valid |=> wq_arb_release_host_o == release_host_expected_q);
 
   for (genvar h = 0; h < HOSTS; h++) begin : g_host
     held_matches_inserts_less_releases_a :
