@@ -16,6 +16,13 @@ module mch_read_queue_chk
     input logic            [     HOST_W-1:0]      queue_rdp_poison_host_o,
     input logic            [      TAG_W-1:0]      queue_rdp_poison_tag_o,
     input mch_wbuf_idx_t                          rq_wq_unlink_o,
+    input logic            [QUEUE_DEPTH-1:0]      unlink_grant,
+    input logic                                   unlink_grant_valid,
+    input logic            [    INDEX_W-1:0]      unlink_grant_index,
+    input logic            [QUEUE_DEPTH-1:0]      poison_grant,
+    input logic                                   poison_grant_valid,
+    input logic            [    INDEX_W-1:0]      poison_grant_index,
+    input logic                                   poison_load,
     input mch_sched_cand_t [QUEUE_DEPTH-1:0]      queue_sched_rd_cand_o,
     input mch_col_issue_t                         sched_queue_issue_i,
     input mch_fwd_done_t                          rdp_queue_fwd_done_i,
@@ -119,6 +126,15 @@ module mch_read_queue_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       state_q[k] == RQ_POISON |-> phy_queue_failed_i);
 
+    // A read gives up its count on a write entry before its POISON answer
+    unlink_of_linked_read_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      unlink_grant[k] |-> (state_q[k] == RQ_POISON) && linked_q[k]);
+
+    poison_of_unlinked_read_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (poison_grant[k] && poison_load) |-> (state_q[k] == RQ_POISON) && !linked_q[k]);
+
     linked_only_while_waiting_a :
     assert property (@(posedge clk) disable iff (!rst_n)
       linked_q[k] |-> (state_q[k] == RQ_FORWARD) || (state_q[k] == RQ_POISON));
@@ -169,6 +185,41 @@ module mch_read_queue_chk
       queue_rdp_poison_tag_o
   ));
 
+  // The queues act on a failure eight cycles after it
+  settled_eight_after_failure_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    failed_settled_i == (phy_queue_failed_i && $past(
+      phy_queue_failed_i, 8
+  )));
+
+  poison_answer_follows_grant_a :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_rdp_poison_valid_o == $past(
+      (poison_grant_valid && poison_load) || (queue_rdp_poison_valid_o && !rdp_queue_poison_ready_i)
+  ));
+
+  // Host and source of the last grants, kept in flops because Verilator
+  // takes no $past of an unpacked array element
+  logic [HOST_W-1:0] poison_host_expected_q;
+  logic [QIDX_W-1:0] unlink_source_expected_q;
+
+  always_ff @(posedge clk) begin
+    if (poison_grant_valid && poison_load) begin
+      poison_host_expected_q <= host_q[poison_grant_index];
+    end
+    if (unlink_grant_valid) begin
+      unlink_source_expected_q <= source_q[unlink_grant_index];
+    end
+  end
+
+  poison_answer_names_host_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (poison_grant_valid && poison_load) |=> (queue_rdp_poison_host_o == poison_host_expected_q));
+
+  unlink_names_source_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (rq_wq_unlink_o.valid == $past(
+      unlink_grant_valid
+  )) && (!rq_wq_unlink_o.valid || (rq_wq_unlink_o.index == unlink_source_expected_q)));
+
   poison_and_unlink_when_failed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     queue_rdp_poison_valid_o || rq_wq_unlink_o.valid |-> phy_queue_failed_i);
@@ -216,11 +267,19 @@ module mch_read_queue_chk
     end
   end
 
+  // Host of the released entry, in a flop because Verilator takes no $past
+  // of an unpacked array element
+  logic [HOST_W-1:0] release_host_expected_q;
+
+  always_ff @(posedge clk) begin
+    if (release_grant_valid) begin
+      release_host_expected_q <= host_q[$clog2(release_grant)];
+    end
+  end
+
   release_names_entry_host_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    release_grant_valid |=> rq_arb_release_host_o == $past(
-      host_q[$clog2(release_grant)]
-  ));
+    release_grant_valid |=> rq_arb_release_host_o == release_host_expected_q);
 
   for (genvar h = 0; h < HOSTS; h++) begin : g_host
     held_matches_inserts_less_releases_a :
