@@ -7,6 +7,7 @@ mch_rr_pick.sv
 mch_queue_release.sv
 mch_age_matrix.sv
 mch_regs_status.sv
+mch_regs_host.sv
 mch_regs.sv
 mch_pool_check.sv
 mch_addr_map.sv

@@ -3,7 +3,8 @@
 // register them, so the access phase drives them from flops, and writes land
 // at the end of the access phase. Configuration leaves as the packed structs
 // of mch_pkg. The interrupt, the status counters and the error-log registers
-// sit in mch_regs_status, which shares the decode and the read mux.
+// sit in mch_regs_status, and the host and pool registers in mch_regs_host.
+// Both share the word address and the read mux of this module.
 module mch_regs
   import mch_pkg::*;
 #(
@@ -72,8 +73,6 @@ module mch_regs
   localparam int TIMING_REGS = 23;
   localparam int TIMING_NCK_REGS = TIMING_REGS - 1;
   localparam int MAP_FIELDS_PER_REG = 4;
-  localparam int PENDING_W = CREDIT_W + 1;
-  localparam int HOST_INDEX_W = $clog2(MAX_HOSTS);
   localparam int SUBCH_INDEX_W = $clog2(NUM_SUBCH);
   localparam int TIMING_SLOTS = 32;
   localparam int MAP_SEL_REGS = 8;
@@ -88,7 +87,6 @@ module mch_regs
   localparam logic [WORD_W-1:0] DEBT_LIMIT_WORD = WORD_W'('h01C >> 2);
   localparam logic [WORD_W-1:0] WATERMARK_WORD = WORD_W'('h020 >> 2);
   localparam logic [WORD_W-1:0] SCHED_AGE_CAP_WORD = WORD_W'('h024 >> 2);
-  localparam logic [WORD_W-1:0] ARB_AGE_LIMIT_WORD = WORD_W'('h028 >> 2);
   localparam logic [WORD_W-1:0] REFRESH_DEBT_WORD = WORD_W'('h02C >> 2);
   localparam logic [WORD_W-1:0] ERROR_THRESHOLD_WORD = WORD_W'('h078 >> 2);
   localparam logic [WORD_W-1:0] SCRUB_CTRL_WORD = WORD_W'('h080 >> 2);
@@ -103,11 +101,6 @@ module mch_regs
   localparam int FAILED_CHIP_BASE = 'h040 >> 2;
   localparam int TIMING_BASE = 'h100 >> 2;
   localparam int MAP_SEL_BASE = 'h200 >> 2;
-  localparam int QUANTUM_BASE = 'h300 >> 2;
-  localparam int CAP_BASE = 'h340 >> 2;
-  localparam int CREDITS_BASE = 'h380 >> 2;
-  localparam int PENDING_BASE = 'h3C0 >> 2;
-  localparam int POOL_BASE = 'h800 >> 2;
   localparam int INIT_BASE = 'h1000 >> 2;
 
   // Reset values
@@ -142,10 +135,6 @@ module mch_regs
   localparam logic [QIDX_W:0] WR_HIGH_RESET = (QIDX_W + 1)'(QUEUE_DEPTH * 3 / 4);
   localparam logic [QIDX_W:0] WR_LOW_RESET = (QIDX_W + 1)'(QUEUE_DEPTH / 4);
   localparam logic [AGE_W-1:0] SCHED_AGE_CAP_RESET = 16'd512;
-  localparam logic [AGE_W-1:0] ARB_AGE_LIMIT_RESET = 16'd1024;
-  localparam logic [7:0] QUANTUM_RESET = 8'd4;
-  localparam logic [CREDIT_W-1:0] CAP_RESET = 6'd8;
-  localparam logic [CREDIT_W-1:0] CREDITS_RESET = CREDIT_W'(INGRESS_SLOTS / NUM_HOSTS);
   localparam logic [CHIP_COUNT_W-1:0] THRESHOLD_RESET = 16'd16;
   localparam logic [SCRUB_PERIOD_W-1:0] SCRUB_PERIOD_RESET = 24'd128;
   localparam logic [ROW_W-1:0] SCRUB_LAST_RESET = '1;
@@ -200,25 +189,16 @@ module mch_regs
   logic                     hit_failed_chip;
   logic                     hit_timing;
   logic                     hit_map_sel;
-  logic                     hit_quantum;
-  logic                     hit_cap;
-  logic                     hit_credits;
-  logic                     hit_pending;
-  logic                     hit_pool;
   logic                     hit_init_cmd;
   logic                     hit_init_wait;
   logic [SUBCH_INDEX_W-1:0] failed_chip_index;
   logic [              4:0] timing_index;
   logic [              2:0] map_sel_index;
-  logic [ HOST_INDEX_W-1:0] host_index;
-  logic [ EXTENT_IDX_W-1:0] extent_index;
   logic [   INIT_IDX_W-1:0] init_index;
 
   assign failed_chip_index = apb_word[SUBCH_INDEX_W-1:0];
   assign timing_index = apb_word[4:0];
   assign map_sel_index = apb_word[2:0];
-  assign host_index = apb_word[HOST_INDEX_W-1:0];
-  assign extent_index = apb_word[EXTENT_IDX_W-1:0];
   assign init_index = apb_word[INIT_IDX_W:1];
 
   assign hit_failed_chip = ((apb_word >> 2) == WORD_W'(FAILED_CHIP_BASE >> 2))
@@ -226,14 +206,6 @@ module mch_regs
   assign hit_timing = ((apb_word >> 5) == WORD_W'(TIMING_BASE >> 5))
                       && (int'(apb_word[4:0]) < TIMING_REGS);
   assign hit_map_sel = ((apb_word >> 3) == WORD_W'(MAP_SEL_BASE >> 3));
-  assign hit_quantum = ((apb_word >> 4) == WORD_W'(QUANTUM_BASE >> 4))
-                       && (int'(apb_word[3:0]) < NUM_HOSTS);
-  assign hit_cap = ((apb_word >> 4) == WORD_W'(CAP_BASE >> 4)) && (int'(apb_word[3:0]) < NUM_HOSTS);
-  assign hit_credits = ((apb_word >> 4) == WORD_W'(CREDITS_BASE >> 4))
-                       && (int'(apb_word[3:0]) < NUM_HOSTS);
-  assign hit_pending = ((apb_word >> 4) == WORD_W'(PENDING_BASE >> 4))
-                       && (int'(apb_word[3:0]) < NUM_HOSTS);
-  assign hit_pool = ((apb_word >> EXTENT_IDX_W) == WORD_W'(POOL_BASE >> EXTENT_IDX_W));
   assign hit_init_cmd = ((apb_word >> (INIT_IDX_W + 1)) == WORD_W'(INIT_BASE >> (INIT_IDX_W + 1)))
                         && !apb_word[0];
   assign hit_init_wait = ((apb_word >> (INIT_IDX_W + 1)) == WORD_W'(INIT_BASE >> (INIT_IDX_W + 1)))
@@ -250,16 +222,10 @@ module mch_regs
   logic             [          QIDX_W:0] wr_high_q;
   logic             [          QIDX_W:0] wr_low_q;
   logic             [         AGE_W-1:0] sched_age_cap_q;
-  logic             [         AGE_W-1:0] arb_age_limit_q;
   mch_failed_chip_t [     NUM_SUBCH-1:0] failed_chip_q;
   logic             [         NCK_W-1:0] timing_q            [TIMING_NCK_REGS];
   logic             [        REFI_W-1:0] refi_q;
   logic             [     MAP_SEL_W-1:0] map_sel_q           [     MAP_FIELDS];
-  logic             [               7:0] quantum_q           [      NUM_HOSTS];
-  logic             [      CREDIT_W-1:0] cap_read_q          [      NUM_HOSTS];
-  logic             [      CREDIT_W-1:0] cap_write_q         [      NUM_HOSTS];
-  logic             [      CREDIT_W-1:0] credits_q           [      NUM_HOSTS];
-  mch_extent_t                           pool_q              [   POOL_EXTENTS];
   mch_init_entry_t                       init_table_q        [   INIT_ENTRIES];
   logic                                  scrub_enable_q;
   logic             [SCRUB_PERIOD_W-1:0] scrub_period_q;
@@ -340,14 +306,6 @@ module mch_regs
       sched_age_cap_q <= SCHED_AGE_CAP_RESET;
     end else if (apb_write && apb_word == SCHED_AGE_CAP_WORD) begin
       sched_age_cap_q <= wdata[AGE_W-1:0];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      arb_age_limit_q <= ARB_AGE_LIMIT_RESET;
-    end else if (apb_write && apb_word == ARB_AGE_LIMIT_WORD) begin
-      arb_age_limit_q <= wdata[AGE_W-1:0];
     end
   end
 
@@ -480,52 +438,7 @@ module mch_regs
     end
   end
 
-  // Per-host registers
-  for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_host
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        quantum_q[host] <= QUANTUM_RESET;
-      end else if (apb_write && hit_quantum && int'(host_index) == host) begin
-        quantum_q[host] <= wdata[7:0];
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        cap_read_q[host]  <= CAP_RESET;
-        cap_write_q[host] <= CAP_RESET;
-      end else if (apb_write && hit_cap && int'(host_index) == host) begin
-        cap_read_q[host]  <= wdata[CREDIT_W-1:0];
-        cap_write_q[host] <= wdata[8+:CREDIT_W];
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        credits_q[host] <= CREDITS_RESET;
-      end else if (apb_write && hit_credits && int'(host_index) == host) begin
-        credits_q[host] <= wdata[CREDIT_W-1:0];
-      end
-    end
-  end
-
-  // Pool table and init table
-  for (genvar extent = 0; extent < POOL_EXTENTS; extent++) begin : g_pool
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        pool_q[extent] <= '0;
-      end else if (apb_write && hit_pool && int'(extent_index) == extent) begin
-        pool_q[extent] <= '{
-            valid: wdata[31],
-            read_only: wdata[30],
-            host: wdata[24+:HOST_W],
-            limit: wdata[12+:GRANULE_W],
-            base: wdata[0+:GRANULE_W]
-        };
-      end
-    end
-  end
-
+  // Init table
   for (genvar entry = 0; entry < INIT_ENTRIES; entry++) begin : g_init
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -557,18 +470,8 @@ module mch_regs
   end
 
   // Status
-  logic [MAX_HOSTS-1:0][PENDING_W-1:0] host_pending;
-  logic                                ingress_empty;
-  logic [NUM_SUBCH-1:0]                sub_idle;
-
-  always_comb begin
-    host_pending = '0;
-    for (int host = 0; host < MAX_HOSTS; host++) begin
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        host_pending[host] = host_pending[host] + PENDING_W'(ingress_regs_pending_i[port][host]);
-      end
-    end
-  end
+  logic                 ingress_empty;
+  logic [NUM_SUBCH-1:0] sub_idle;
 
   assign ingress_empty = (ingress_regs_pending_i == '0);
 
@@ -606,14 +509,31 @@ module mch_regs
       .regs_log_count_clear_o (regs_log_count_clear_o)
   );
 
+  // Host and pool registers
+  logic [APB_DATA_W-1:0] host_read_value;
+  logic                  host_read_hit;
+
+  mch_regs_host #(
+      .NUM_HOSTS   (NUM_HOSTS),
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_host (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .apb_word_i            (apb_word),
+      .apb_write_i           (apb_write),
+      .apb_wdata_i           (wdata),
+      .host_read_value_o     (host_read_value),
+      .host_read_hit_o       (host_read_hit),
+      .regs_pool_o           (regs_pool_o),
+      .regs_ingress_o        (regs_ingress_o),
+      .regs_arb_o            (regs_arb_o),
+      .ingress_regs_pending_i(ingress_regs_pending_i)
+  );
+
   // Read views padded to the full index range, so that no read can index
   // past the end of an array
   logic [TIMING_SLOTS-1:0][            REFI_W-1:0]                timing_read;
   logic [MAP_SEL_REGS-1:0][MAP_FIELDS_PER_REG-1:0][MAP_SEL_W-1:0] map_sel_read;
-  logic [   MAX_HOSTS-1:0][                   7:0]                quantum_read;
-  logic [   MAX_HOSTS-1:0][          CREDIT_W-1:0]                cap_read_read;
-  logic [   MAX_HOSTS-1:0][          CREDIT_W-1:0]                cap_write_read;
-  logic [   MAX_HOSTS-1:0][          CREDIT_W-1:0]                credits_read;
 
   always_comb begin
     timing_read = '0;
@@ -625,17 +545,6 @@ module mch_regs
     map_sel_read = '0;
     for (int field = 0; field < MAP_FIELDS; field++) begin
       map_sel_read[field/MAP_FIELDS_PER_REG][field%MAP_FIELDS_PER_REG] = map_sel_q[field];
-    end
-
-    quantum_read   = '0;
-    cap_read_read  = '0;
-    cap_write_read = '0;
-    credits_read   = '0;
-    for (int host = 0; host < NUM_HOSTS; host++) begin
-      quantum_read[host]   = quantum_q[host];
-      cap_read_read[host]  = cap_read_q[host];
-      cap_write_read[host] = cap_write_q[host];
-      credits_read[host]   = credits_q[host];
     end
   end
 
@@ -666,7 +575,6 @@ module mch_regs
         read_value[8+:QIDX_W+1] = wr_low_q;
       end
       apb_word == SCHED_AGE_CAP_WORD: read_value[AGE_W-1:0] = sched_age_cap_q;
-      apb_word == ARB_AGE_LIMIT_WORD: read_value[AGE_W-1:0] = arb_age_limit_q;
       apb_word == REFRESH_DEBT_WORD: begin
         for (int sub = 0; sub < NUM_SUBCH; sub++) begin
           read_value[DEBT_W*sub+:DEBT_W] = sub_regs_status_i[sub].refresh_debt;
@@ -688,6 +596,7 @@ module mch_regs
       end
       apb_word == RAA_REF_DECREMENT_WORD: read_value[RAA_W-1:0] = raa_ref_decrement_q;
       status_read_hit: read_value = status_read_value;
+      host_read_hit: read_value = host_read_value;
       hit_failed_chip: begin
         read_value[CHIP_IDX_W-1:0] = failed_chip_q[failed_chip_index].chip;
         read_value[CHIP_IDX_W]     = failed_chip_q[failed_chip_index].valid;
@@ -697,20 +606,6 @@ module mch_regs
         for (int lane = 0; lane < MAP_FIELDS_PER_REG; lane++) begin
           read_value[8*lane+:MAP_SEL_W] = map_sel_read[map_sel_index][lane];
         end
-      end
-      hit_quantum: read_value[7:0] = quantum_read[host_index];
-      hit_cap: begin
-        read_value[CREDIT_W-1:0] = cap_read_read[host_index];
-        read_value[8+:CREDIT_W]  = cap_write_read[host_index];
-      end
-      hit_credits: read_value[CREDIT_W-1:0] = credits_read[host_index];
-      hit_pending: read_value[PENDING_W-1:0] = host_pending[host_index];
-      hit_pool: begin
-        read_value[31]            = pool_q[extent_index].valid;
-        read_value[30]            = pool_q[extent_index].read_only;
-        read_value[24+:HOST_W]    = pool_q[extent_index].host;
-        read_value[12+:GRANULE_W] = pool_q[extent_index].limit;
-        read_value[0+:GRANULE_W]  = pool_q[extent_index].base;
       end
       hit_init_cmd: begin
         read_value[3:0]       = init_table_q[init_index].cmd;
@@ -778,21 +673,6 @@ module mch_regs
     for (int field = 0; field < MAP_FIELDS; field++) begin
       regs_map_o.sel[field] = map_sel_q[field];
     end
-    for (int extent = 0; extent < POOL_EXTENTS; extent++) begin
-      regs_pool_o[extent] = pool_q[extent];
-    end
-  end
-
-  always_comb begin
-    regs_ingress_o = '0;
-    regs_arb_o     = '0;
-    for (int host = 0; host < NUM_HOSTS; host++) begin
-      regs_ingress_o.credits[host] = credits_q[host];
-      regs_arb_o.quantum[host]     = quantum_q[host];
-      regs_arb_o.cap_rd[host]      = cap_read_q[host];
-      regs_arb_o.cap_wr[host]      = cap_write_q[host];
-    end
-    regs_arb_o.age_limit = arb_age_limit_q;
   end
 
   assign regs_sched_o = '{wr_high: wr_high_q, wr_low: wr_low_q, age_cap: sched_age_cap_q};

@@ -1,0 +1,213 @@
+// Host and pool registers of the register file: the arbiter's weights, caps
+// and age limit, the ingress credits, the pending counts and the pool table.
+// It decodes its own offsets from the APB word address, takes writes in the
+// access phase like the rest of the file and returns read data and a hit to
+// the read mux of mch_regs.
+module mch_regs_host
+  import mch_pkg::*;
+#(
+    parameter  int NUM_HOSTS    = 16,
+    parameter  int NUM_CHANNELS = 2,
+    localparam int NUM_PORTS    = NUM_CHANNELS,
+    localparam int WORD_W       = APB_ADDR_W - 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Register access from mch_regs
+    input  logic [    WORD_W-1:0] apb_word_i,
+    input  logic                  apb_write_i,
+    input  logic [APB_DATA_W-1:0] apb_wdata_i,
+    output logic [APB_DATA_W-1:0] host_read_value_o,
+    output logic                  host_read_hit_o,
+
+    // Configuration
+    output mch_pool_cfg_t    regs_pool_o,
+    output mch_ingress_cfg_t regs_ingress_o,
+    output mch_arb_cfg_t     regs_arb_o,
+
+    // Status
+    input logic [NUM_PORTS-1:0][MAX_HOSTS-1:0][CREDIT_W-1:0] ingress_regs_pending_i
+);
+
+  localparam int PENDING_W = CREDIT_W + 1;
+  localparam int HOST_INDEX_W = $clog2(MAX_HOSTS);
+
+  // Word offsets (byte offset / 4)
+  localparam logic [WORD_W-1:0] ARB_AGE_LIMIT_WORD = WORD_W'('h028 >> 2);
+  localparam int QUANTUM_BASE = 'h300 >> 2;
+  localparam int CAP_BASE = 'h340 >> 2;
+  localparam int CREDITS_BASE = 'h380 >> 2;
+  localparam int PENDING_BASE = 'h3C0 >> 2;
+  localparam int POOL_BASE = 'h800 >> 2;
+
+  // Reset values
+  localparam logic [AGE_W-1:0] ARB_AGE_LIMIT_RESET = 16'd1024;
+  localparam logic [7:0] QUANTUM_RESET = 8'd4;
+  localparam logic [CREDIT_W-1:0] CAP_RESET = 6'd8;
+  localparam logic [CREDIT_W-1:0] CREDITS_RESET = CREDIT_W'(INGRESS_SLOTS / NUM_HOSTS);
+
+  // Address decode
+  logic                    hit_quantum;
+  logic                    hit_cap;
+  logic                    hit_credits;
+  logic                    hit_pending;
+  logic                    hit_pool;
+  logic [HOST_INDEX_W-1:0] host_index;
+  logic [EXTENT_IDX_W-1:0] extent_index;
+
+  assign host_index = apb_word_i[HOST_INDEX_W-1:0];
+  assign extent_index = apb_word_i[EXTENT_IDX_W-1:0];
+
+  assign hit_quantum = ((apb_word_i >> 4) == WORD_W'(QUANTUM_BASE >> 4))
+                       && (int'(apb_word_i[3:0]) < NUM_HOSTS);
+  assign hit_cap = ((apb_word_i >> 4) == WORD_W'(CAP_BASE >> 4))
+                   && (int'(apb_word_i[3:0]) < NUM_HOSTS);
+  assign hit_credits = ((apb_word_i >> 4) == WORD_W'(CREDITS_BASE >> 4))
+                       && (int'(apb_word_i[3:0]) < NUM_HOSTS);
+  assign hit_pending = ((apb_word_i >> 4) == WORD_W'(PENDING_BASE >> 4))
+                       && (int'(apb_word_i[3:0]) < NUM_HOSTS);
+  assign hit_pool = ((apb_word_i >> EXTENT_IDX_W) == WORD_W'(POOL_BASE >> EXTENT_IDX_W));
+
+  // Register state
+  logic        [   AGE_W-1:0] arb_age_limit_q;
+  logic        [         7:0] quantum_q       [   NUM_HOSTS];
+  logic        [CREDIT_W-1:0] cap_read_q      [   NUM_HOSTS];
+  logic        [CREDIT_W-1:0] cap_write_q     [   NUM_HOSTS];
+  logic        [CREDIT_W-1:0] credits_q       [   NUM_HOSTS];
+  mch_extent_t                pool_q          [POOL_EXTENTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_age_limit_q <= ARB_AGE_LIMIT_RESET;
+    end else if (apb_write_i && apb_word_i == ARB_AGE_LIMIT_WORD) begin
+      arb_age_limit_q <= apb_wdata_i[AGE_W-1:0];
+    end
+  end
+
+  // Per-host registers
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_host
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        quantum_q[host] <= QUANTUM_RESET;
+      end else if (apb_write_i && hit_quantum && int'(host_index) == host) begin
+        quantum_q[host] <= apb_wdata_i[7:0];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cap_read_q[host]  <= CAP_RESET;
+        cap_write_q[host] <= CAP_RESET;
+      end else if (apb_write_i && hit_cap && int'(host_index) == host) begin
+        cap_read_q[host]  <= apb_wdata_i[CREDIT_W-1:0];
+        cap_write_q[host] <= apb_wdata_i[8+:CREDIT_W];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        credits_q[host] <= CREDITS_RESET;
+      end else if (apb_write_i && hit_credits && int'(host_index) == host) begin
+        credits_q[host] <= apb_wdata_i[CREDIT_W-1:0];
+      end
+    end
+  end
+
+  // Pool table, bits 29:28 of an extent are not stored
+  logic unused_extent_bits;
+
+  assign unused_extent_bits = ^apb_wdata_i[29:28];
+
+  for (genvar extent = 0; extent < POOL_EXTENTS; extent++) begin : g_pool
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pool_q[extent] <= '0;
+      end else if (apb_write_i && hit_pool && int'(extent_index) == extent) begin
+        pool_q[extent] <= '{
+            valid: apb_wdata_i[31],
+            read_only: apb_wdata_i[30],
+            host: apb_wdata_i[24+:HOST_W],
+            limit: apb_wdata_i[12+:GRANULE_W],
+            base: apb_wdata_i[0+:GRANULE_W]
+        };
+      end
+    end
+  end
+
+  // Pending requests per host, summed over the ports
+  logic [MAX_HOSTS-1:0][PENDING_W-1:0] host_pending;
+
+  always_comb begin
+    host_pending = '0;
+    for (int host = 0; host < MAX_HOSTS; host++) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        host_pending[host] = host_pending[host] + PENDING_W'(ingress_regs_pending_i[port][host]);
+      end
+    end
+  end
+
+  // Read views padded to the full host range, so that no read can index past
+  // the end of an array
+  logic [MAX_HOSTS-1:0][         7:0] quantum_read;
+  logic [MAX_HOSTS-1:0][CREDIT_W-1:0] cap_read_read;
+  logic [MAX_HOSTS-1:0][CREDIT_W-1:0] cap_write_read;
+  logic [MAX_HOSTS-1:0][CREDIT_W-1:0] credits_read;
+
+  always_comb begin
+    quantum_read   = '0;
+    cap_read_read  = '0;
+    cap_write_read = '0;
+    credits_read   = '0;
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      quantum_read[host]   = quantum_q[host];
+      cap_read_read[host]  = cap_read_q[host];
+      cap_write_read[host] = cap_write_q[host];
+      credits_read[host]   = credits_q[host];
+    end
+  end
+
+  // Read mux
+  always_comb begin
+    host_read_value_o = '0;
+    host_read_hit_o   = 1'b1;
+    unique case (1'b1)
+      apb_word_i == ARB_AGE_LIMIT_WORD: host_read_value_o[AGE_W-1:0] = arb_age_limit_q;
+      hit_quantum:                      host_read_value_o[7:0] = quantum_read[host_index];
+      hit_cap: begin
+        host_read_value_o[CREDIT_W-1:0] = cap_read_read[host_index];
+        host_read_value_o[8+:CREDIT_W]  = cap_write_read[host_index];
+      end
+      hit_credits:                      host_read_value_o[CREDIT_W-1:0] = credits_read[host_index];
+      hit_pending:                      host_read_value_o[PENDING_W-1:0] = host_pending[host_index];
+      hit_pool: begin
+        host_read_value_o[31]            = pool_q[extent_index].valid;
+        host_read_value_o[30]            = pool_q[extent_index].read_only;
+        host_read_value_o[24+:HOST_W]    = pool_q[extent_index].host;
+        host_read_value_o[12+:GRANULE_W] = pool_q[extent_index].limit;
+        host_read_value_o[0+:GRANULE_W]  = pool_q[extent_index].base;
+      end
+      default:                          host_read_hit_o = 1'b0;
+    endcase
+  end
+
+  // Configuration out
+  always_comb begin
+    for (int extent = 0; extent < POOL_EXTENTS; extent++) begin
+      regs_pool_o[extent] = pool_q[extent];
+    end
+  end
+
+  always_comb begin
+    regs_ingress_o = '0;
+    regs_arb_o     = '0;
+    for (int host = 0; host < NUM_HOSTS; host++) begin
+      regs_ingress_o.credits[host] = credits_q[host];
+      regs_arb_o.quantum[host]     = quantum_q[host];
+      regs_arb_o.cap_rd[host]      = cap_read_q[host];
+      regs_arb_o.cap_wr[host]      = cap_write_q[host];
+    end
+    regs_arb_o.age_limit = arb_age_limit_q;
+  end
+
+endmodule
