@@ -1,8 +1,9 @@
 // Shared error log. Read events from the subchannels are registered, counted
 // per chip and pushed into a small FIFO per subchannel, and command events
-// (row hammer, replay failure) into a second one. One event per cycle is
-// drained from those FIFOs in round-robin order into the record queue, which
-// software reads and pops through the register file. A chip whose count
+// (replay failure, row hammer) into a second one with two push ports. One
+// event per cycle is drained from those FIFOs in round-robin order into a
+// stage that adds the line address, and from there into the record queue,
+// which software reads and pops through the register file. A chip whose count
 // reaches the threshold is marked failed when its subchannel has none yet.
 module mch_error_log
   import mch_pkg::*;
@@ -15,10 +16,13 @@ module mch_error_log
 
     // Subchannel events
     input mch_event_t [NUM_SUBCH-1:0] sub_log_event_i,
-    input mch_event_t [NUM_SUBCH-1:0] sub_log_cmd_event_i,
+    input mch_event_t [NUM_SUBCH-1:0] sub_log_replay_event_i,
+    input mch_event_t [NUM_SUBCH-1:0] sub_log_rh_event_i,
 
     // Register file
     input mch_errlog_cfg_t regs_log_cfg_i,
+    input mch_map_cfg_t regs_log_map_i,
+    input logic regs_log_map_write_i,
     input mch_failed_chip_t [NUM_SUBCH-1:0] regs_log_failed_chip_i,
     input logic [NUM_SUBCH-1:0][NUM_CHIPS-1:0] regs_log_count_clear_i,
     input logic regs_log_pop_i,
@@ -27,21 +31,26 @@ module mch_error_log
     output logic [NUM_SUBCH-1:0][OVERFLOW_W-1:0] log_regs_overflow_o,
     output logic log_regs_record_valid_o,
     output mch_record_t log_regs_record_o,
+    output logic [ADDR_W-1:0] log_regs_record_line_o,
     output logic [RECORD_COUNT_W-1:0] log_regs_record_count_o,
     output logic [LOST_COUNT_W-1:0] log_regs_lost_o,
     output logic log_regs_record_added_o
 );
 
   localparam int RECORD_W = $bits(mch_record_t);
+  localparam int ENTRY_W = $bits(mch_record_entry_t);
   localparam int EVENT_COUNT_W = $clog2(EVENT_FIFO_DEPTH + 1);
   localparam int CMD_FIFO_DEPTH = 2;
   localparam int CMD_COUNT_W = $clog2(CMD_FIFO_DEPTH + 1);
   localparam int NUM_FIFOS = 2 * NUM_SUBCH;
   localparam int FIFO_INDEX_W = $clog2(NUM_FIFOS);
+  localparam int FIELD_INDEX_W = $clog2(MAP_FIELDS);
+  localparam int FIELD_SLOTS = 1 << FIELD_INDEX_W;
 
   // Input stage
   mch_event_t [NUM_SUBCH-1:0] event_q;
-  mch_event_t [NUM_SUBCH-1:0] cmd_event_q;
+  mch_event_t [NUM_SUBCH-1:0] replay_event_q;
+  mch_event_t [NUM_SUBCH-1:0] rh_event_q;
 
   for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_event_in
     always_ff @(posedge clk or negedge rst_n) begin
@@ -54,9 +63,17 @@ module mch_error_log
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        cmd_event_q[sub] <= '0;
-      end else if (sub_log_cmd_event_i[sub].valid || cmd_event_q[sub].valid) begin
-        cmd_event_q[sub] <= sub_log_cmd_event_i[sub];
+        replay_event_q[sub] <= '0;
+      end else if (sub_log_replay_event_i[sub].valid || replay_event_q[sub].valid) begin
+        replay_event_q[sub] <= sub_log_replay_event_i[sub];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rh_event_q[sub] <= '0;
+      end else if (sub_log_rh_event_i[sub].valid || rh_event_q[sub].valid) begin
+        rh_event_q[sub] <= sub_log_rh_event_i[sub];
       end
     end
   end
@@ -118,18 +135,12 @@ module mch_error_log
   // Event FIFOs. The read event FIFOs take drain indices 0 to NUM_SUBCH - 1
   // and the command event FIFOs the indices above.
   mch_record_t [NUM_SUBCH-1:0]                    event_record;
-  mch_record_t [NUM_SUBCH-1:0]                    cmd_record;
   mch_record_t [NUM_FIFOS-1:0]                    event_head;
   logic        [NUM_SUBCH-1:0]                    event_ready;
-  logic        [NUM_SUBCH-1:0]                    cmd_ready;
   logic        [NUM_FIFOS-1:0]                    event_pending;
   logic        [NUM_FIFOS-1:0]                    drain_grant;
   logic        [NUM_SUBCH-1:0][EVENT_COUNT_W-1:0] unused_event_count;
-  logic        [NUM_SUBCH-1:0][  CMD_COUNT_W-1:0] unused_cmd_count;
   logic        [NUM_SUBCH-1:0]                    event_dropped;
-  logic        [NUM_SUBCH-1:0]                    cmd_dropped;
-  logic        [NUM_SUBCH-1:0][   OVERFLOW_W-1:0] overflow_q;
-  logic        [NUM_SUBCH-1:0][     OVERFLOW_W:0] overflow_sum;
 
   for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_event_fifo
     assign event_record[sub] = '{
@@ -157,41 +168,108 @@ module mch_error_log
         .count_o     (unused_event_count[sub])
     );
 
-    assign cmd_record[sub] = '{
-            kind: cmd_event_q[sub].kind,
-            src: cmd_event_q[sub].src,
+    assign event_dropped[sub] = event_q[sub].valid && !event_ready[sub];
+  end
+
+  // Command event FIFOs, two entries with two push ports. The replay failure
+  // takes the first free entry when both events come in one cycle, so the
+  // row-hammer event is the one dropped at a single free entry. Room is
+  // counted before the pop of the same cycle, as in mch_fifo.
+  mch_record_t [NUM_SUBCH-1:0]                     replay_record;
+  mch_record_t [NUM_SUBCH-1:0]                     rh_record;
+  mch_record_t [NUM_SUBCH-1:0][CMD_FIFO_DEPTH-1:0] cmd_entry_q;
+  logic        [NUM_SUBCH-1:0][   CMD_COUNT_W-1:0] cmd_count_q;
+  logic        [NUM_SUBCH-1:0][   CMD_COUNT_W-1:0] cmd_kept;
+  logic        [NUM_SUBCH-1:0][   CMD_COUNT_W-1:0] rh_slot;
+  logic        [NUM_SUBCH-1:0]                     cmd_pop;
+  logic        [NUM_SUBCH-1:0]                     replay_accept;
+  logic        [NUM_SUBCH-1:0]                     rh_accept;
+  logic        [NUM_SUBCH-1:0]                     replay_dropped;
+  logic        [NUM_SUBCH-1:0]                     rh_dropped;
+
+  for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_cmd_fifo
+    assign replay_record[sub] = '{
+            kind: replay_event_q[sub].kind,
+            src: replay_event_q[sub].src,
             subch: SUBCH_IDX_W'(sub),
-            dram: cmd_event_q[sub].dram,
-            chip: cmd_event_q[sub].chip,
-            syndrome: cmd_event_q[sub].syndrome,
-            host: cmd_event_q[sub].host
+            dram: replay_event_q[sub].dram,
+            chip: replay_event_q[sub].chip,
+            syndrome: replay_event_q[sub].syndrome,
+            host: replay_event_q[sub].host
         };
 
-    mch_fifo #(
-        .WIDTH(RECORD_W),
-        .DEPTH(CMD_FIFO_DEPTH)
-    ) u_cmd_fifo (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .push_valid_i(cmd_event_q[sub].valid),
-        .push_data_i (cmd_record[sub]),
-        .push_ready_o(cmd_ready[sub]),
-        .pop_valid_o (event_pending[NUM_SUBCH+sub]),
-        .pop_data_o  (event_head[NUM_SUBCH+sub]),
-        .pop_ready_i (drain_grant[NUM_SUBCH+sub]),
-        .count_o     (unused_cmd_count[sub])
-    );
+    assign rh_record[sub] = '{
+            kind: rh_event_q[sub].kind,
+            src: rh_event_q[sub].src,
+            subch: SUBCH_IDX_W'(sub),
+            dram: rh_event_q[sub].dram,
+            chip: rh_event_q[sub].chip,
+            syndrome: rh_event_q[sub].syndrome,
+            host: rh_event_q[sub].host
+        };
 
-    // Both FIFOs of a subchannel count their drops in its overflow count
-    assign event_dropped[sub] = event_q[sub].valid && !event_ready[sub];
-    assign cmd_dropped[sub] = cmd_event_q[sub].valid && !cmd_ready[sub];
+    assign cmd_pop[sub] = drain_grant[NUM_SUBCH+sub];
+    assign cmd_kept[sub] = cmd_count_q[sub] - CMD_COUNT_W'(cmd_pop[sub]);
+    assign replay_accept[sub] = replay_event_q[sub].valid
+                                && (cmd_count_q[sub] < CMD_COUNT_W'(CMD_FIFO_DEPTH));
+    assign rh_accept[sub] = rh_event_q[sub].valid
+                            && ((CMD_COUNT_W + 1)'(cmd_count_q[sub])
+                                + (CMD_COUNT_W + 1)'(replay_accept[sub])
+                                < (CMD_COUNT_W + 1)'(CMD_FIFO_DEPTH));
+    assign rh_slot[sub] = cmd_kept[sub] + CMD_COUNT_W'(replay_accept[sub]);
+    assign replay_dropped[sub] = replay_event_q[sub].valid && !replay_accept[sub];
+    assign rh_dropped[sub] = rh_event_q[sub].valid && !rh_accept[sub];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cmd_count_q[sub] <= '0;
+      end else if (cmd_pop[sub] || replay_accept[sub] || rh_accept[sub]) begin
+        cmd_count_q[sub] <= rh_slot[sub] + CMD_COUNT_W'(rh_accept[sub]);
+      end
+    end
+
+    // Entry 0 is the head, and a pop moves the other entry down
+    for (genvar slot = 0; slot < CMD_FIFO_DEPTH; slot++) begin : g_slot
+      mch_record_t entry_below;
+
+      if (slot + 1 < CMD_FIFO_DEPTH) begin : g_shift
+        assign entry_below = cmd_entry_q[sub][slot+1];
+      end else begin : g_top
+        assign entry_below = '0;
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cmd_entry_q[sub][slot] <= '0;
+        end else if (replay_accept[sub] && cmd_kept[sub] == CMD_COUNT_W'(slot)) begin
+          cmd_entry_q[sub][slot] <= replay_record[sub];
+        end else if (rh_accept[sub] && rh_slot[sub] == CMD_COUNT_W'(slot)) begin
+          cmd_entry_q[sub][slot] <= rh_record[sub];
+        end else if (cmd_pop[sub]) begin
+          cmd_entry_q[sub][slot] <= entry_below;
+        end
+      end
+    end
+
+    assign event_pending[NUM_SUBCH+sub] = (cmd_count_q[sub] != '0);
+    assign event_head[NUM_SUBCH+sub] = cmd_entry_q[sub][0];
+  end
+
+  // Drops of all three pushes of a subchannel count in its overflow count
+  logic [NUM_SUBCH-1:0][OVERFLOW_W-1:0] overflow_q;
+  logic [NUM_SUBCH-1:0][  OVERFLOW_W:0] overflow_sum;
+  logic [NUM_SUBCH-1:0]                 any_dropped;
+
+  for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_overflow
+    assign any_dropped[sub] = event_dropped[sub] || replay_dropped[sub] || rh_dropped[sub];
     assign overflow_sum[sub] = {1'b0, overflow_q[sub]} + (OVERFLOW_W + 1)'(event_dropped[sub])
-                               + (OVERFLOW_W + 1)'(cmd_dropped[sub]);
+                               + (OVERFLOW_W + 1)'(replay_dropped[sub])
+                               + (OVERFLOW_W + 1)'(rh_dropped[sub]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         overflow_q[sub] <= '0;
-      end else if (event_dropped[sub] || cmd_dropped[sub]) begin
+      end else if (any_dropped[sub]) begin
         overflow_q[sub] <= overflow_sum[sub][OVERFLOW_W] ? '1 : OVERFLOW_W'(overflow_sum[sub]);
       end
     end
@@ -199,19 +277,82 @@ module mch_error_log
 
   assign log_regs_overflow_o = overflow_q;
 
-  // Round-robin drain into a register stage
+  // Inverse address map. For every line bit we keep the lowest MAP_SEL field
+  // that selects it. The table is rebuilt in the cycle after a MAP_SEL write
+  // (and after reset), so in that cycle it is stale and the line stage holds
+  // its record.
+  logic [ADDR_W-1:0][   MAP_FIELDS-1:0] field_match;
+  logic [ADDR_W-1:0][   MAP_FIELDS-1:0] field_first;
+  logic [ADDR_W-1:0][FIELD_INDEX_W-1:0] line_field;
+  logic [ADDR_W-1:0]                    line_selected;
+  logic [ADDR_W-1:0][FIELD_INDEX_W-1:0] line_field_q;
+  logic [ADDR_W-1:0]                    line_selected_q;
+  logic                                 map_stale_q;
+
+  for (genvar line_bit = 0; line_bit < ADDR_W; line_bit++) begin : g_line_bit
+    for (genvar field = 0; field < MAP_FIELDS; field++) begin : g_field
+      // With one channel the channel field selects nothing
+      if (field == MAP_CHANNEL && NUM_CHANNELS == 1) begin : g_no_channel
+        assign field_match[line_bit][field] = 1'b0;
+      end else begin : g_select
+        assign field_match[line_bit][field] = (regs_log_map_i.sel[field] == MAP_SEL_W'(line_bit));
+      end
+
+      if (field == 0) begin : g_lowest
+        assign field_first[line_bit][field] = field_match[line_bit][field];
+      end else begin : g_above
+        assign field_first[line_bit][field] = field_match[line_bit][field]
+                                              && !(|field_match[line_bit][field-1:0]);
+      end
+    end
+
+    always_comb begin
+      line_field[line_bit] = '0;
+      for (int field = 0; field < MAP_FIELDS; field++) begin
+        line_field[line_bit] = line_field[line_bit]
+                               | (field_first[line_bit][field] ? FIELD_INDEX_W'(field) : '0);
+      end
+    end
+
+    assign line_selected[line_bit] = |field_match[line_bit];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_stale_q <= 1'b1;
+    end else if (map_stale_q || regs_log_map_write_i) begin
+      map_stale_q <= regs_log_map_write_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_field_q    <= '0;
+      line_selected_q <= '0;
+    end else if (map_stale_q) begin
+      line_field_q    <= line_field;
+      line_selected_q <= line_selected;
+    end
+  end
+
+  // Round-robin drain into the line stage, which holds while the table is stale
+  logic                           line_hold;
+  logic        [   NUM_FIFOS-1:0] drain_request;
   logic                           drain_valid;
   logic        [FIFO_INDEX_W-1:0] unused_drain_index;
   mch_record_t                    drain_record;
   logic                           drain_valid_q;
   mch_record_t                    drain_record_q;
 
+  assign line_hold     = drain_valid_q && map_stale_q;
+  assign drain_request = line_hold ? '0 : event_pending;
+
   mch_rr_pick #(
       .N(NUM_FIFOS)
   ) u_drain_pick (
       .clk          (clk),
       .rst_n        (rst_n),
-      .req_i        (event_pending),
+      .req_i        (drain_request),
       .advance_i    (drain_valid),
       .grant_o      (drain_grant),
       .grant_valid_o(drain_valid),
@@ -228,7 +369,7 @@ module mch_error_log
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_valid_q <= 1'b0;
-    end else if (drain_valid || drain_valid_q) begin
+    end else if (!line_hold && (drain_valid || drain_valid_q)) begin
       drain_valid_q <= drain_valid;
     end
   end
@@ -241,21 +382,46 @@ module mch_error_log
     end
   end
 
+  // Line address. The channel is the upper bit of the subchannel index.
+  logic              [FIELD_SLOTS-1:0] record_field_bit;
+  logic              [     ADDR_W-1:0] record_line;
+  logic                                record_push;
+  mch_record_entry_t                   record_entry;
+
+  always_comb begin
+    record_field_bit                   = '0;
+    record_field_bit[MAP_CHANNEL]      = drain_record_q.subch[SUBCH_IDX_W-1];
+    record_field_bit[MAP_SUBCH]        = drain_record_q.subch[0];
+    record_field_bit[MAP_BG+:BG_W]     = drain_record_q.dram.bg;
+    record_field_bit[MAP_BANK+:BANK_W] = drain_record_q.dram.bank;
+    record_field_bit[MAP_ROW+:ROW_W]   = drain_record_q.dram.row;
+    record_field_bit[MAP_COL+:COL_W]   = drain_record_q.dram.col;
+  end
+
+  for (genvar line_bit = 0; line_bit < ADDR_W; line_bit++) begin : g_record_line
+    assign record_line[line_bit] = line_selected_q[line_bit]
+                                   && record_field_bit[line_field_q[line_bit]];
+  end
+
+  assign record_push  = drain_valid_q && !map_stale_q;
+  assign record_entry = '{record: drain_record_q, line: record_line};
+
   // Record queue, popped by software
-  logic                    record_ready;
-  logic [LOST_COUNT_W-1:0] lost_q;
+  logic                                 record_ready;
+  logic              [LOST_COUNT_W-1:0] lost_q;
+  mch_record_entry_t                    record_head;
 
   mch_fifo #(
-      .WIDTH(RECORD_W),
+      .WIDTH(ENTRY_W),
       .DEPTH(RECORD_DEPTH)
   ) u_record_fifo (
       .clk         (clk),
       .rst_n       (rst_n),
-      .push_valid_i(drain_valid_q),
-      .push_data_i (drain_record_q),
+      .push_valid_i(record_push),
+      .push_data_i (record_entry),
       .push_ready_o(record_ready),
       .pop_valid_o (log_regs_record_valid_o),
-      .pop_data_o  (log_regs_record_o),
+      .pop_data_o  (record_head),
       .pop_ready_i (regs_log_pop_i),
       .count_o     (log_regs_record_count_o)
   );
@@ -263,12 +429,14 @@ module mch_error_log
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lost_q <= '0;
-    end else if (drain_valid_q && !record_ready && (lost_q != '1)) begin
+    end else if (record_push && !record_ready && (lost_q != '1)) begin
       lost_q <= lost_q + LOST_COUNT_W'(1);
     end
   end
 
+  assign log_regs_record_o = record_head.record;
+  assign log_regs_record_line_o = record_head.line;
   assign log_regs_lost_o = lost_q;
-  assign log_regs_record_added_o = drain_valid_q && record_ready;
+  assign log_regs_record_added_o = record_push && record_ready;
 
 endmodule

@@ -282,6 +282,12 @@ package mch_pkg;
     logic [HOST_W-1:0]     host;
   } mch_record_t;
 
+  // Record queue entry, the record with its line address
+  typedef struct packed {
+    mch_record_t       record;
+    logic [ADDR_W-1:0] line;
+  } mch_record_entry_t;
+
   typedef struct packed {
     logic [CHIP_COUNT_W-1:0] threshold;  // 0 turns hardware marking off
   } mch_errlog_cfg_t;

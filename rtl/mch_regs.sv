@@ -31,6 +31,7 @@ module mch_regs
     // Configuration
     output mch_timing_cfg_t                                  regs_timing_o,
     output mch_map_cfg_t                                     regs_map_o,
+    output logic                                             regs_map_write_o,
     output mch_pool_cfg_t                                    regs_pool_o,
     output mch_ingress_cfg_t                                 regs_ingress_o,
     output mch_arb_cfg_t                                     regs_arb_o,
@@ -62,6 +63,7 @@ module mch_regs
     input logic [NUM_SUBCH-1:0][OVERFLOW_W-1:0] log_regs_overflow_i,
     input logic log_regs_record_valid_i,
     input mch_record_t log_regs_record_i,
+    input logic [ADDR_W-1:0] log_regs_record_line_i,
     input logic [RECORD_COUNT_W-1:0] log_regs_record_count_i,
     input logic [LOST_COUNT_W-1:0] log_regs_lost_i,
     input logic log_regs_record_added_i,
@@ -502,6 +504,7 @@ module mch_regs
       .log_regs_overflow_i    (log_regs_overflow_i),
       .log_regs_record_valid_i(log_regs_record_valid_i),
       .log_regs_record_i      (log_regs_record_i),
+      .log_regs_record_line_i (log_regs_record_line_i),
       .log_regs_record_count_i(log_regs_record_count_i),
       .log_regs_lost_i        (log_regs_lost_i),
       .log_regs_record_added_i(log_regs_record_added_i),
@@ -674,6 +677,9 @@ module mch_regs
       regs_map_o.sel[field] = map_sel_q[field];
     end
   end
+
+  // The error log rebuilds its inverse map after every MAP_SEL write
+  assign regs_map_write_o = apb_write && hit_map_sel;
 
   assign regs_sched_o = '{wr_high: wr_high_q, wr_low: wr_low_q, age_cap: sched_age_cap_q};
 

@@ -31,6 +31,7 @@ module mch_regs_status
     input logic [NUM_SUBCH-1:0][OVERFLOW_W-1:0] log_regs_overflow_i,
     input logic log_regs_record_valid_i,
     input mch_record_t log_regs_record_i,
+    input logic [ADDR_W-1:0] log_regs_record_line_i,
     input logic [RECORD_COUNT_W-1:0] log_regs_record_count_i,
     input logic [LOST_COUNT_W-1:0] log_regs_lost_i,
     input logic log_regs_record_added_i,
@@ -43,6 +44,7 @@ module mch_regs_status
   localparam int RH_EVENTS_W = 8;
   localparam int SCRUB_COUNT_W = 32;
   localparam int CHIP_SLOTS = 16;
+  localparam int LINE_HIGH_W = ADDR_W - APB_DATA_W;
 
   // Word offsets (byte offset / 4)
   localparam logic [WORD_W-1:0] IRQ_STATUS_WORD = WORD_W'('h00C >> 2);
@@ -54,6 +56,8 @@ module mch_regs_status
   localparam logic [WORD_W-1:0] RECORD_SYNDROME_WORD = WORD_W'('h06C >> 2);
   localparam logic [WORD_W-1:0] RECORD_POP_WORD = WORD_W'('h070 >> 2);
   localparam logic [WORD_W-1:0] EVENT_OVERFLOW_WORD = WORD_W'('h074 >> 2);
+  localparam logic [WORD_W-1:0] RECORD_LINE_LO_WORD = WORD_W'('h07C >> 2);
+  localparam logic [WORD_W-1:0] RECORD_LINE_HI_WORD = WORD_W'('h0A0 >> 2);
   localparam logic [WORD_W-1:0] RH_EVENTS_WORD = WORD_W'('h0E4 >> 2);
   localparam logic [WORD_W-1:0] ALERT_COUNT_WORD = WORD_W'('h0C4 >> 2);
   localparam int SCRUB_COUNT_BASE = 'h090 >> 2;
@@ -217,6 +221,7 @@ module mch_regs_status
   logic        [MAX_SUBCH-1:0][  RH_EVENTS_W-1:0]                   rh_events;
   logic        [MAX_SUBCH-1:0][ALERT_COUNT_W-1:0]                   alert_count;
   mch_record_t                                                      record;
+  logic        [   ADDR_W-1:0]                                      record_line;
 
   always_comb begin
     lost_ticks  = '0;
@@ -231,14 +236,15 @@ module mch_regs_status
       for (int chip = 0; chip < NUM_CHIPS; chip++) begin
         chip_errors[sub][chip] = log_regs_chip_errors_i[sub][chip];
       end
-      overflow[sub]  = log_regs_overflow_i[sub];
+      overflow[sub] = log_regs_overflow_i[sub];
       rh_events[sub] = rh_events_q[sub];
       overflow[sub] = log_regs_overflow_i[sub];
       alert_count[sub] = alert_count_q[sub];
     end
   end
 
-  assign record = log_regs_record_valid_i ? log_regs_record_i : '0;
+  assign record      = log_regs_record_valid_i ? log_regs_record_i : '0;
+  assign record_line = log_regs_record_valid_i ? log_regs_record_line_i : '0;
 
   // Read mux
   always_comb begin
@@ -270,6 +276,10 @@ module mch_regs_status
       apb_word_i == RECORD_SYNDROME_WORD: begin
         status_read_value_o[0+:SYM_W] = record.syndrome.s0;
         status_read_value_o[8+:SYM_W] = record.syndrome.s1;
+      end
+      apb_word_i == RECORD_LINE_LO_WORD: status_read_value_o = record_line[APB_DATA_W-1:0];
+      apb_word_i == RECORD_LINE_HI_WORD: begin
+        status_read_value_o[LINE_HIGH_W-1:0] = record_line[ADDR_W-1:APB_DATA_W];
       end
       apb_word_i == RECORD_POP_WORD:     status_read_value_o = '0;
       apb_word_i == EVENT_OVERFLOW_WORD: status_read_value_o = overflow;

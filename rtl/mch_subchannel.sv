@@ -48,7 +48,8 @@ module mch_subchannel
 
     // Error events, each at most one per cycle
     output mch_event_t sub_log_event_o,
-    output mch_event_t sub_log_cmd_event_o,
+    output mch_event_t sub_log_replay_event_o,
+    output mch_event_t sub_log_rh_event_o,
 
     // PHY
     output mch_dfi_slots_t                       sub_phy_cmd_o,
@@ -348,37 +349,9 @@ module mch_subchannel
   assign sub_regs_failed_o = phy_sub_failed;
   assign sub_regs_alert_o  = phy_regs_alert;
 
-  // Command events
-  // The replay-failure record comes once per reset and goes first. Tracker
-  // events pass a two-entry FIFO, so one that meets it waits a cycle.
-  mch_event_t rh_event_head;
-  logic       rh_event_pending;
-  logic [1:0] unused_rh_event_count;
-  logic       unused_rh_event_ready;
-
-  mch_fifo #(
-      .WIDTH($bits(mch_event_t)),
-      .DEPTH(2)
-  ) u_cmd_event_fifo (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid_i(rh_log_event.valid),
-      .push_data_i (rh_log_event),
-      .push_ready_o(unused_rh_event_ready),
-      .pop_valid_o (rh_event_pending),
-      .pop_data_o  (rh_event_head),
-      .pop_ready_i (!phy_log_event.valid),
-      .count_o     (unused_rh_event_count)
-  );
-
-  always_comb begin
-    if (phy_log_event.valid) begin
-      sub_log_cmd_event_o = phy_log_event;
-    end else begin
-      sub_log_cmd_event_o = rh_event_head;
-      sub_log_cmd_event_o.valid = rh_event_pending;
-    end
-  end
+  // Command events go to the error log on two ports of their own
+  assign sub_log_replay_event_o = phy_log_event;
+  assign sub_log_rh_event_o     = rh_log_event;
 
   assign sub_regs_status_o = '{
           init_done: phy_init_done,

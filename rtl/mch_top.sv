@@ -57,6 +57,7 @@ module mch_top
   // Configuration
   mch_timing_cfg_t regs_timing;
   mch_map_cfg_t regs_map;
+  logic regs_map_write;
   mch_pool_cfg_t regs_pool;
   mch_ingress_cfg_t regs_ingress;
   mch_arb_cfg_t regs_arb;
@@ -82,12 +83,14 @@ module mch_top
 
   // Error log
   mch_event_t [NUM_SUBCH-1:0] sub_log_event;
-  mch_event_t [NUM_SUBCH-1:0] sub_log_cmd_event;
+  mch_event_t [NUM_SUBCH-1:0] sub_log_replay_event;
+  mch_event_t [NUM_SUBCH-1:0] sub_log_rh_event;
   logic [NUM_SUBCH-1:0][NUM_CHIPS-1:0][CHIP_COUNT_W-1:0] log_regs_chip_errors;
   mch_failed_chip_t [NUM_SUBCH-1:0] log_regs_mark;
   logic [NUM_SUBCH-1:0][OVERFLOW_W-1:0] log_regs_overflow;
   logic log_regs_record_valid;
   mch_record_t log_regs_record;
+  logic [ADDR_W-1:0] log_regs_record_line;
   logic [RECORD_COUNT_W-1:0] log_regs_record_count;
   logic [LOST_COUNT_W-1:0] log_regs_lost;
   logic log_regs_record_added;
@@ -141,6 +144,7 @@ module mch_top
       .regs_cpu_irq_o         (mc_cpu_irq_o),
       .regs_timing_o          (regs_timing),
       .regs_map_o             (regs_map),
+      .regs_map_write_o       (regs_map_write),
       .regs_pool_o            (regs_pool),
       .regs_ingress_o         (regs_ingress),
       .regs_arb_o             (regs_arb),
@@ -166,6 +170,7 @@ module mch_top
       .log_regs_overflow_i    (log_regs_overflow),
       .log_regs_record_valid_i(log_regs_record_valid),
       .log_regs_record_i      (log_regs_record),
+      .log_regs_record_line_i (log_regs_record_line),
       .log_regs_record_count_i(log_regs_record_count),
       .log_regs_lost_i        (log_regs_lost),
       .log_regs_record_added_i(log_regs_record_added),
@@ -179,8 +184,11 @@ module mch_top
       .clk(clk),
       .rst_n(rst_n),
       .sub_log_event_i(sub_log_event),
-      .sub_log_cmd_event_i(sub_log_cmd_event),
+      .sub_log_replay_event_i(sub_log_replay_event),
+      .sub_log_rh_event_i(sub_log_rh_event),
       .regs_log_cfg_i(regs_log_cfg),
+      .regs_log_map_i(regs_map),
+      .regs_log_map_write_i(regs_map_write),
       .regs_log_failed_chip_i(regs_failed_chip),
       .regs_log_count_clear_i(regs_log_count_clear),
       .regs_log_pop_i(regs_log_pop),
@@ -189,6 +197,7 @@ module mch_top
       .log_regs_overflow_o(log_regs_overflow),
       .log_regs_record_valid_o(log_regs_record_valid),
       .log_regs_record_o(log_regs_record),
+      .log_regs_record_line_o(log_regs_record_line),
       .log_regs_record_count_o(log_regs_record_count),
       .log_regs_lost_o(log_regs_lost),
       .log_regs_record_added_o(log_regs_record_added)
@@ -302,7 +311,8 @@ module mch_top
           .regs_sub_raa_i          (regs_raa),
           .regs_sub_retry_limit_i  (regs_retry_limit),
           .sub_log_event_o         (sub_log_event[S]),
-          .sub_log_cmd_event_o     (sub_log_cmd_event[S]),
+          .sub_log_replay_event_o  (sub_log_replay_event[S]),
+          .sub_log_rh_event_o      (sub_log_rh_event[S]),
           .sub_regs_status_o       (sub_regs_status[S]),
           .sub_regs_failed_o       (sub_regs_failed[S]),
           .sub_regs_alert_o        (sub_regs_alert[S]),

@@ -4,15 +4,19 @@ module mch_error_log_chk
 #(
     parameter  int NUM_CHANNELS = 2,
     localparam int NUM_SUBCH    = NUM_CHANNELS * SUBCH_PER_CHANNEL,
-    localparam int NUM_FIFOS    = 2 * NUM_SUBCH
+    localparam int NUM_FIFOS    = 2 * NUM_SUBCH,
+    localparam int CMD_COUNT_W  = 2
 ) (
     input logic clk,
     input logic rst_n,
 
     // Ports
     input mch_event_t [NUM_SUBCH-1:0] sub_log_event_i,
-    input mch_event_t [NUM_SUBCH-1:0] sub_log_cmd_event_i,
+    input mch_event_t [NUM_SUBCH-1:0] sub_log_replay_event_i,
+    input mch_event_t [NUM_SUBCH-1:0] sub_log_rh_event_i,
     input mch_errlog_cfg_t regs_log_cfg_i,
+    input mch_map_cfg_t regs_log_map_i,
+    input logic regs_log_map_write_i,
     input mch_failed_chip_t [NUM_SUBCH-1:0] regs_log_failed_chip_i,
     input logic [NUM_SUBCH-1:0][NUM_CHIPS-1:0] regs_log_count_clear_i,
     input logic regs_log_pop_i,
@@ -20,28 +24,74 @@ module mch_error_log_chk
     input mch_failed_chip_t [NUM_SUBCH-1:0] log_regs_mark_o,
     input logic [NUM_SUBCH-1:0][OVERFLOW_W-1:0] log_regs_overflow_o,
     input logic log_regs_record_valid_o,
+    input logic [ADDR_W-1:0] log_regs_record_line_o,
     input logic [RECORD_COUNT_W-1:0] log_regs_record_count_o,
     input logic [LOST_COUNT_W-1:0] log_regs_lost_o,
     input logic log_regs_record_added_o,
 
     // Internal
-    input mch_event_t  [NUM_SUBCH-1:0]                event_q,
-    input mch_event_t  [NUM_SUBCH-1:0]                cmd_event_q,
-    input logic        [NUM_SUBCH-1:0][NUM_CHIPS-1:0] count_hit,
-    input logic        [NUM_SUBCH-1:0][NUM_CHIPS-1:0] count_hit_q,
-    input logic        [NUM_SUBCH-1:0]                event_ready,
-    input logic        [NUM_SUBCH-1:0]                cmd_ready,
-    input logic        [NUM_FIFOS-1:0]                event_pending,
-    input logic        [NUM_FIFOS-1:0]                drain_grant,
-    input logic                                       drain_valid,
-    input mch_record_t                                drain_record,
-    input logic                                       drain_valid_q,
-    input logic                                       record_ready
+    input mch_event_t  [NUM_SUBCH-1:0]                  event_q,
+    input mch_event_t  [NUM_SUBCH-1:0]                  replay_event_q,
+    input mch_event_t  [NUM_SUBCH-1:0]                  rh_event_q,
+    input logic        [NUM_SUBCH-1:0][  NUM_CHIPS-1:0] count_hit,
+    input logic        [NUM_SUBCH-1:0][  NUM_CHIPS-1:0] count_hit_q,
+    input logic        [NUM_SUBCH-1:0]                  event_ready,
+    input logic        [NUM_SUBCH-1:0]                  event_dropped,
+    input mch_record_t [NUM_SUBCH-1:0]                  replay_record,
+    input mch_record_t [NUM_SUBCH-1:0]                  rh_record,
+    input mch_record_t [NUM_SUBCH-1:0][            1:0] cmd_entry_q,
+    input logic        [NUM_SUBCH-1:0][CMD_COUNT_W-1:0] cmd_count_q,
+    input logic        [NUM_SUBCH-1:0][CMD_COUNT_W-1:0] cmd_kept,
+    input logic        [NUM_SUBCH-1:0][CMD_COUNT_W-1:0] rh_slot,
+    input logic        [NUM_SUBCH-1:0]                  cmd_pop,
+    input logic        [NUM_SUBCH-1:0]                  replay_accept,
+    input logic        [NUM_SUBCH-1:0]                  rh_accept,
+    input logic        [NUM_SUBCH-1:0]                  replay_dropped,
+    input logic        [NUM_SUBCH-1:0]                  rh_dropped,
+    input logic        [NUM_FIFOS-1:0]                  event_pending,
+    input logic        [NUM_FIFOS-1:0]                  drain_grant,
+    input logic                                         drain_valid,
+    input mch_record_t                                  drain_record,
+    input logic                                         drain_valid_q,
+    input mch_record_t                                  drain_record_q,
+    input logic                                         map_stale_q,
+    input logic                                         line_hold,
+    input logic                                         record_push,
+    input logic        [   ADDR_W-1:0]                  record_line,
+    input logic                                         record_ready
 );
 
   localparam logic [CHIP_COUNT_W-1:0] COUNT_MAX = '1;
   localparam logic [OVERFLOW_W-1:0] OVERFLOW_MAX = '1;
   localparam logic [LOST_COUNT_W-1:0] LOST_MAX = '1;
+  localparam int CMD_FIFO_DEPTH = 2;
+
+  // Line address of a record, straight from the rule: bit i comes from the
+  // lowest field that selects i
+  function automatic logic [ADDR_W-1:0] expected_line(mch_map_cfg_t map, mch_record_t record);
+    logic [MAP_FIELDS-1:0] field_bit;
+    logic [ADDR_W-1:0] line;
+    logic [ADDR_W-1:0] taken;
+    field_bit = {
+      record.dram.col,
+      record.dram.row,
+      record.dram.bank,
+      record.dram.bg,
+      1'(int'(record.subch) % 2),
+      1'(int'(record.subch) / 2)
+    };
+    line = '0;
+    taken = '0;
+    for (int field = 0; field < MAP_FIELDS; field++) begin
+      if (!(field == MAP_CHANNEL && NUM_CHANNELS == 1) && int'(map.sel[field]) < ADDR_W) begin
+        if (!taken[map.sel[field]]) begin
+          line[map.sel[field]]  = field_bit[field];
+          taken[map.sel[field]] = 1'b1;
+        end
+      end
+    end
+    return line;
+  endfunction
 
   // Input stage
   for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_sub
@@ -50,17 +100,92 @@ module mch_error_log_chk
         sub_log_event_i[sub].valid
     ));
 
-    cmd_event_registered_a :
-    assert property (@(posedge clk) disable iff (!rst_n) cmd_event_q[sub].valid == $past(
-        sub_log_cmd_event_i[sub].valid
+    replay_event_registered_a :
+    assert property (@(posedge clk) disable iff (!rst_n) replay_event_q[sub].valid == $past(
+        sub_log_replay_event_i[sub].valid
     ));
 
-    // Overflow count, both FIFOs of the subchannel, saturating
+    rh_event_registered_a :
+    assert property (@(posedge clk) disable iff (!rst_n) rh_event_q[sub].valid == $past(
+        sub_log_rh_event_i[sub].valid
+    ));
+
+    // Read event FIFO push
+    event_dropped_when_full_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      event_dropped[sub] == (event_q[sub].valid && !event_ready[sub]));
+
+    // Command FIFO, two entries, two pushes with the replay failure first
+    cmd_count_bound_a :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(cmd_count_q[sub]) <= CMD_FIFO_DEPTH);
+
+    cmd_pending_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      event_pending[NUM_SUBCH+sub] == (cmd_count_q[sub] != '0));
+
+    cmd_pop_is_grant_a :
+    assert property (@(posedge clk) disable iff (!rst_n) cmd_pop[sub] == drain_grant[NUM_SUBCH+sub]);
+
+    replay_accept_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      replay_accept[sub] == (replay_event_q[sub].valid && int'(cmd_count_q[sub]) < CMD_FIFO_DEPTH));
+
+    rh_accept_a :
+    assert property (@(posedge clk) disable iff (!rst_n) rh_accept[sub] == (rh_event_q[sub].valid
+                                                  && int'(cmd_count_q[sub])
+                                                  + int'(replay_accept[sub]) < CMD_FIFO_DEPTH));
+
+    cmd_dropped_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      replay_dropped[sub] == (replay_event_q[sub].valid && !replay_accept[sub])
+      && rh_dropped[sub] == (rh_event_q[sub].valid && !rh_accept[sub]));
+
+    cmd_count_follows_a :
+    assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> int'(cmd_count_q[sub]) == $past(
+        int'(cmd_count_q[sub]) - int'(cmd_pop[sub]) + int'(replay_accept[sub])
+            + int'(rh_accept[sub])
+    ));
+
+    replay_stored_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      replay_accept[sub] |=> cmd_entry_q[sub][$past(
+        cmd_kept[sub]
+    )] == $past(
+        replay_record[sub]
+    ));
+
+    rh_stored_behind_replay_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rh_accept[sub] |-> int'(rh_slot[sub]) == int'(cmd_count_q[sub]) - int'(cmd_pop[sub])
+                          + int'(replay_accept[sub]));
+
+    rh_stored_a :
+    assert property (@(posedge clk) disable iff (!rst_n) rh_accept[sub] |=> cmd_entry_q[sub][$past(
+        rh_slot[sub]
+    )] == $past(
+        rh_record[sub]
+    ));
+
+    cmd_pop_moves_down_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_pop[sub] && int'(cmd_count_q[sub]) == CMD_FIFO_DEPTH
+      |=> cmd_entry_q[sub][0] == $past(
+        cmd_entry_q[sub][1]
+    ));
+
+    cmd_entry_kept_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !cmd_pop[sub] && cmd_count_q[sub] != '0 |=> cmd_entry_q[sub][0] == $past(
+        cmd_entry_q[sub][0]
+    ));
+
+    // Overflow count, all pushes of the subchannel, saturating
     logic [OVERFLOW_W+1:0] overflow_expected;
 
     assign overflow_expected = (OVERFLOW_W + 2)'(log_regs_overflow_o[sub])
                                + (OVERFLOW_W + 2)'(event_q[sub].valid && !event_ready[sub])
-                               + (OVERFLOW_W + 2)'(cmd_event_q[sub].valid && !cmd_ready[sub]);
+                               + (OVERFLOW_W + 2)'(replay_dropped[sub])
+                               + (OVERFLOW_W + 2)'(rh_dropped[sub]);
 
     overflow_counts_full_pushes_a :
     assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> log_regs_overflow_o[sub] == (
@@ -129,7 +254,11 @@ module mch_error_log_chk
   assert property (@(posedge clk) disable iff (!rst_n) (drain_grant & ~event_pending) == '0);
 
   drain_whenever_pending_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (event_pending != '0) |-> drain_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (event_pending != '0) && !line_hold |-> drain_valid);
+
+  no_drain_while_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) line_hold |-> !drain_valid);
 
   drain_names_its_subchannel_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -140,16 +269,58 @@ module mch_error_log_chk
     (drain_valid && drain_grant[NUM_SUBCH+drain_record.subch]) |-> drain_record.src == EVT_SRC_CMD);
 
   drain_stage_a :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_valid_q == $past(drain_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> drain_valid_q == ($past(
+      line_hold
+  ) || $past(
+      drain_valid
+  )));
+
+  drain_record_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_valid |=> drain_record_q == $past(
+      drain_record
+  ));
+
+  // Line stage. The inverse map is stale in the cycle after a MAP_SEL write
+  // or reset, and a record waits there instead of entering the queue.
+  map_stale_after_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> map_stale_q == $past(
+      regs_log_map_write_i
+  ));
+
+  line_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n) line_hold == (drain_valid_q && map_stale_q));
+
+  line_hold_keeps_record_a :
+  assert property (@(posedge clk) disable iff (!rst_n) line_hold |=> drain_valid_q && $stable(
+      drain_record_q
+  ));
+
+  record_push_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_push == (drain_valid_q && !map_stale_q));
+
+  record_line_a :
+  assert property (@(posedge clk) disable iff (!rst_n) record_push |-> record_line == expected_line(
+      regs_log_map_i, drain_record_q
+  ));
+
+  first_record_out_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_push && record_ready && log_regs_record_count_o == '0
+    |=> log_regs_record_valid_o && log_regs_record_line_o == $past(
+      record_line
+  ));
 
   // Every drained event is stored or counted as lost
   record_added_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    log_regs_record_added_o == (drain_valid_q && record_ready));
+    log_regs_record_added_o == (record_push && record_ready));
 
   lost_counts_full_pushes_a :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> log_regs_lost_o == (($past(
-      drain_valid_q && !record_ready
+      record_push && !record_ready
   ) && $past(
       log_regs_lost_o
   ) != LOST_MAX) ? $past(

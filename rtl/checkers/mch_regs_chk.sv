@@ -34,7 +34,8 @@ module mch_regs_chk
     offset = int'({address[APB_ADDR_W-1:2], 2'b00});
     if (offset <= 'h030) return 1'b1;
     if (offset >= 'h040 && offset < 'h040 + 4 * NUM_SUBCH) return 1'b1;
-    if (offset >= 'h060 && offset <= 'h078) return 1'b1;
+    if (offset >= 'h060 && offset <= 'h07C) return 1'b1;
+    if (offset == 'h0A0) return 1'b1;
     if (offset >= 'h080 && offset <= 'h088) return 1'b1;
     if (offset >= 'h090 && offset < 'h090 + 4 * NUM_SUBCH) return 1'b1;
     if (offset >= 'h0D0 && offset <= 'h0E4) return 1'b1;

@@ -12,6 +12,9 @@ module mch_regs_status_chk
     input logic                                                 apb_write_i,
     input logic            [IRQ_SOURCES-1:0]                    apb_wdata_i,
     input logic                                                 status_cpu_irq_o,
+    input logic            [ APB_DATA_W-1:0]                    status_read_value_o,
+    input logic                                                 log_regs_record_valid_i,
+    input logic            [     ADDR_W-1:0]                    log_regs_record_line_i,
     input mch_sub_status_t [  NUM_SUBCH-1:0]                    sub_regs_status_i,
     input logic            [  NUM_SUBCH-1:0]                    sub_regs_failed_i,
     input logic            [  NUM_SUBCH-1:0]                    sub_regs_alert_i,
@@ -31,6 +34,8 @@ module mch_regs_status_chk
 
   localparam logic [WORD_W-1:0] IRQ_STATUS_WORD = WORD_W'('h00C >> 2);
   localparam logic [WORD_W-1:0] RECORD_POP_WORD = WORD_W'('h070 >> 2);
+  localparam logic [WORD_W-1:0] RECORD_LINE_LO_WORD = WORD_W'('h07C >> 2);
+  localparam logic [WORD_W-1:0] RECORD_LINE_HI_WORD = WORD_W'('h0A0 >> 2);
 
   // Interrupt status, write one to clear, an event wins over its clear
   irq_status_update_a :
@@ -64,6 +69,19 @@ module mch_regs_status_chk
   irq_output_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     status_cpu_irq_o == ((irq_status_q & irq_enable_q) != '0));
+
+  // Line address of the oldest record, zero when the queue is empty
+  logic [63:0] line_read;
+
+  assign line_read = log_regs_record_valid_i ? 64'(log_regs_record_line_i) : '0;
+
+  record_line_lo_read_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_word_i == RECORD_LINE_LO_WORD |-> status_read_value_o == line_read[31:0]);
+
+  record_line_hi_read_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_word_i == RECORD_LINE_HI_WORD |-> status_read_value_o == line_read[63:32]);
 
   // Error-log requests come from writes only
   pop_by_write_a :
