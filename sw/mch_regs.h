@@ -37,8 +37,7 @@
 #define MCH_STATUS_SUBCH_FAILED_MASK 0x000F0000u
 
 /* Interrupt, IRQ_STATUS is write-one-to-clear. The same bits enable each
- * source in IRQ_ENABLE. SUBCH_FAILED is reserved and reads 0. */
- * source in IRQ_ENABLE. ROW_HAMMER is reserved and reads 0. */
+ * source in IRQ_ENABLE. */
 #define MCH_IRQ_STATUS 0x000Cu
 #define MCH_IRQ_STATUS_RESET 0x00000000u
 #define MCH_IRQ_ENABLE 0x0010u
@@ -176,6 +175,13 @@
 #define MCH_ERROR_THRESHOLD 0x0078u
 #define MCH_ERROR_THRESHOLD_RESET 0x00000010u
 #define MCH_ERROR_THRESHOLD_MASK 0x0000FFFFu
+
+/* Line address of the oldest record, bits 31:0 in RECORD_LINE_LO and bits
+ * 33:32 in bits 1:0 of RECORD_LINE_HI. Both read 0 when the queue is empty. */
+#define MCH_RECORD_LINE_LO 0x007Cu
+#define MCH_RECORD_LINE_LO_MASK 0xFFFFFFFFu
+#define MCH_RECORD_LINE_HI 0x00A0u
+#define MCH_RECORD_LINE_HI_MASK 0x00000003u
 
 /* Patrol scrub */
 #define MCH_SCRUB_CTRL 0x0080u
