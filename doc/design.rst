@@ -1139,24 +1139,30 @@ subchannel as an ``mch_record_t``, into that subchannel's event FIFO
 (``mch_fifo``, ``EVENT_FIFO_DEPTH`` entries). Counting ahead of the FIFO
 means that a corrected line is counted even when its event is dropped.
 
-Command events, which carry no data, come on a second input per subchannel,
-``sub_log_cmd_event_i``: the row-hammer tracker's event now, and the
-sequencer's replay-failure record once alert recovery is built. They are
-registered the same way and go into a FIFO of their own (two entries per
-subchannel), so a read event and a command event of one subchannel in the
-same cycle are both kept. They never reach the chip counters.
+Command events carry no data and come on two more inputs per subchannel:
+``sub_log_replay_event_i`` from the sequencer (the replay-failure record,
+once per reset) and ``sub_log_rh_event_i`` from the row-hammer tracker. Both
+are registered the same way and pushed into the subchannel's command FIFO,
+which has two entries and a push port for each input. When both events come
+in one cycle the replay failure takes the first free entry, so with one entry
+free the row-hammer event is the one dropped. As in ``mch_fifo``, room is
+counted before the pop of the same cycle. The subchannel has no FIFO of its
+own for these events. A read event and a command event of one subchannel in
+the same cycle are both kept, and command events never reach the chip
+counters.
 
 A round-robin pick (``mch_rr_pick``) pops at most one event per cycle from the
-FIFOs into a register stage, and the next cycle pushes it into the record
+FIFOs into the line stage, and the next cycle pushes it into the record
 queue (``mch_fifo``, ``RECORD_DEPTH`` entries). The pick runs over
 2 x ``NUM_SUBCH`` FIFOs, the read event FIFOs of subchannels 0 to
 ``NUM_SUBCH`` - 1 at indices 0 to ``NUM_SUBCH`` - 1 and their command event
-FIFOs above. The queue is 32 records of 64
-bits, so it is built from flops and not from the RAM wrapper. A full event
-FIFO of either kind drops the new event and counts it in the subchannel's
-overflow count, which can thus rise by two in one cycle. A
-full record queue drops the record and counts it in the lost count. Both
-counts saturate. Software pops the queue through ``RECORD_POP``.
+FIFOs above. A queue entry (``mch_record_entry_t``) is the 62-bit record and
+its 34-bit line address, and 32 of them are 3,072 bits, so the queue is built
+from flops and not from the RAM wrapper. A full FIFO drops the new event and
+counts it in the subchannel's overflow count, which can thus rise by three in
+one cycle (a read event, a replay failure and a row-hammer event). A full
+record queue drops the record and counts it in the lost count. Both counts
+saturate. Software pops the queue through ``RECORD_POP``.
 
 The threshold compare runs one cycle after the count, on the registered
 count, for every chip that was just counted. It fires when ``ERROR_THRESHOLD``
@@ -1176,11 +1182,12 @@ marked in the cycle after the first.
      - Event registered, chip counter and event FIFO updated at the end of
        the cycle
    * - *t* + 2
-     - Threshold compare and mark, event popped from its FIFO if it wins the
-       round robin
+     - Threshold compare and mark, event popped from its FIFO into the line
+       stage if it wins the round robin
    * - *t* + 3
-     - ``FAILED_CHIP[S]`` holds the mark, record pushed into the queue at the
-       end of the cycle
+     - ``FAILED_CHIP[S]`` holds the mark, line address picked and record
+       pushed into the queue at the end of the cycle (a cycle later if a
+       ``MAP_SEL`` write landed at the end of *t* + 2)
    * - *t* + 4
      - ``IRQ_STATUS.RECORD`` set and the record visible in ``RECORD_INFO`` if
        the queue was empty
@@ -1188,17 +1195,65 @@ marked in the cycle after the first.
 A write to ``CHIP_ERRORS[S][c]`` in the cycle in which that counter counts an
 event leaves the counter at 1, so the event is not lost.
 
+Line address
+^^^^^^^^^^^^
+
+The record gets its line address in the line stage, from the ``MAP_SEL``
+value that is in force in the cycle in which it enters the queue. A search
+of 30 fields for each of 34 line bits is too deep to put in front of the
+queue write, so we split it. A table holds, for every line bit, the lowest
+field whose select equals that bit and a flag that some field selects it. The
+channel field takes no part with one channel. The table is rebuilt from
+``MAP_SEL`` in every cycle in which it is stale, and the line stage then only
+picks one of the record's 30 field bits for each line bit (a 30:1 multiplexer
+on the table entry). The field bits are the channel (the upper bit of the
+subchannel index), the subchannel (its lower bit), bank group, bank, row and
+column, in ``MAP_SEL`` field order.
+
+The register file sends ``regs_log_map_write_i`` in the cycle in which a
+``MAP_SEL`` write lands, so the table is stale in the next cycle, and it is
+stale in the first cycle after reset. A record in the line stage in a stale
+cycle waits there, and the pick pops nothing in that cycle. A write of
+``MAP_SEL`` thus delays the next record by at most one cycle.
+
+For example, with the two-channel reset map a record of subchannel 3 for
+bank group 5, bank 2, row 0x123 and column 0x41 gets line address 0x48E837.
+Bits 1 and 0 come from the subchannel index (channel 1, subchannel 1), bits
+4 to 2 from the bank group, bits 11 to 5 from the column, bits 13 and 12 from
+the bank and bits 29 to 14 from the row. Line bits 30 to 33 are 0 because no
+field selects them.
+
 Registers
 ~~~~~~~~~
 
-``mch_regs`` holds the APB slave, the configuration registers, the pool and
-init tables and the read mux. ``mch_regs_status`` holds what changes on its
-own: ``IRQ_STATUS`` and ``IRQ_ENABLE``, the ``REFRESH_LOST``,
-``SCRUB_COUNT`` and ``RH_EVENTS`` counters, and the decode of the error-log registers whose
-state sits in ``mch_error_log``. Both decode the word address of the setup
-phase, and the read data and the slave error are registered there, so the
-access phase drives them from flops. A write takes effect at the end of its
-access phase.
+The register file is split over three modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Registers
+   * - ``mch_regs``
+     - The APB slave, the read mux, ``ID``, ``CTRL``, ``STATUS``, the
+       refresh, scheduler, scrub, row-hammer and alert registers,
+       ``FAILED_CHIP``, ``ERROR_THRESHOLD``, the timing registers,
+       ``MAP_SEL`` and the init table
+   * - ``mch_regs_host``
+     - ``ARB_AGE_LIMIT``, ``HOST_QUANTUM``, ``HOST_CAP``, ``HOST_CREDITS``,
+       ``HOST_PENDING`` and ``POOL_EXTENT``
+   * - ``mch_regs_status``
+     - What changes on its own: ``IRQ_STATUS`` and ``IRQ_ENABLE``, the
+       ``REFRESH_LOST``, ``SCRUB_COUNT``, ``RH_EVENTS`` and ``ALERT_COUNT``
+       counters, and the decode of the error-log registers whose state sits
+       in ``mch_error_log``
+
+The two submodules decode the word address of the setup phase themselves and
+return read data and a hit to the read mux of ``mch_regs``. The read data
+and the slave error are registered there, so the access phase drives them
+from flops. A write takes effect at the end of its access phase. The record
+registers (``RECORD_INFO``, ``RECORD_ADDR``, ``RECORD_SYNDROME``,
+``RECORD_LINE_LO`` and ``RECORD_LINE_HI``) show the head of the record queue
+and read 0 while it is empty.
 
 Every source of ``IRQ_STATUS`` is a one-cycle pulse, except the PHY error,
 which is a sticky level and sets its bit on the rising edge of any

@@ -170,8 +170,6 @@ so they are reported but do not fail `make test`.
 - No status bit tells software that the last scrub has ended, so software
   must wait a fixed time after clearing `SCRUB_CTRL.ENABLE` before a
   configuration change (Interface Specification, section Patrol scrub).
-- The error record gives the DRAM address, not the line address, so
-  software inverts the address map to find the line.
 - Under load a scrub that is due can wait well past its period (11 to 13
   scrubs in 2,500 cycles at a period of 64 with 16 hosts streaming). The
   specification sets no bound on that wait.
