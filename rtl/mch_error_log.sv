@@ -42,6 +42,7 @@ module mch_error_log
   localparam int EVENT_COUNT_W = $clog2(EVENT_FIFO_DEPTH + 1);
   localparam int CMD_FIFO_DEPTH = 2;
   localparam int CMD_COUNT_W = $clog2(CMD_FIFO_DEPTH + 1);
+  localparam int CMD_PTR_W = $clog2(CMD_FIFO_DEPTH);
   localparam int NUM_FIFOS = 2 * NUM_SUBCH;
   localparam int FIFO_INDEX_W = $clog2(NUM_FIFOS);
   localparam int FIELD_INDEX_W = $clog2(MAP_FIELDS);
@@ -174,13 +175,17 @@ module mch_error_log
   // Command event FIFOs, two entries with two push ports. The replay failure
   // takes the first free entry when both events come in one cycle, so the
   // row-hammer event is the one dropped at a single free entry. Room is
-  // counted before the pop of the same cycle, as in mch_fifo.
+  // counted before the pop of the same cycle, as in mch_fifo, and the write
+  // slots come from the write pointer alone, so the drain pick does not reach
+  // the entry flops.
   mch_record_t [NUM_SUBCH-1:0]                     replay_record;
   mch_record_t [NUM_SUBCH-1:0]                     rh_record;
   mch_record_t [NUM_SUBCH-1:0][CMD_FIFO_DEPTH-1:0] cmd_entry_q;
   logic        [NUM_SUBCH-1:0][   CMD_COUNT_W-1:0] cmd_count_q;
-  logic        [NUM_SUBCH-1:0][   CMD_COUNT_W-1:0] cmd_kept;
-  logic        [NUM_SUBCH-1:0][   CMD_COUNT_W-1:0] rh_slot;
+  logic        [NUM_SUBCH-1:0][     CMD_PTR_W-1:0] cmd_write_q;
+  logic        [NUM_SUBCH-1:0][     CMD_PTR_W-1:0] cmd_read_q;
+  logic        [NUM_SUBCH-1:0][     CMD_PTR_W-1:0] replay_slot;
+  logic        [NUM_SUBCH-1:0][     CMD_PTR_W-1:0] rh_slot;
   logic        [NUM_SUBCH-1:0]                     cmd_pop;
   logic        [NUM_SUBCH-1:0]                     replay_accept;
   logic        [NUM_SUBCH-1:0]                     rh_accept;
@@ -209,50 +214,61 @@ module mch_error_log
         };
 
     assign cmd_pop[sub] = drain_grant[NUM_SUBCH+sub];
-    assign cmd_kept[sub] = cmd_count_q[sub] - CMD_COUNT_W'(cmd_pop[sub]);
     assign replay_accept[sub] = replay_event_q[sub].valid
                                 && (cmd_count_q[sub] < CMD_COUNT_W'(CMD_FIFO_DEPTH));
     assign rh_accept[sub] = rh_event_q[sub].valid
                             && ((CMD_COUNT_W + 1)'(cmd_count_q[sub])
                                 + (CMD_COUNT_W + 1)'(replay_accept[sub])
                                 < (CMD_COUNT_W + 1)'(CMD_FIFO_DEPTH));
-    assign rh_slot[sub] = cmd_kept[sub] + CMD_COUNT_W'(replay_accept[sub]);
+    assign replay_slot[sub] = cmd_write_q[sub];
+    assign rh_slot[sub] = cmd_write_q[sub] + CMD_PTR_W'(replay_accept[sub]);
     assign replay_dropped[sub] = replay_event_q[sub].valid && !replay_accept[sub];
     assign rh_dropped[sub] = rh_event_q[sub].valid && !rh_accept[sub];
 
+    // Pointers wrap by overflow, the depth being a power of two
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         cmd_count_q[sub] <= '0;
       end else if (cmd_pop[sub] || replay_accept[sub] || rh_accept[sub]) begin
-        cmd_count_q[sub] <= rh_slot[sub] + CMD_COUNT_W'(rh_accept[sub]);
+        cmd_count_q[sub] <= cmd_count_q[sub] - CMD_COUNT_W'(cmd_pop[sub])
+                            + CMD_COUNT_W'(replay_accept[sub]) + CMD_COUNT_W'(rh_accept[sub]);
       end
     end
 
-    // Entry 0 is the head, and a pop moves the other entry down
-    for (genvar slot = 0; slot < CMD_FIFO_DEPTH; slot++) begin : g_slot
-      mch_record_t entry_below;
-
-      if (slot + 1 < CMD_FIFO_DEPTH) begin : g_shift
-        assign entry_below = cmd_entry_q[sub][slot+1];
-      end else begin : g_top
-        assign entry_below = '0;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cmd_write_q[sub] <= '0;
+      end else if (replay_accept[sub] || rh_accept[sub]) begin
+        cmd_write_q[sub] <= rh_slot[sub] + CMD_PTR_W'(rh_accept[sub]);
       end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cmd_read_q[sub] <= '0;
+      end else if (cmd_pop[sub]) begin
+        cmd_read_q[sub] <= cmd_read_q[sub] + CMD_PTR_W'(1);
+      end
+    end
+
+    for (genvar slot = 0; slot < CMD_FIFO_DEPTH; slot++) begin : g_slot
+      logic replay_write;
+      logic rh_write;
+
+      assign replay_write = replay_accept[sub] && (replay_slot[sub] == CMD_PTR_W'(slot));
+      assign rh_write     = rh_accept[sub] && (rh_slot[sub] == CMD_PTR_W'(slot));
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           cmd_entry_q[sub][slot] <= '0;
-        end else if (replay_accept[sub] && cmd_kept[sub] == CMD_COUNT_W'(slot)) begin
-          cmd_entry_q[sub][slot] <= replay_record[sub];
-        end else if (rh_accept[sub] && rh_slot[sub] == CMD_COUNT_W'(slot)) begin
-          cmd_entry_q[sub][slot] <= rh_record[sub];
-        end else if (cmd_pop[sub]) begin
-          cmd_entry_q[sub][slot] <= entry_below;
+        end else if (replay_write || rh_write) begin
+          cmd_entry_q[sub][slot] <= replay_write ? replay_record[sub] : rh_record[sub];
         end
       end
     end
 
     assign event_pending[NUM_SUBCH+sub] = (cmd_count_q[sub] != '0);
-    assign event_head[NUM_SUBCH+sub] = cmd_entry_q[sub][0];
+    assign event_head[NUM_SUBCH+sub] = cmd_entry_q[sub][cmd_read_q[sub]];
   end
 
   // Drops of all three pushes of a subchannel count in its overflow count

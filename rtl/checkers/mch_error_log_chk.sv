@@ -41,14 +41,17 @@ module mch_error_log_chk
     input mch_record_t [NUM_SUBCH-1:0]                  rh_record,
     input mch_record_t [NUM_SUBCH-1:0][            1:0] cmd_entry_q,
     input logic        [NUM_SUBCH-1:0][CMD_COUNT_W-1:0] cmd_count_q,
-    input logic        [NUM_SUBCH-1:0][CMD_COUNT_W-1:0] cmd_kept,
-    input logic        [NUM_SUBCH-1:0][CMD_COUNT_W-1:0] rh_slot,
+    input logic        [NUM_SUBCH-1:0]                  cmd_write_q,
+    input logic        [NUM_SUBCH-1:0]                  cmd_read_q,
+    input logic        [NUM_SUBCH-1:0]                  replay_slot,
+    input logic        [NUM_SUBCH-1:0]                  rh_slot,
     input logic        [NUM_SUBCH-1:0]                  cmd_pop,
     input logic        [NUM_SUBCH-1:0]                  replay_accept,
     input logic        [NUM_SUBCH-1:0]                  rh_accept,
     input logic        [NUM_SUBCH-1:0]                  replay_dropped,
     input logic        [NUM_SUBCH-1:0]                  rh_dropped,
     input logic        [NUM_FIFOS-1:0]                  event_pending,
+    input mch_record_t [NUM_FIFOS-1:0]                  event_head,
     input logic        [NUM_FIFOS-1:0]                  drain_grant,
     input logic                                         drain_valid,
     input mch_record_t                                  drain_record,
@@ -146,18 +149,26 @@ module mch_error_log_chk
             + int'(rh_accept[sub])
     ));
 
+    cmd_pointers_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_write_q[sub] - cmd_read_q[sub] == cmd_count_q[sub][0]);
+
+    cmd_head_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      event_head[NUM_SUBCH+sub] == cmd_entry_q[sub][cmd_read_q[sub]]);
+
+    replay_first_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      replay_slot[sub] == cmd_write_q[sub]
+      && rh_slot[sub] == cmd_write_q[sub] + replay_accept[sub]);
+
     replay_stored_a :
     assert property (@(posedge clk) disable iff (!rst_n)
       replay_accept[sub] |=> cmd_entry_q[sub][$past(
-        cmd_kept[sub]
+        replay_slot[sub]
     )] == $past(
         replay_record[sub]
     ));
-
-    rh_stored_behind_replay_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      rh_accept[sub] |-> int'(rh_slot[sub]) == int'(cmd_count_q[sub]) - int'(cmd_pop[sub])
-                          + int'(replay_accept[sub]));
 
     rh_stored_a :
     assert property (@(posedge clk) disable iff (!rst_n) rh_accept[sub] |=> cmd_entry_q[sub][$past(
@@ -166,17 +177,15 @@ module mch_error_log_chk
         rh_record[sub]
     ));
 
-    cmd_pop_moves_down_a :
+    cmd_head_kept_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_pop[sub] && int'(cmd_count_q[sub]) == CMD_FIFO_DEPTH
-      |=> cmd_entry_q[sub][0] == $past(
-        cmd_entry_q[sub][1]
+      !cmd_pop[sub] && cmd_count_q[sub] != '0 |=> event_head[NUM_SUBCH+sub] == $past(
+        event_head[NUM_SUBCH+sub]
     ));
 
-    cmd_entry_kept_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !cmd_pop[sub] && cmd_count_q[sub] != '0 |=> cmd_entry_q[sub][0] == $past(
-        cmd_entry_q[sub][0]
+    cmd_pop_advances_a :
+    assert property (@(posedge clk) disable iff (!rst_n) cmd_pop[sub] |=> cmd_read_q[sub] == !$past(
+        cmd_read_q[sub]
     ));
 
     // Overflow count, all pushes of the subchannel, saturating
