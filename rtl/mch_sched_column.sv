@@ -43,18 +43,22 @@ module mch_sched_column
     input logic [     GROUPS-1:0][SLOTS-1:0] flight_column_rd_slots_i,
     input logic [     GROUPS-1:0][SLOTS-1:0] flight_column_wr_slots_i,
 
-    input logic [NUM_BANKS-1:0] sched_column_blocked_i,
-    input logic [NUM_BANKS-1:0] sched_column_ref_banks_i,
+    input logic [QUEUE_DEPTH-1:0] rq_column_blocked_i,
+    input logic [QUEUE_DEPTH-1:0] rq_column_in_ref_i,
+    input logic [QUEUE_DEPTH-1:0] wq_column_blocked_i,
+    input logic [QUEUE_DEPTH-1:0] wq_column_in_ref_i,
 
-    output logic                  column_sched_place_o,
-    output logic                  column_sched_from_wq_o,
-    output logic [    QIDX_W-1:0] column_sched_index_o,
-    output logic [ BANK_ID_W-1:0] column_sched_bank_o,
-    output logic                  column_sched_write_o,
-    output logic [     SLOTS-1:0] column_sched_start_o,
-    output logic [SLOT_IDX_W-1:0] column_sched_slot_o,
-    output logic                  column_sched_in_ref_o,
-    output logic [     COL_W-1:0] column_sched_column_o
+    output logic                   column_sched_place_o,
+    output logic [QUEUE_DEPTH-1:0] column_sched_rq_grant_o,
+    output logic [QUEUE_DEPTH-1:0] column_sched_wq_grant_o,
+    output logic                   column_sched_from_wq_o,
+    output logic [     QIDX_W-1:0] column_sched_index_o,
+    output logic [  BANK_ID_W-1:0] column_sched_bank_o,
+    output logic                   column_sched_write_o,
+    output logic [      SLOTS-1:0] column_sched_start_o,
+    output logic [ SLOT_IDX_W-1:0] column_sched_slot_o,
+    output logic                   column_sched_in_ref_o,
+    output logic [      COL_W-1:0] column_sched_column_o
 );
 
   localparam logic [SLOTS-1:0] TWO_SLOT_STARTS = 4'b0111;
@@ -111,11 +115,11 @@ module mch_sched_column
       wq_col_first[i] = wq_slots & ~(wq_slots << 1);
       rq_col_candidate[i] = sched_column_run_i && rq_column_eligible_i[i] && rq_column_ready_i[i]
           && rq_column_hit_i[i] && !flight_column_rq_picked_i[i] && !flight_column_rq_busy_i[i]
-          && !sched_column_blocked_i[rq_bank_s2[i]] && sched_column_ret_available_i
+          && !rq_column_blocked_i[i] && sched_column_ret_available_i
           && rq_column_slots_i[i][LAST_TWO_SLOT_START] && flight_column_rq_fits_i[i];
       wq_col_candidate[i] = sched_column_run_i && wq_column_eligible_i[i] && wq_column_ready_i[i]
           && wq_column_hit_i[i] && !flight_column_wq_picked_i[i] && !flight_column_wq_busy_i[i]
-          && !sched_column_blocked_i[wq_bank_s2[i]]
+          && !wq_column_blocked_i[i]
           && (wq_column_write_i[i] || sched_column_ret_available_i)
           && wq_column_slots_i[i][LAST_TWO_SLOT_START] && flight_column_wq_fits_i[i];
     end
@@ -186,8 +190,8 @@ module mch_sched_column
       wq_col_bank |= {BANK_ID_W{wq_col_grant[i]}} & wq_bank_s2[i];
       rq_col_start |= {SLOTS{rq_col_grant[i]}} & rq_col_first[i];
       wq_col_start |= {SLOTS{wq_col_grant[i]}} & wq_col_first[i];
-      rq_col_in_ref |= rq_col_grant[i] && sched_column_ref_banks_i[rq_bank_s2[i]];
-      wq_col_in_ref |= wq_col_grant[i] && sched_column_ref_banks_i[wq_bank_s2[i]];
+      rq_col_in_ref |= rq_col_grant[i] && rq_column_in_ref_i[i];
+      wq_col_in_ref |= wq_col_grant[i] && wq_column_in_ref_i[i];
       wq_col_write |= wq_col_grant[i] && wq_column_write_i[i];
       // Address fields of a ready entry hold until its issue, so the live
       // candidate is read here instead of a registered copy.
@@ -198,6 +202,8 @@ module mch_sched_column
   end
 
   assign column_sched_place_o   = rq_col_valid || wq_col_valid;
+  assign column_sched_rq_grant_o = col_from_wq ? '0 : rq_col_grant;
+  assign column_sched_wq_grant_o = col_from_wq ? wq_col_grant : '0;
   assign column_sched_from_wq_o = col_from_wq;
   assign column_sched_index_o   = col_from_wq ? index_of(wq_col_grant) : index_of(rq_col_grant);
   assign column_sched_bank_o    = col_from_wq ? wq_col_bank : rq_col_bank;

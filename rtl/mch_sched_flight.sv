@@ -4,7 +4,9 @@
 // and ACTs may start in the current cycle. Column and ACT spacing is exact
 // (tCCD, turnarounds, tRRD and the fourth ACT back), so row hits run back to
 // back, and everything else is covered by masking the banks involved. The
-// column lane holds a RD, a WR or the PRE of an ACT and PRE pair.
+// column lane holds a RD, a WR or the PRE of an ACT and PRE pair. What the
+// older pair means for each entry is found a cycle ahead, against the stage 1
+// banks, while that pair is still the newest.
 module mch_sched_flight
   import mch_pkg::*;
 #(
@@ -16,9 +18,15 @@ module mch_sched_flight
     input logic rst_n,
 
     input mch_timing_cfg_t                                  regs_flight_timing_i,
+    input logic                                             sched_flight_enable_i,
     input mch_sched_cmd_t                                   sched_flight_col_i,
     input mch_sched_cmd_t                                   sched_flight_other_i,
+    input logic            [QUEUE_DEPTH-1:0]                sched_flight_rq_picked_i,
+    input logic            [QUEUE_DEPTH-1:0]                sched_flight_wq_picked_i,
     input logic            [            2:0][    SLOTS-1:0] sched_flight_faw_slots_i,
+    input logic            [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] sched_flight_rq_bank_s1_i,
+    input logic            [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] sched_flight_wq_bank_s1_i,
+    input logic            [QUEUE_DEPTH-1:0]                sched_flight_wq_write_s1_i,
     input logic            [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] sched_flight_rq_bank_i,
     input logic            [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] sched_flight_wq_bank_i,
     input logic            [QUEUE_DEPTH-1:0]                sched_flight_wq_write_i,
@@ -125,12 +133,36 @@ module mch_sched_flight
         };
   end
 
-  // Timing registers only change while the controller is idle
+  // Timing registers only change while the controller is idle. The table
+  // loads when the fields that it is made of change, a compare that starts
+  // from the register file in parallel with the arithmetic.
+  typedef logic [9*NCK_W-1:0] fields_t;
+
+  fields_t fields;
+  fields_t fields_q;
+  logic    table_valid_q;
+
+  assign fields = {
+    regs_flight_timing_i.t_ccd_l,
+    regs_flight_timing_i.t_ccd_s,
+    regs_flight_timing_i.t_ccd_l_wr,
+    regs_flight_timing_i.t_cwl,
+    regs_flight_timing_i.t_wtr_l,
+    regs_flight_timing_i.t_wtr_s,
+    regs_flight_timing_i.t_rtw,
+    regs_flight_timing_i.t_rrd_l,
+    regs_flight_timing_i.t_rrd_s
+  };
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      table_q <= '0;
-    end else if (table_q != table_next) begin
-      table_q <= table_next;
+      table_q       <= '0;
+      fields_q      <= '0;
+      table_valid_q <= 1'b0;
+    end else if (!table_valid_q || (fields_q != fields)) begin
+      table_q       <= table_next;
+      fields_q      <= fields;
+      table_valid_q <= 1'b1;
     end
   end
 
@@ -170,15 +202,13 @@ module mch_sched_flight
   assign other = {other_q, sched_flight_other_i};
 
   // Banks, entries and return slots taken
-  // Entries compare their bank with the newest pair directly and look up
-  // the older pair in a registered mask, which keeps the decode out of the
-  // select loop.
+  // Entries compare their bank with the newest pair directly. The same
+  // compare against the stage 1 banks is registered, and gives the older
+  // pair's share in the next cycle without a decode in the select loop.
   logic [NUM_BANKS-1:0] new_other_banks;
   logic [NUM_BANKS-1:0] new_col_banks;
-  logic [NUM_BANKS-1:0] new_pre_banks;
   logic                 new_pre;
   logic [NUM_BANKS-1:0] new_any_banks;
-  logic [NUM_BANKS-1:0] old_other_banks_q;
   logic [NUM_BANKS-1:0] old_any_banks_q;
 
   assign new_other_banks = banks_of(
@@ -196,26 +226,36 @@ module mch_sched_flight
         && ({sched_flight_col_i.cmd.bg, sched_flight_col_i.cmd.bank} == BANK_ID_W'(b));
   end
 
-  assign new_pre_banks = new_pre ? new_col_banks : '0;
   assign new_any_banks = new_other_banks | new_col_banks;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      old_other_banks_q <= '0;
-      old_any_banks_q   <= '0;
+      old_any_banks_q <= '0;
     end else if ((|new_any_banks) || (|old_any_banks_q)) begin
-      old_other_banks_q <= new_other_banks | new_pre_banks;
-      old_any_banks_q   <= new_any_banks;
+      old_any_banks_q <= new_any_banks;
     end
   end
 
   assign flight_sched_busy_any_o = new_any_banks | old_any_banks_q;
+
+  logic [QUEUE_DEPTH-1:0] rq_col_busy_s1;
+  logic [QUEUE_DEPTH-1:0] rq_page_busy_s1;
+  logic [QUEUE_DEPTH-1:0] wq_col_busy_s1;
+  logic [QUEUE_DEPTH-1:0] wq_page_busy_s1;
+  logic [QUEUE_DEPTH-1:0] rq_old_col_busy_q;
+  logic [QUEUE_DEPTH-1:0] rq_old_page_busy_q;
+  logic [QUEUE_DEPTH-1:0] wq_old_col_busy_q;
+  logic [QUEUE_DEPTH-1:0] wq_old_page_busy_q;
 
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_entry
     logic rq_other;
     logic rq_col;
     logic wq_other;
     logic wq_col;
+    logic rq_other_s1;
+    logic rq_col_s1;
+    logic wq_other_s1;
+    logic wq_col_s1;
 
     assign rq_other = touches(
         sched_flight_other_i.valid,
@@ -236,23 +276,58 @@ module mch_sched_flight
     assign wq_col = sched_flight_col_i.valid
         && (sched_flight_wq_bank_i[i] == {sched_flight_col_i.cmd.bg, sched_flight_col_i.cmd.bank});
 
-    assign flight_sched_rq_col_busy_o[i] = rq_other || (rq_col && new_pre)
-                                           || old_other_banks_q[sched_flight_rq_bank_i[i]];
-    assign flight_sched_rq_page_busy_o[i] = rq_other || rq_col
-                                            || old_any_banks_q[sched_flight_rq_bank_i[i]];
-    assign flight_sched_wq_col_busy_o[i] = wq_other || (wq_col && new_pre)
-                                           || old_other_banks_q[sched_flight_wq_bank_i[i]];
-    assign flight_sched_wq_page_busy_o[i] = wq_other || wq_col
-                                            || old_any_banks_q[sched_flight_wq_bank_i[i]];
-    assign flight_sched_rq_picked_o[i] = (col[0].valid && (col[0].src == SRC_RQ)
-                                          && (col[0].index == QIDX_W'(i)))
-                                         || (col[1].valid && (col[1].src == SRC_RQ)
-                                             && (col[1].index == QIDX_W'(i)));
-    assign flight_sched_wq_picked_o[i] = (col[0].valid && (col[0].src inside {SRC_WQ_WR, SRC_WQ_MRD})
-                                          && (col[0].index == QIDX_W'(i)))
-                                         || (col[1].valid && (col[1].src inside {SRC_WQ_WR, SRC_WQ_MRD})
-                                             && (col[1].index == QIDX_W'(i)));
+    assign rq_other_s1 = touches(
+        sched_flight_other_i.valid,
+        sched_flight_other_i.cmd.cmd,
+        sched_flight_other_i.cmd.bg,
+        sched_flight_other_i.cmd.bank,
+        sched_flight_rq_bank_s1_i[i]
+    );
+    assign rq_col_s1 = sched_flight_col_i.valid && (sched_flight_rq_bank_s1_i[i]
+                                                    == {sched_flight_col_i.cmd.bg, sched_flight_col_i.cmd.bank});
+    assign wq_other_s1 = touches(
+        sched_flight_other_i.valid,
+        sched_flight_other_i.cmd.cmd,
+        sched_flight_other_i.cmd.bg,
+        sched_flight_other_i.cmd.bank,
+        sched_flight_wq_bank_s1_i[i]
+    );
+    assign wq_col_s1 = sched_flight_col_i.valid && (sched_flight_wq_bank_s1_i[i]
+                                                    == {sched_flight_col_i.cmd.bg, sched_flight_col_i.cmd.bank});
+
+    assign rq_col_busy_s1[i] = rq_other_s1 || (rq_col_s1 && new_pre);
+    assign rq_page_busy_s1[i] = rq_other_s1 || rq_col_s1;
+    assign wq_col_busy_s1[i] = wq_other_s1 || (wq_col_s1 && new_pre);
+    assign wq_page_busy_s1[i] = wq_other_s1 || wq_col_s1;
+
+    assign flight_sched_rq_col_busy_o[i] = rq_other || (rq_col && new_pre) || rq_old_col_busy_q[i];
+    assign flight_sched_rq_page_busy_o[i] = rq_other || rq_col || rq_old_page_busy_q[i];
+    assign flight_sched_wq_col_busy_o[i] = wq_other || (wq_col && new_pre) || wq_old_col_busy_q[i];
+    assign flight_sched_wq_page_busy_o[i] = wq_other || wq_col || wq_old_page_busy_q[i];
   end
+
+  // Entries picked
+  // The scheduler registers the grant of the newest column command one-hot,
+  // and the older one follows it here.
+  logic [QUEUE_DEPTH-1:0] rq_picked_old_q;
+  logic [QUEUE_DEPTH-1:0] wq_picked_old_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_picked_old_q <= '0;
+      wq_picked_old_q <= '0;
+    end else begin
+      if ((|sched_flight_rq_picked_i) || (|rq_picked_old_q)) begin
+        rq_picked_old_q <= sched_flight_rq_picked_i;
+      end
+      if ((|sched_flight_wq_picked_i) || (|wq_picked_old_q)) begin
+        wq_picked_old_q <= sched_flight_wq_picked_i;
+      end
+    end
+  end
+
+  assign flight_sched_rq_picked_o = sched_flight_rq_picked_i | rq_picked_old_q;
+  assign flight_sched_wq_picked_o = sched_flight_wq_picked_i | wq_picked_old_q;
 
   always_comb begin
     flight_sched_refresh_o   = 1'b0;
@@ -331,6 +406,29 @@ module mch_sched_flight
       1'b0
   );
 
+  // The same for the next cycle, when the newest pair has become the older
+  spacing_t old_same;
+  spacing_t old_other;
+
+  assign old_same = spacing(
+      new_column,
+      new_col_write,
+      sched_flight_col_i.slot,
+      new_act,
+      sched_flight_other_i.slot,
+      table_q[1],
+      1'b1
+  );
+  assign old_other = spacing(
+      new_column,
+      new_col_write,
+      sched_flight_col_i.slot,
+      new_act,
+      sched_flight_other_i.slot,
+      table_q[1],
+      1'b0
+  );
+
   // The ACT's bank group and the column command's can differ, so each side
   // takes its own group for the same-group masks.
   function automatic spacing_t spacing_for(logic [BG_W-1:0] group, spacing_t same,
@@ -348,27 +446,7 @@ module mch_sched_flight
     spacing_t older;
 
     assign older = spacing_for(
-        BG_W'(g),
-        spacing(
-            new_column,
-            new_col_write,
-            sched_flight_col_i.slot,
-            new_act,
-            sched_flight_other_i.slot,
-            table_q[1],
-            1'b1
-        ),
-        spacing(
-            new_column,
-            new_col_write,
-            sched_flight_col_i.slot,
-            new_act,
-            sched_flight_other_i.slot,
-            table_q[1],
-            1'b0
-        ),
-        sched_flight_col_i.cmd.bg,
-        sched_flight_other_i.cmd.bg
+        BG_W'(g), old_same, old_other, sched_flight_col_i.cmd.bg, sched_flight_other_i.cmd.bg
     );
     assign old_spacing_next[g] = older;
     assign newest = spacing_for(
@@ -388,17 +466,31 @@ module mch_sched_flight
     end
   end
 
-  // Per entry, the bit that says a two-slot command still fits this cycle
+  // Per entry, the bit that says a two-slot command still fits this cycle.
+  // The older pair's part is taken in stage 1 from the spacing that the
+  // newest pair leaves for the next cycle, the same value that the older
+  // spacing register loads.
+  logic [QUEUE_DEPTH-1:0] rq_col_fits_s1;
+  logic [QUEUE_DEPTH-1:0] wq_col_fits_s1;
+  logic [QUEUE_DEPTH-1:0] rq_act_fits_s1;
+  logic [QUEUE_DEPTH-1:0] wq_act_fits_s1;
+  logic [QUEUE_DEPTH-1:0] rq_old_col_fits_q;
+  logic [QUEUE_DEPTH-1:0] wq_old_col_fits_q;
+  logic [QUEUE_DEPTH-1:0] rq_old_act_fits_q;
+  logic [QUEUE_DEPTH-1:0] wq_old_act_fits_q;
+
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_fit
-    logic   [BG_W-1:0] rq_group;
-    logic   [BG_W-1:0] wq_group;
-    logic              rq_col_same;
-    logic              wq_col_same;
-    logic              rq_act_same;
-    logic              wq_act_same;
-    slots_t            wq_old;
-    slots_t            wq_same;
-    slots_t            wq_others;
+    logic     [BG_W-1:0] rq_group;
+    logic     [BG_W-1:0] wq_group;
+    logic                rq_col_same;
+    logic                wq_col_same;
+    logic                rq_act_same;
+    logic                wq_act_same;
+    slots_t              wq_same;
+    slots_t              wq_others;
+    logic     [BG_W-1:0] rq_group_s1;
+    logic     [BG_W-1:0] wq_group_s1;
+    spacing_t            wq_old_s1;
 
     assign rq_group = sched_flight_rq_bank_i[i][BANK_ID_W-1-:BG_W];
     assign wq_group = sched_flight_wq_bank_i[i][BANK_ID_W-1-:BG_W];
@@ -406,19 +498,53 @@ module mch_sched_flight
     assign wq_col_same = (wq_group == sched_flight_col_i.cmd.bg);
     assign rq_act_same = (rq_group == sched_flight_other_i.cmd.bg);
     assign wq_act_same = (wq_group == sched_flight_other_i.cmd.bg);
-    assign wq_old = sched_flight_wq_write_i[i] ? old_spacing_q[wq_group].wr
-                                               : old_spacing_q[wq_group].rd;
     assign wq_same = sched_flight_wq_write_i[i] ? new_same.wr : new_same.rd;
     assign wq_others = sched_flight_wq_write_i[i] ? new_other.wr : new_other.rd;
 
-    assign flight_sched_rq_col_fits_o[i] = old_spacing_q[rq_group].rd[TWO_SLOT_LAST]
+    assign rq_group_s1 = sched_flight_rq_bank_s1_i[i][BANK_ID_W-1-:BG_W];
+    assign wq_group_s1 = sched_flight_wq_bank_s1_i[i][BANK_ID_W-1-:BG_W];
+    assign wq_old_s1 = spacing_for(
+        wq_group_s1, old_same, old_other, sched_flight_col_i.cmd.bg, sched_flight_other_i.cmd.bg
+    );
+    assign rq_col_fits_s1[i] = (rq_group_s1 == sched_flight_col_i.cmd.bg) ? old_same.rd[TWO_SLOT_LAST]
+                                                                          : old_other.rd[TWO_SLOT_LAST];
+    assign wq_col_fits_s1[i] = sched_flight_wq_write_s1_i[i] ? wq_old_s1.wr[TWO_SLOT_LAST]
+                                                             : wq_old_s1.rd[TWO_SLOT_LAST];
+    assign rq_act_fits_s1[i] = (rq_group_s1 == sched_flight_other_i.cmd.bg)
+        ? old_same.act[TWO_SLOT_LAST] : old_other.act[TWO_SLOT_LAST];
+    assign wq_act_fits_s1[i] = wq_old_s1.act[TWO_SLOT_LAST];
+
+    assign flight_sched_rq_col_fits_o[i] = rq_old_col_fits_q[i]
         && (rq_col_same ? new_same.rd[TWO_SLOT_LAST] : new_other.rd[TWO_SLOT_LAST]);
-    assign flight_sched_wq_col_fits_o[i] = wq_old[TWO_SLOT_LAST]
+    assign flight_sched_wq_col_fits_o[i] = wq_old_col_fits_q[i]
         && (wq_col_same ? wq_same[TWO_SLOT_LAST] : wq_others[TWO_SLOT_LAST]);
-    assign flight_sched_rq_act_fits_o[i] = old_spacing_q[rq_group].act[TWO_SLOT_LAST]
+    assign flight_sched_rq_act_fits_o[i] = rq_old_act_fits_q[i]
         && (rq_act_same ? new_same.act[TWO_SLOT_LAST] : new_other.act[TWO_SLOT_LAST]);
-    assign flight_sched_wq_act_fits_o[i] = old_spacing_q[wq_group].act[TWO_SLOT_LAST]
+    assign flight_sched_wq_act_fits_o[i] = wq_old_act_fits_q[i]
         && (wq_act_same ? new_same.act[TWO_SLOT_LAST] : new_other.act[TWO_SLOT_LAST]);
+  end
+
+  // Stage 2 registers of the older pair, loaded with the lookups
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_old_col_busy_q  <= '0;
+      rq_old_page_busy_q <= '0;
+      wq_old_col_busy_q  <= '0;
+      wq_old_page_busy_q <= '0;
+      rq_old_col_fits_q  <= '1;
+      wq_old_col_fits_q  <= '1;
+      rq_old_act_fits_q  <= '1;
+      wq_old_act_fits_q  <= '1;
+    end else if (sched_flight_enable_i) begin
+      rq_old_col_busy_q  <= rq_col_busy_s1;
+      rq_old_page_busy_q <= rq_page_busy_s1;
+      wq_old_col_busy_q  <= wq_col_busy_s1;
+      wq_old_page_busy_q <= wq_page_busy_s1;
+      rq_old_col_fits_q  <= rq_col_fits_s1;
+      wq_old_col_fits_q  <= wq_col_fits_s1;
+      rq_old_act_fits_q  <= rq_act_fits_s1;
+      wq_old_act_fits_q  <= wq_act_fits_s1;
+    end
   end
 
   // The fourth ACT back may be one the tracker has not seen yet

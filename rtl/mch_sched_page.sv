@@ -30,6 +30,7 @@ module mch_sched_page
     input logic [QUEUE_DEPTH-1:0][    SLOTS-1:0] rq_page_act_slots_i,
     input logic [QUEUE_DEPTH-1:0][    SLOTS-1:0] rq_page_pre_slots_i,
     input logic [QUEUE_DEPTH-1:0]                rq_page_held_i,
+    input logic [QUEUE_DEPTH-1:0]                rq_page_in_ref_i,
     input logic [QUEUE_DEPTH-1:0]                wq_page_eligible_i,
     input logic [QUEUE_DEPTH-1:0]                wq_page_ready_i,
     input logic [QUEUE_DEPTH-1:0]                wq_page_open_i,
@@ -41,6 +42,7 @@ module mch_sched_page
     input logic [QUEUE_DEPTH-1:0][    SLOTS-1:0] wq_page_act_slots_i,
     input logic [QUEUE_DEPTH-1:0][    SLOTS-1:0] wq_page_pre_slots_i,
     input logic [QUEUE_DEPTH-1:0]                wq_page_held_i,
+    input logic [QUEUE_DEPTH-1:0]                wq_page_in_ref_i,
 
     input logic [  NUM_BANKS-1:0]            flight_page_busy_any_i,
     input logic                              flight_page_refresh_i,
@@ -65,7 +67,6 @@ module mch_sched_page
     input logic [SLOTS-1:0] column_page_start_i,
     input logic             column_page_in_ref_i,
 
-    output logic           page_sched_place_o,
     output mch_sched_cmd_t page_sched_cmd_o,
     output mch_sched_cmd_t page_sched_pre_o
 );
@@ -134,7 +135,7 @@ module mch_sched_page
                    || rq_page_head_i[i]);
       rq_candidate[i] = sched_page_run_i && rq_page_eligible_i[i] && rq_page_ready_i[i]
                         && !flight_page_rq_picked_i[i] && !flight_page_rq_busy_i[i]
-                        && !rq_page_held_i[i] && !sched_page_ref_banks_i[rq_bank]
+                        && !rq_page_held_i[i] && !rq_page_in_ref_i[i]
                         && (rq_act || rq_pre);
       rq_fit[i] = fit_around(
         rq_page_open_i[i] ? rq_page_pre_slots_i[i] : rq_page_act_slots_i[i]
@@ -151,7 +152,7 @@ module mch_sched_page
                    || wq_page_head_i[i]);
       wq_candidate[i] = sched_page_run_i && wq_page_eligible_i[i] && wq_page_ready_i[i]
                         && !flight_page_wq_picked_i[i] && !flight_page_wq_busy_i[i]
-                        && !wq_page_held_i[i] && !sched_page_ref_banks_i[wq_bank]
+                        && !wq_page_held_i[i] && !wq_page_in_ref_i[i]
                         && (wq_act || wq_pre);
       wq_fit[i] = fit_around(
         wq_page_open_i[i] ? wq_page_pre_slots_i[i] : wq_page_act_slots_i[i]
@@ -497,7 +498,5 @@ module mch_sched_page
     page_sched_pre_o.cmd.bank = pre_bank[BANK_W-1:0];
     page_sched_pre_o.src      = SRC_NONE;
   end
-
-  assign page_sched_place_o = other_place;
 
 endmodule

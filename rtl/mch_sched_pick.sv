@@ -15,36 +15,39 @@ module mch_sched_pick #(
   localparam logic [1:0] CLASS_PREFERRED = 2'd1;
   localparam logic [1:0] CLASS_AGED = 2'd2;
 
-  // An entry is the oldest of a set when no older entry is in it
-  function automatic logic [N-1:0] oldest(logic [N-1:0] set, logic [N-1:0][N-1:0] older);
-    logic [N-1:0] result;
-    for (int i = 0; i < N; i++) begin
-      result[i] = set[i] && !(|(older[i] & set));
-    end
-    return result;
-  endfunction
-
-  logic [N-1:0] aged_set;
-  logic [N-1:0] preferred_set;
-  logic [N-1:0] aged_grant;
-  logic [N-1:0] preferred_grant;
-  logic [N-1:0] plain_grant;
-
-  assign aged_set        = candidate_i & aged_i;
-  assign preferred_set   = candidate_i & preferred_i;
-  assign aged_grant      = oldest(aged_set, older_i);
-  assign preferred_grant = oldest(preferred_set, older_i);
-  assign plain_grant     = oldest(candidate_i, older_i);
+  // Rank order
+  // Entry j goes before entry i when its class is higher, or when the classes
+  // match and j is older. The classes and the age order settle early in the
+  // cycle while the candidates come late, so we fold the classes into the
+  // order here and leave one oldest-of-set step after the candidates.
+  logic [N-1:0][  1:0] rank;
+  logic [N-1:0][N-1:0] ahead;
 
   always_comb begin
-    if (|aged_set) begin
-      grant_o       = aged_grant;
+    for (int i = 0; i < N; i++) begin
+      rank[i] = aged_i[i] ? CLASS_AGED : (preferred_i[i] ? CLASS_PREFERRED : CLASS_PLAIN);
+    end
+    for (int i = 0; i < N; i++) begin
+      for (int j = 0; j < N; j++) begin
+        ahead[i][j] = (rank[j] > rank[i]) || ((rank[j] == rank[i]) && older_i[i][j]);
+      end
+    end
+  end
+
+  // Grant
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      grant_o[i] = candidate_i[i] && !(|(ahead[i] & candidate_i));
+    end
+  end
+
+  // Class of the winner
+  always_comb begin
+    if (|(candidate_i & aged_i)) begin
       grant_class_o = CLASS_AGED;
-    end else if (|preferred_set) begin
-      grant_o       = preferred_grant;
+    end else if (|(candidate_i & preferred_i)) begin
       grant_class_o = CLASS_PREFERRED;
     end else begin
-      grant_o       = plain_grant;
       grant_class_o = CLASS_PLAIN;
     end
   end

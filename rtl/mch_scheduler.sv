@@ -350,6 +350,19 @@ module mch_scheduler
   );
   assign ref_close_s1 = |(ref_banks_s1 & track_open);
 
+  // Each entry's bank against the refresh, registered for the selects
+  logic [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] rq_bank_s1;
+  logic [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] wq_bank_s1;
+  logic [QUEUE_DEPTH-1:0]                rq_in_ref_s1;
+  logic [QUEUE_DEPTH-1:0]                wq_in_ref_s1;
+
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_entry_bank
+    assign rq_bank_s1[i]   = {rq_dram_s1[i].bg, rq_dram_s1[i].bank};
+    assign wq_bank_s1[i]   = {wq_dram_s1[i].bg, wq_dram_s1[i].bank};
+    assign rq_in_ref_s1[i] = ref_banks_s1[rq_bank_s1[i]];
+    assign wq_in_ref_s1[i] = ref_banks_s1[wq_bank_s1[i]];
+  end
+
   always_comb begin
     ref_close_slots_s1   = track_any_slots;
     ref_refresh_slots_s1 = track_any_slots & (ref_sched_req_i.all_bank ? '1 : track_refsb_slots);
@@ -360,16 +373,18 @@ module mch_scheduler
   end
 
   // Stage 2 registers of our own
-  mch_ref_req_t                 ref_s2;
-  logic                         ref_close_s2;
-  slots_t                       ref_slots_s2;
-  logic         [RET_SLOTS-1:0] ret_free_s2;
-  slots_t       [          2:0] faw_slots_s2;
-  logic         [     QIDX_W:0] rd_count_s2;
-  logic         [     QIDX_W:0] wr_count_s2;
-  logic                         head_merge_s2;
-  logic                         head_read_s2;
-  logic                         head_write_s2;
+  mch_ref_req_t                   ref_s2;
+  logic                           ref_close_s2;
+  slots_t                         ref_slots_s2;
+  logic         [  RET_SLOTS-1:0] ret_free_s2;
+  slots_t       [            2:0] faw_slots_s2;
+  logic         [       QIDX_W:0] rd_count_s2;
+  logic         [       QIDX_W:0] wr_count_s2;
+  logic         [QUEUE_DEPTH-1:0] rq_in_ref_s2;
+  logic         [QUEUE_DEPTH-1:0] wq_in_ref_s2;
+  logic         [QUEUE_DEPTH-1:0] rq_pick_aged_s2;
+  logic                           head_read_s2;
+  logic                           head_write_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -381,27 +396,31 @@ module mch_scheduler
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_s2        <= '0;
-      ref_close_s2  <= 1'b0;
-      ref_slots_s2  <= '0;
-      ret_free_s2   <= '0;
-      faw_slots_s2  <= '0;
-      rd_count_s2   <= '0;
-      wr_count_s2   <= '0;
-      head_merge_s2 <= 1'b0;
-      head_read_s2  <= 1'b0;
-      head_write_s2 <= 1'b0;
+      ref_s2          <= '0;
+      rq_in_ref_s2    <= '0;
+      wq_in_ref_s2    <= '0;
+      ref_close_s2    <= 1'b0;
+      ref_slots_s2    <= '0;
+      ret_free_s2     <= '0;
+      faw_slots_s2    <= '0;
+      rd_count_s2     <= '0;
+      wr_count_s2     <= '0;
+      rq_pick_aged_s2 <= '0;
+      head_read_s2    <= 1'b0;
+      head_write_s2   <= 1'b0;
     end else if (sched_run) begin
-      ref_s2        <= ref_sched_req_i;
-      ref_close_s2  <= ref_close_s1;
-      ref_slots_s2  <= ref_close_s1 ? ref_close_slots_s1 : ref_refresh_slots_s1;
-      ret_free_s2   <= rdp_sched_ret_free_i;
-      faw_slots_s2  <= track_faw_slots;
-      rd_count_s2   <= queue_sched_rd_count_i;
-      wr_count_s2   <= queue_sched_wr_count_i;
-      head_merge_s2 <= head_merge_s1;
-      head_read_s2  <= head_read_s1;
-      head_write_s2 <= head_write_s1;
+      ref_s2          <= ref_sched_req_i;
+      rq_in_ref_s2    <= rq_in_ref_s1;
+      wq_in_ref_s2    <= wq_in_ref_s1;
+      ref_close_s2    <= ref_close_s1;
+      ref_slots_s2    <= ref_close_s1 ? ref_close_slots_s1 : ref_refresh_slots_s1;
+      ret_free_s2     <= rdp_sched_ret_free_i;
+      faw_slots_s2    <= track_faw_slots;
+      rd_count_s2     <= queue_sched_rd_count_i;
+      wr_count_s2     <= queue_sched_wr_count_i;
+      rq_pick_aged_s2 <= rq_aged_s1 & {QUEUE_DEPTH{!head_merge_s1}};
+      head_read_s2    <= head_read_s1;
+      head_write_s2   <= head_write_s1;
     end
   end
 
@@ -434,9 +453,15 @@ module mch_scheduler
       .clk                        (clk),
       .rst_n                      (rst_n),
       .regs_flight_timing_i       (regs_sched_timing_i),
+      .sched_flight_enable_i      (sched_run),
       .sched_flight_col_i         (col_s3),
       .sched_flight_other_i       (other_s3),
+      .sched_flight_rq_picked_i   (rq_picked_s3),
+      .sched_flight_wq_picked_i   (wq_picked_s3),
       .sched_flight_faw_slots_i   (faw_slots_s2),
+      .sched_flight_rq_bank_s1_i  (rq_bank_s1),
+      .sched_flight_wq_bank_s1_i  (wq_bank_s1),
+      .sched_flight_wq_write_s1_i (wq_write_s1),
       .sched_flight_rq_bank_i     (rq_bank_s2),
       .sched_flight_wq_bank_i     (wq_bank_s2),
       .sched_flight_wq_write_i    (wq_write_s2),
@@ -477,13 +502,15 @@ module mch_scheduler
   end
 
   // Stage 2: bank policy
-  logic [NUM_BANKS-1:0] ref_banks;
-  logic [NUM_BANKS-1:0] hits_waiting;
-  logic [NUM_BANKS-1:0] aged_hits_waiting;
-  logic [NUM_BANKS-1:0] aged_conflicts;
-  logic [NUM_BANKS-1:0] aged_closing;
-  logic [NUM_BANKS-1:0] head_closing;
-  logic [NUM_BANKS-1:0] col_blocked;
+  logic [  NUM_BANKS-1:0] ref_banks;
+  logic [  NUM_BANKS-1:0] hits_waiting;
+  logic [  NUM_BANKS-1:0] aged_hits_waiting;
+  logic [  NUM_BANKS-1:0] aged_conflicts;
+  logic [  NUM_BANKS-1:0] aged_closing;
+  logic [  NUM_BANKS-1:0] head_closing;
+  logic [  NUM_BANKS-1:0] closing;
+  logic [QUEUE_DEPTH-1:0] rq_col_blocked;
+  logic [QUEUE_DEPTH-1:0] wq_col_blocked;
 
   assign ref_banks = refresh_banks(ref_s2.valid, ref_s2.all_bank, ref_s2.bank);
   assign hits_waiting = rq_hits_s2 | wq_hits_s2;
@@ -500,29 +527,34 @@ module mch_scheduler
   // A forced refresh and an aged conflict both stop column commands to the
   // banks they must close. Each RD restarts tRTP, so a stream of row hits
   // would otherwise hold the PRE off for good.
-  assign col_blocked = (ref_s2.force_now ? ref_banks : '0) | aged_closing | head_closing;
+  assign closing = aged_closing | head_closing;
+
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_col_blocked
+    assign rq_col_blocked[i] = (ref_s2.force_now && rq_in_ref_s2[i]) || closing[rq_bank_s2[i]];
+    assign wq_col_blocked[i] = (ref_s2.force_now && wq_in_ref_s2[i]) || closing[wq_bank_s2[i]];
+  end
 
   // While a merge read is at the head, aged host reads lose their class so
-  // that ties between the queues go to the merge read.
-  logic [QUEUE_DEPTH-1:0] rq_pick_aged;
-
-  assign rq_pick_aged = rq_aged_s2 & {QUEUE_DEPTH{!head_merge_s2}};
+  // that ties between the queues go to the merge read. The stage 2 register
+  // rq_pick_aged_s2 holds the aged flags with that applied.
 
   // Stage 2: column command
-  logic                    col_place;
-  logic                    col_from_wq;
-  logic   [    QIDX_W-1:0] col_index;
-  logic   [ BANK_ID_W-1:0] col_bank;
-  logic                    col_write;
-  slots_t                  col_start;
-  logic   [SLOT_IDX_W-1:0] col_slot;
-  logic                    col_in_ref;
-  logic   [     COL_W-1:0] col_column;
+  logic                     col_place;
+  logic   [QUEUE_DEPTH-1:0] rq_col_grant;
+  logic   [QUEUE_DEPTH-1:0] wq_col_grant;
+  logic                     col_from_wq;
+  logic   [     QIDX_W-1:0] col_index;
+  logic   [  BANK_ID_W-1:0] col_bank;
+  logic                     col_write;
+  slots_t                   col_start;
+  logic   [ SLOT_IDX_W-1:0] col_slot;
+  logic                     col_in_ref;
+  logic   [      COL_W-1:0] col_column;
 
   mch_sched_column #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_column (
-      .sched_column_run_i          (place_s2),
+      .sched_column_run_i          (run_s2),
       .sched_column_ret_available_i(ret_available),
       .queue_column_rd_cand_i      (queue_sched_rd_cand_i),
       .queue_column_wr_cand_i      (queue_sched_wr_cand_i),
@@ -532,7 +564,7 @@ module mch_scheduler
       .rq_column_eligible_i        (rq_eligible_s2),
       .rq_column_ready_i           (rq_ready_s2),
       .rq_column_hit_i             (rq_hit_s2),
-      .rq_column_aged_i            (rq_pick_aged),
+      .rq_column_aged_i            (rq_pick_aged_s2),
       .rq_column_new_group_i       (rq_new_group_s2),
       .rq_column_bank_i            (rq_bank_s2),
       .rq_column_slots_i           (rq_col_slots_s2),
@@ -552,9 +584,13 @@ module mch_scheduler
       .flight_column_wq_fits_i     (wq_col_fits),
       .flight_column_rd_slots_i    (rd_bypass),
       .flight_column_wr_slots_i    (wr_bypass),
-      .sched_column_blocked_i      (col_blocked),
-      .sched_column_ref_banks_i    (ref_banks),
+      .rq_column_blocked_i         (rq_col_blocked),
+      .rq_column_in_ref_i          (rq_in_ref_s2),
+      .wq_column_blocked_i         (wq_col_blocked),
+      .wq_column_in_ref_i          (wq_in_ref_s2),
       .column_sched_place_o        (col_place),
+      .column_sched_rq_grant_o     (rq_col_grant),
+      .column_sched_wq_grant_o     (wq_col_grant),
       .column_sched_from_wq_o      (col_from_wq),
       .column_sched_index_o        (col_index),
       .column_sched_bank_o         (col_bank),
@@ -568,12 +604,11 @@ module mch_scheduler
   // Stage 2: refresh or ACT or PRE
   mch_sched_cmd_t other_next;
   mch_sched_cmd_t pair_pre;
-  logic           other_place;
 
   mch_sched_page #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_page (
-      .sched_page_run_i              (place_s2),
+      .sched_page_run_i              (run_s2),
       .queue_page_rd_cand_i          (queue_sched_rd_cand_i),
       .queue_page_wr_cand_i          (queue_sched_wr_cand_i),
       .queue_page_mrd_cand_i         (queue_sched_mrd_cand_i),
@@ -584,12 +619,13 @@ module mch_scheduler
       .rq_page_open_i                (rq_open_s2),
       .rq_page_hit_i                 (rq_hit_s2),
       .rq_page_aged_i                (rq_aged_s2),
-      .rq_page_pick_aged_i           (rq_pick_aged),
+      .rq_page_pick_aged_i           (rq_pick_aged_s2),
       .rq_page_head_i                (rq_head_s2),
       .rq_page_bank_i                (rq_bank_s2),
       .rq_page_act_slots_i           (rq_act_slots_s2),
       .rq_page_pre_slots_i           (rq_pre_slots_s2),
       .rq_page_held_i                (rq_held_s2),
+      .rq_page_in_ref_i              (rq_in_ref_s2),
       .wq_page_eligible_i            (wq_eligible_s2),
       .wq_page_ready_i               (wq_ready_s2),
       .wq_page_open_i                (wq_open_s2),
@@ -601,6 +637,7 @@ module mch_scheduler
       .wq_page_act_slots_i           (wq_act_slots_s2),
       .wq_page_pre_slots_i           (wq_pre_slots_s2),
       .wq_page_held_i                (wq_held_s2),
+      .wq_page_in_ref_i              (wq_in_ref_s2),
       .flight_page_busy_any_i        (busy_any),
       .flight_page_refresh_i         (refresh_in_flight),
       .flight_page_rq_picked_i       (rq_picked),
@@ -620,7 +657,6 @@ module mch_scheduler
       .column_page_place_i           (col_place),
       .column_page_start_i           (col_start),
       .column_page_in_ref_i          (col_in_ref),
-      .page_sched_place_o            (other_place),
       .page_sched_cmd_o              (other_next),
       .page_sched_pre_o              (pair_pre)
   );
@@ -692,13 +728,17 @@ module mch_scheduler
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_group_q <= '0;
-    end else if (col_place) begin
+    end else if (col_place && !phy_sched_hold_i) begin
       last_group_q <= col_next.cmd.bg;
     end
   end
 
   // Stage 3
-  // The PRE of a pair takes the column lane, which is free in that cycle
+  // The PRE of a pair takes the column lane, which is free in that cycle.
+  // Only the valid bits wait for the select. The payloads load in every cycle
+  // that runs, because nothing reads the payload of an invalid command. The
+  // selects run from the registered run flag, and a hold, which comes from the
+  // raw alert input, clears the valid bits here instead of every candidate.
   mch_sched_cmd_t lane_next;
 
   assign lane_next = col_place ? col_next : pair_pre;
@@ -706,21 +746,43 @@ module mch_scheduler
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       col_s3 <= '0;
-    end else if (lane_next.valid || col_s3.valid) begin
-      col_s3 <= lane_next;
+    end else begin
+      if (lane_next.valid || col_s3.valid) begin
+        col_s3.valid <= lane_next.valid && !phy_sched_hold_i;
+      end
+      if (run_s2) begin
+        col_s3.slot     <= lane_next.slot;
+        col_s3.cmd      <= lane_next.cmd;
+        col_s3.src      <= lane_next.src;
+        col_s3.index    <= lane_next.index;
+        col_s3.ret_slot <= lane_next.ret_slot;
+        col_s3.host     <= lane_next.host;
+      end
     end
   end
 
-  // The payload loads from the pick alone and the valid bit takes the slot
-  // checks, which keeps the fit logic off the payload flops.
+  // Entries of the column command, one-hot for the masks of the next cycle
+  logic [QUEUE_DEPTH-1:0] rq_picked_s3;
+  logic [QUEUE_DEPTH-1:0] wq_picked_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_picked_s3 <= '0;
+      wq_picked_s3 <= '0;
+    end else if (run_s2 || (|rq_picked_s3) || (|wq_picked_s3)) begin
+      rq_picked_s3 <= phy_sched_hold_i ? '0 : rq_col_grant;
+      wq_picked_s3 <= phy_sched_hold_i ? '0 : wq_col_grant;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       other_s3 <= '0;
     end else begin
       if (other_next.valid || other_s3.valid) begin
-        other_s3.valid <= other_next.valid;
+        other_s3.valid <= other_next.valid && !phy_sched_hold_i;
       end
-      if (other_place) begin
+      if (run_s2) begin
         other_s3.slot     <= other_next.slot;
         other_s3.cmd      <= other_next.cmd;
         other_s3.src      <= other_next.src;
