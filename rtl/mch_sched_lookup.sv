@@ -4,13 +4,16 @@
 // tracker knows. Per bank we also register which banks have hits, aged hits
 // and aged conflicts waiting among the entries that the next cycle's mode
 // serves, and the bank of the head (the entry that aged first) if the head is
-// here and a row conflict, for the page policy of the next stage.
+// here and a row conflict, for the page policy of the next stage. Each bank is
+// also registered one-hot, as a bank group and a bank within it, so that the
+// next stage reads per-bank flags without decoding the bank.
 module mch_sched_lookup
   import mch_pkg::*;
 #(
-    parameter  int QUEUE_DEPTH = 32,
-    localparam int GROUPS      = 1 << BG_W,
-    localparam int SLOTS       = SLOTS_PER_CYCLE
+    parameter  int QUEUE_DEPTH     = 32,
+    localparam int GROUPS          = 1 << BG_W,
+    localparam int BANKS_PER_GROUP = 1 << BANK_W,
+    localparam int SLOTS           = SLOTS_PER_CYCLE
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,34 +37,38 @@ module mch_sched_lookup
     input logic [   GROUPS-1:0][SLOTS-1:0] track_lookup_act_group_slots_i,
     input logic [    SLOTS-1:0]            track_lookup_any_slots_i,
 
-    output logic [QUEUE_DEPTH-1:0]                lookup_sched_ready_o,
-    output logic [QUEUE_DEPTH-1:0]                lookup_sched_write_o,
-    output logic [QUEUE_DEPTH-1:0]                lookup_sched_aged_o,
-    output logic [QUEUE_DEPTH-1:0]                lookup_sched_new_group_o,
-    output logic [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] lookup_sched_bank_o,
-    output logic [QUEUE_DEPTH-1:0]                lookup_sched_open_o,
-    output logic [QUEUE_DEPTH-1:0]                lookup_sched_hit_o,
-    output logic [QUEUE_DEPTH-1:0][    SLOTS-1:0] lookup_sched_col_slots_o,
-    output logic [QUEUE_DEPTH-1:0][    SLOTS-1:0] lookup_sched_act_slots_o,
-    output logic [QUEUE_DEPTH-1:0][    SLOTS-1:0] lookup_sched_pre_slots_o,
-    output logic [QUEUE_DEPTH-1:0]                lookup_sched_eligible_o,
-    output logic [QUEUE_DEPTH-1:0]                lookup_sched_head_o,
-    output logic [  NUM_BANKS-1:0]                lookup_sched_hits_o,
-    output logic [  NUM_BANKS-1:0]                lookup_sched_aged_hits_o,
-    output logic [  NUM_BANKS-1:0]                lookup_sched_aged_conflicts_o,
-    output logic [  NUM_BANKS-1:0]                lookup_sched_head_conflict_o,
-    output logic                                  lookup_sched_read_ready_o,
-    output logic                                  lookup_sched_write_ready_o
+    output logic [QUEUE_DEPTH-1:0]                      lookup_sched_ready_o,
+    output logic [QUEUE_DEPTH-1:0]                      lookup_sched_write_o,
+    output logic [QUEUE_DEPTH-1:0]                      lookup_sched_aged_o,
+    output logic [QUEUE_DEPTH-1:0]                      lookup_sched_new_group_o,
+    output logic [QUEUE_DEPTH-1:0][      BANK_ID_W-1:0] lookup_sched_bank_o,
+    output logic [QUEUE_DEPTH-1:0][         GROUPS-1:0] lookup_sched_group_sel_o,
+    output logic [QUEUE_DEPTH-1:0][BANKS_PER_GROUP-1:0] lookup_sched_bank_sel_o,
+    output logic [QUEUE_DEPTH-1:0]                      lookup_sched_open_o,
+    output logic [QUEUE_DEPTH-1:0]                      lookup_sched_hit_o,
+    output logic [QUEUE_DEPTH-1:0][          SLOTS-1:0] lookup_sched_col_slots_o,
+    output logic [QUEUE_DEPTH-1:0][          SLOTS-1:0] lookup_sched_act_slots_o,
+    output logic [QUEUE_DEPTH-1:0][          SLOTS-1:0] lookup_sched_pre_slots_o,
+    output logic [QUEUE_DEPTH-1:0]                      lookup_sched_eligible_o,
+    output logic [QUEUE_DEPTH-1:0]                      lookup_sched_head_o,
+    output logic [  NUM_BANKS-1:0]                      lookup_sched_hits_o,
+    output logic [  NUM_BANKS-1:0]                      lookup_sched_aged_hits_o,
+    output logic [  NUM_BANKS-1:0]                      lookup_sched_aged_conflicts_o,
+    output logic [  NUM_BANKS-1:0]                      lookup_sched_head_conflict_o,
+    output logic                                        lookup_sched_read_ready_o,
+    output logic                                        lookup_sched_write_ready_o
 );
 
   // Per entry
-  logic [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] bank_s1;
-  logic [QUEUE_DEPTH-1:0]                open_s1;
-  logic [QUEUE_DEPTH-1:0]                hit_s1;
-  logic [QUEUE_DEPTH-1:0]                new_group_s1;
-  logic [QUEUE_DEPTH-1:0][    SLOTS-1:0] col_slots_s1;
-  logic [QUEUE_DEPTH-1:0][    SLOTS-1:0] act_slots_s1;
-  logic [QUEUE_DEPTH-1:0][    SLOTS-1:0] pre_slots_s1;
+  logic [QUEUE_DEPTH-1:0][      BANK_ID_W-1:0] bank_s1;
+  logic [QUEUE_DEPTH-1:0][         GROUPS-1:0] group_sel_s1;
+  logic [QUEUE_DEPTH-1:0][BANKS_PER_GROUP-1:0] bank_sel_s1;
+  logic [QUEUE_DEPTH-1:0]                      open_s1;
+  logic [QUEUE_DEPTH-1:0]                      hit_s1;
+  logic [QUEUE_DEPTH-1:0]                      new_group_s1;
+  logic [QUEUE_DEPTH-1:0][          SLOTS-1:0] col_slots_s1;
+  logic [QUEUE_DEPTH-1:0][          SLOTS-1:0] act_slots_s1;
+  logic [QUEUE_DEPTH-1:0][          SLOTS-1:0] pre_slots_s1;
 
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_entry
     logic [ BG_W-1:0] group;
@@ -69,6 +76,8 @@ module mch_sched_lookup
 
     assign group = queue_lookup_dram_i[i].bg;
     assign bank_s1[i] = {group, queue_lookup_dram_i[i].bank};
+    assign group_sel_s1[i] = GROUPS'(1) << group;
+    assign bank_sel_s1[i] = BANKS_PER_GROUP'(1) << queue_lookup_dram_i[i].bank;
     assign open_s1[i] = track_lookup_open_i[bank_s1[i]];
     assign hit_s1[i] = open_s1[i] && (track_lookup_row_i[bank_s1[i]] == queue_lookup_dram_i[i].row);
     assign new_group_s1[i] = (group != sched_lookup_last_group_i);
@@ -112,6 +121,8 @@ module mch_sched_lookup
       lookup_sched_aged_o           <= '0;
       lookup_sched_new_group_o      <= '0;
       lookup_sched_bank_o           <= '0;
+      lookup_sched_group_sel_o      <= '0;
+      lookup_sched_bank_sel_o       <= '0;
       lookup_sched_open_o           <= '0;
       lookup_sched_hit_o            <= '0;
       lookup_sched_col_slots_o      <= '0;
@@ -131,6 +142,8 @@ module mch_sched_lookup
       lookup_sched_aged_o <= queue_lookup_aged_i;
       lookup_sched_new_group_o <= new_group_s1;
       lookup_sched_bank_o <= bank_s1;
+      lookup_sched_group_sel_o <= group_sel_s1;
+      lookup_sched_bank_sel_o <= bank_sel_s1;
       lookup_sched_open_o <= open_s1;
       lookup_sched_hit_o <= hit_s1;
       lookup_sched_col_slots_o <= col_slots_s1;

@@ -55,9 +55,11 @@ module mch_sched_page
     input logic [     GROUPS-1:0][SLOTS-1:0] flight_page_act_slots_i,
     input logic [      SLOTS-1:0]            flight_page_faw_slots_i,
 
-    input logic [NUM_BANKS-1:0] sched_page_hits_waiting_i,
-    input logic [NUM_BANKS-1:0] sched_page_aged_hits_waiting_i,
-    input logic [NUM_BANKS-1:0] sched_page_ref_banks_i,
+    input logic [QUEUE_DEPTH-1:0] rq_page_hits_waiting_i,
+    input logic [QUEUE_DEPTH-1:0] rq_page_aged_hits_waiting_i,
+    input logic [QUEUE_DEPTH-1:0] wq_page_hits_waiting_i,
+    input logic [QUEUE_DEPTH-1:0] wq_page_aged_hits_waiting_i,
+    input logic [  NUM_BANKS-1:0] sched_page_ref_banks_i,
 
     input mch_ref_req_t             sched_page_ref_i,
     input logic                     sched_page_ref_close_i,
@@ -118,20 +120,20 @@ module mch_sched_page
 
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      logic [BANK_ID_W-1:0] rq_bank;
-      logic [BANK_ID_W-1:0] wq_bank;
+      logic [BG_W-1:0] rq_group;
+      logic [BG_W-1:0] wq_group;
       logic rq_act;
       logic rq_pre;
       logic wq_act;
       logic wq_pre;
-      rq_bank = rq_page_bank_i[i];
-      wq_bank = wq_page_bank_i[i];
+      rq_group = rq_page_bank_i[i][BANK_ID_W-1-:BG_W];
+      wq_group = wq_page_bank_i[i][BANK_ID_W-1-:BG_W];
 
       rq_act = !rq_page_open_i[i] && act_allowed && rq_page_act_slots_i[i][LAST_TWO_SLOT_START]
                && flight_page_rq_act_fits_i[i];
       rq_pre = rq_page_open_i[i] && !rq_page_hit_i[i] && rq_page_pre_slots_i[i][LAST_SLOT]
-               && (!sched_page_hits_waiting_i[rq_bank]
-                   || (rq_page_aged_i[i] && !sched_page_aged_hits_waiting_i[rq_bank])
+               && (!rq_page_hits_waiting_i[i]
+                   || (rq_page_aged_i[i] && !rq_page_aged_hits_waiting_i[i])
                    || rq_page_head_i[i]);
       rq_candidate[i] = sched_page_run_i && rq_page_eligible_i[i] && rq_page_ready_i[i]
                         && !flight_page_rq_picked_i[i] && !flight_page_rq_busy_i[i]
@@ -139,7 +141,7 @@ module mch_sched_page
                         && (rq_act || rq_pre);
       rq_fit[i] = fit_around(
         rq_page_open_i[i] ? rq_page_pre_slots_i[i] : rq_page_act_slots_i[i]
-          & flight_page_act_slots_i[rq_bank[BANK_ID_W-1-:BG_W]] & flight_page_faw_slots_i
+          & flight_page_act_slots_i[rq_group] & flight_page_faw_slots_i
           & TWO_SLOT_STARTS,
         !rq_page_open_i[i]
       );
@@ -147,8 +149,8 @@ module mch_sched_page
       wq_act = !wq_page_open_i[i] && act_allowed && wq_page_act_slots_i[i][LAST_TWO_SLOT_START]
                && flight_page_wq_act_fits_i[i];
       wq_pre = wq_page_open_i[i] && !wq_page_hit_i[i] && wq_page_pre_slots_i[i][LAST_SLOT]
-               && (!sched_page_hits_waiting_i[wq_bank]
-                   || (wq_page_aged_i[i] && !sched_page_aged_hits_waiting_i[wq_bank])
+               && (!wq_page_hits_waiting_i[i]
+                   || (wq_page_aged_i[i] && !wq_page_aged_hits_waiting_i[i])
                    || wq_page_head_i[i]);
       wq_candidate[i] = sched_page_run_i && wq_page_eligible_i[i] && wq_page_ready_i[i]
                         && !flight_page_wq_picked_i[i] && !flight_page_wq_busy_i[i]
@@ -156,7 +158,7 @@ module mch_sched_page
                         && (wq_act || wq_pre);
       wq_fit[i] = fit_around(
         wq_page_open_i[i] ? wq_page_pre_slots_i[i] : wq_page_act_slots_i[i]
-          & flight_page_act_slots_i[wq_bank[BANK_ID_W-1-:BG_W]] & flight_page_faw_slots_i
+          & flight_page_act_slots_i[wq_group] & flight_page_faw_slots_i
           & TWO_SLOT_STARTS,
         !wq_page_open_i[i]
       );

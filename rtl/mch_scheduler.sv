@@ -40,9 +40,23 @@ module mch_scheduler
     output mch_sched_cmd_t [1:0] sched_phy_cmd_o
 );
   localparam int GROUPS = 1 << BG_W;
+  localparam int BANKS_PER_GROUP = 1 << BANK_W;
   localparam int SLOTS = SLOTS_PER_CYCLE;
 
   typedef logic [SLOTS-1:0] slots_t;
+
+  function automatic logic bank_flag(logic [GROUPS-1:0] group_sel,
+                                     logic [BANKS_PER_GROUP-1:0] bank_sel,
+                                     logic [NUM_BANKS-1:0] flags);
+    logic flag;
+    flag = 1'b0;
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int b = 0; b < BANKS_PER_GROUP; b++) begin
+        flag |= group_sel[g] && bank_sel[b] && flags[g*BANKS_PER_GROUP+b];
+      end
+    end
+    return flag;
+  endfunction
 
   function automatic logic [NUM_BANKS-1:0] refresh_banks(logic valid, logic all_bank,
                                                          logic [BANK_W-1:0] bank);
@@ -213,45 +227,49 @@ module mch_scheduler
                                         : ~wq_write_s1;
 
   // Stage 1: lookups
-  logic   [       BG_W-1:0]                last_group_q;
+  logic   [       BG_W-1:0]                      last_group_q;
 
-  logic   [QUEUE_DEPTH-1:0]                rq_ready_s2;
-  logic   [QUEUE_DEPTH-1:0]                rq_unused_write_s2;
-  logic   [QUEUE_DEPTH-1:0]                rq_aged_s2;
-  logic   [QUEUE_DEPTH-1:0]                rq_new_group_s2;
-  logic   [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] rq_bank_s2;
-  logic   [QUEUE_DEPTH-1:0]                rq_open_s2;
-  logic   [QUEUE_DEPTH-1:0]                rq_hit_s2;
-  slots_t [QUEUE_DEPTH-1:0]                rq_col_slots_s2;
-  slots_t [QUEUE_DEPTH-1:0]                rq_act_slots_s2;
-  slots_t [QUEUE_DEPTH-1:0]                rq_pre_slots_s2;
-  logic   [QUEUE_DEPTH-1:0]                rq_eligible_s2;
-  logic   [QUEUE_DEPTH-1:0]                rq_head_s2;
-  logic   [  NUM_BANKS-1:0]                rq_hits_s2;
-  logic   [  NUM_BANKS-1:0]                rq_aged_hits_s2;
-  logic   [  NUM_BANKS-1:0]                rq_aged_conflicts_s2;
-  logic   [  NUM_BANKS-1:0]                rq_head_conflict_s2;
-  logic                                    rq_any_ready_s2;
-  logic                                    rq_unused_write_ready_s2;
+  logic   [QUEUE_DEPTH-1:0]                      rq_ready_s2;
+  logic   [QUEUE_DEPTH-1:0]                      rq_unused_write_s2;
+  logic   [QUEUE_DEPTH-1:0]                      rq_aged_s2;
+  logic   [QUEUE_DEPTH-1:0]                      rq_new_group_s2;
+  logic   [QUEUE_DEPTH-1:0][      BANK_ID_W-1:0] rq_bank_s2;
+  logic   [QUEUE_DEPTH-1:0][         GROUPS-1:0] rq_group_sel_s2;
+  logic   [QUEUE_DEPTH-1:0][BANKS_PER_GROUP-1:0] rq_bank_sel_s2;
+  logic   [QUEUE_DEPTH-1:0]                      rq_open_s2;
+  logic   [QUEUE_DEPTH-1:0]                      rq_hit_s2;
+  slots_t [QUEUE_DEPTH-1:0]                      rq_col_slots_s2;
+  slots_t [QUEUE_DEPTH-1:0]                      rq_act_slots_s2;
+  slots_t [QUEUE_DEPTH-1:0]                      rq_pre_slots_s2;
+  logic   [QUEUE_DEPTH-1:0]                      rq_eligible_s2;
+  logic   [QUEUE_DEPTH-1:0]                      rq_head_s2;
+  logic   [  NUM_BANKS-1:0]                      rq_hits_s2;
+  logic   [  NUM_BANKS-1:0]                      rq_aged_hits_s2;
+  logic   [  NUM_BANKS-1:0]                      rq_aged_conflicts_s2;
+  logic   [  NUM_BANKS-1:0]                      rq_head_conflict_s2;
+  logic                                          rq_any_ready_s2;
+  logic                                          rq_unused_write_ready_s2;
 
-  logic   [QUEUE_DEPTH-1:0]                wq_ready_s2;
-  logic   [QUEUE_DEPTH-1:0]                wq_write_s2;
-  logic   [QUEUE_DEPTH-1:0]                wq_aged_s2;
-  logic   [QUEUE_DEPTH-1:0]                wq_new_group_s2;
-  logic   [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] wq_bank_s2;
-  logic   [QUEUE_DEPTH-1:0]                wq_open_s2;
-  logic   [QUEUE_DEPTH-1:0]                wq_hit_s2;
-  slots_t [QUEUE_DEPTH-1:0]                wq_col_slots_s2;
-  slots_t [QUEUE_DEPTH-1:0]                wq_act_slots_s2;
-  slots_t [QUEUE_DEPTH-1:0]                wq_pre_slots_s2;
-  logic   [QUEUE_DEPTH-1:0]                wq_eligible_s2;
-  logic   [QUEUE_DEPTH-1:0]                wq_head_s2;
-  logic   [  NUM_BANKS-1:0]                wq_hits_s2;
-  logic   [  NUM_BANKS-1:0]                wq_aged_hits_s2;
-  logic   [  NUM_BANKS-1:0]                wq_aged_conflicts_s2;
-  logic   [  NUM_BANKS-1:0]                wq_head_conflict_s2;
-  logic                                    mrd_any_ready_s2;
-  logic                                    wr_any_ready_s2;
+  logic   [QUEUE_DEPTH-1:0]                      wq_ready_s2;
+  logic   [QUEUE_DEPTH-1:0]                      wq_write_s2;
+  logic   [QUEUE_DEPTH-1:0]                      wq_aged_s2;
+  logic   [QUEUE_DEPTH-1:0]                      wq_new_group_s2;
+  logic   [QUEUE_DEPTH-1:0][      BANK_ID_W-1:0] wq_bank_s2;
+  logic   [QUEUE_DEPTH-1:0][         GROUPS-1:0] wq_group_sel_s2;
+  logic   [QUEUE_DEPTH-1:0][BANKS_PER_GROUP-1:0] wq_bank_sel_s2;
+  logic   [QUEUE_DEPTH-1:0]                      wq_open_s2;
+  logic   [QUEUE_DEPTH-1:0]                      wq_hit_s2;
+  slots_t [QUEUE_DEPTH-1:0]                      wq_col_slots_s2;
+  slots_t [QUEUE_DEPTH-1:0]                      wq_act_slots_s2;
+  slots_t [QUEUE_DEPTH-1:0]                      wq_pre_slots_s2;
+  logic   [QUEUE_DEPTH-1:0]                      wq_eligible_s2;
+  logic   [QUEUE_DEPTH-1:0]                      wq_head_s2;
+  logic   [  NUM_BANKS-1:0]                      wq_hits_s2;
+  logic   [  NUM_BANKS-1:0]                      wq_aged_hits_s2;
+  logic   [  NUM_BANKS-1:0]                      wq_aged_conflicts_s2;
+  logic   [  NUM_BANKS-1:0]                      wq_head_conflict_s2;
+  logic                                          mrd_any_ready_s2;
+  logic                                          wr_any_ready_s2;
 
   mch_sched_lookup #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
@@ -280,6 +298,8 @@ module mch_scheduler
       .lookup_sched_aged_o           (rq_aged_s2),
       .lookup_sched_new_group_o      (rq_new_group_s2),
       .lookup_sched_bank_o           (rq_bank_s2),
+      .lookup_sched_group_sel_o      (rq_group_sel_s2),
+      .lookup_sched_bank_sel_o       (rq_bank_sel_s2),
       .lookup_sched_open_o           (rq_open_s2),
       .lookup_sched_hit_o            (rq_hit_s2),
       .lookup_sched_col_slots_o      (rq_col_slots_s2),
@@ -322,6 +342,8 @@ module mch_scheduler
       .lookup_sched_aged_o           (wq_aged_s2),
       .lookup_sched_new_group_o      (wq_new_group_s2),
       .lookup_sched_bank_o           (wq_bank_s2),
+      .lookup_sched_group_sel_o      (wq_group_sel_s2),
+      .lookup_sched_bank_sel_o       (wq_bank_sel_s2),
       .lookup_sched_open_o           (wq_open_s2),
       .lookup_sched_hit_o            (wq_hit_s2),
       .lookup_sched_col_slots_o      (wq_col_slots_s2),
@@ -529,9 +551,27 @@ module mch_scheduler
   // would otherwise hold the PRE off for good.
   assign closing = aged_closing | head_closing;
 
-  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_col_blocked
-    assign rq_col_blocked[i] = (ref_s2.force_now && rq_in_ref_s2[i]) || closing[rq_bank_s2[i]];
-    assign wq_col_blocked[i] = (ref_s2.force_now && wq_in_ref_s2[i]) || closing[wq_bank_s2[i]];
+  // Per entry, read through the one-hot bank of the lookup
+  logic [QUEUE_DEPTH-1:0] rq_hits_waiting;
+  logic [QUEUE_DEPTH-1:0] rq_aged_hits_waiting;
+  logic [QUEUE_DEPTH-1:0] wq_hits_waiting;
+  logic [QUEUE_DEPTH-1:0] wq_aged_hits_waiting;
+
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_bank_flags
+    assign rq_col_blocked[i] = (ref_s2.force_now && rq_in_ref_s2[i]) || bank_flag(
+        rq_group_sel_s2[i], rq_bank_sel_s2[i], closing
+    );
+    assign wq_col_blocked[i] = (ref_s2.force_now && wq_in_ref_s2[i]) || bank_flag(
+        wq_group_sel_s2[i], wq_bank_sel_s2[i], closing
+    );
+    assign rq_hits_waiting[i] = bank_flag(rq_group_sel_s2[i], rq_bank_sel_s2[i], hits_waiting);
+    assign wq_hits_waiting[i] = bank_flag(wq_group_sel_s2[i], wq_bank_sel_s2[i], hits_waiting);
+    assign rq_aged_hits_waiting[i] = bank_flag(
+        rq_group_sel_s2[i], rq_bank_sel_s2[i], aged_hits_waiting
+    );
+    assign wq_aged_hits_waiting[i] = bank_flag(
+        wq_group_sel_s2[i], wq_bank_sel_s2[i], aged_hits_waiting
+    );
   end
 
   // While a merge read is at the head, aged host reads lose their class so
@@ -608,57 +648,59 @@ module mch_scheduler
   mch_sched_page #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_page (
-      .sched_page_run_i              (run_s2),
-      .queue_page_rd_cand_i          (queue_sched_rd_cand_i),
-      .queue_page_wr_cand_i          (queue_sched_wr_cand_i),
-      .queue_page_mrd_cand_i         (queue_sched_mrd_cand_i),
-      .queue_page_rd_older_i         (queue_sched_rd_older_i),
-      .queue_page_wr_older_i         (queue_sched_wr_older_i),
-      .rq_page_eligible_i            (rq_eligible_s2),
-      .rq_page_ready_i               (rq_ready_s2),
-      .rq_page_open_i                (rq_open_s2),
-      .rq_page_hit_i                 (rq_hit_s2),
-      .rq_page_aged_i                (rq_aged_s2),
-      .rq_page_pick_aged_i           (rq_pick_aged_s2),
-      .rq_page_head_i                (rq_head_s2),
-      .rq_page_bank_i                (rq_bank_s2),
-      .rq_page_act_slots_i           (rq_act_slots_s2),
-      .rq_page_pre_slots_i           (rq_pre_slots_s2),
-      .rq_page_held_i                (rq_held_s2),
-      .rq_page_in_ref_i              (rq_in_ref_s2),
-      .wq_page_eligible_i            (wq_eligible_s2),
-      .wq_page_ready_i               (wq_ready_s2),
-      .wq_page_open_i                (wq_open_s2),
-      .wq_page_hit_i                 (wq_hit_s2),
-      .wq_page_aged_i                (wq_aged_s2),
-      .wq_page_head_i                (wq_head_s2),
-      .wq_page_write_i               (wq_write_s2),
-      .wq_page_bank_i                (wq_bank_s2),
-      .wq_page_act_slots_i           (wq_act_slots_s2),
-      .wq_page_pre_slots_i           (wq_pre_slots_s2),
-      .wq_page_held_i                (wq_held_s2),
-      .wq_page_in_ref_i              (wq_in_ref_s2),
-      .flight_page_busy_any_i        (busy_any),
-      .flight_page_refresh_i         (refresh_in_flight),
-      .flight_page_rq_picked_i       (rq_picked),
-      .flight_page_wq_picked_i       (wq_picked),
-      .flight_page_rq_busy_i         (rq_page_busy),
-      .flight_page_wq_busy_i         (wq_page_busy),
-      .flight_page_rq_act_fits_i     (rq_act_fits),
-      .flight_page_wq_act_fits_i     (wq_act_fits),
-      .flight_page_act_slots_i       (act_bypass),
-      .flight_page_faw_slots_i       (faw_slots),
-      .sched_page_hits_waiting_i     (hits_waiting),
-      .sched_page_aged_hits_waiting_i(aged_hits_waiting),
-      .sched_page_ref_banks_i        (ref_banks),
-      .sched_page_ref_i              (ref_s2),
-      .sched_page_ref_close_i        (ref_close_s2),
-      .sched_page_ref_slots_i        (ref_slots_s2),
-      .column_page_place_i           (col_place),
-      .column_page_start_i           (col_start),
-      .column_page_in_ref_i          (col_in_ref),
-      .page_sched_cmd_o              (other_next),
-      .page_sched_pre_o              (pair_pre)
+      .sched_page_run_i           (run_s2),
+      .queue_page_rd_cand_i       (queue_sched_rd_cand_i),
+      .queue_page_wr_cand_i       (queue_sched_wr_cand_i),
+      .queue_page_mrd_cand_i      (queue_sched_mrd_cand_i),
+      .queue_page_rd_older_i      (queue_sched_rd_older_i),
+      .queue_page_wr_older_i      (queue_sched_wr_older_i),
+      .rq_page_eligible_i         (rq_eligible_s2),
+      .rq_page_ready_i            (rq_ready_s2),
+      .rq_page_open_i             (rq_open_s2),
+      .rq_page_hit_i              (rq_hit_s2),
+      .rq_page_aged_i             (rq_aged_s2),
+      .rq_page_pick_aged_i        (rq_pick_aged_s2),
+      .rq_page_head_i             (rq_head_s2),
+      .rq_page_bank_i             (rq_bank_s2),
+      .rq_page_act_slots_i        (rq_act_slots_s2),
+      .rq_page_pre_slots_i        (rq_pre_slots_s2),
+      .rq_page_held_i             (rq_held_s2),
+      .rq_page_in_ref_i           (rq_in_ref_s2),
+      .wq_page_eligible_i         (wq_eligible_s2),
+      .wq_page_ready_i            (wq_ready_s2),
+      .wq_page_open_i             (wq_open_s2),
+      .wq_page_hit_i              (wq_hit_s2),
+      .wq_page_aged_i             (wq_aged_s2),
+      .wq_page_head_i             (wq_head_s2),
+      .wq_page_write_i            (wq_write_s2),
+      .wq_page_bank_i             (wq_bank_s2),
+      .wq_page_act_slots_i        (wq_act_slots_s2),
+      .wq_page_pre_slots_i        (wq_pre_slots_s2),
+      .wq_page_held_i             (wq_held_s2),
+      .wq_page_in_ref_i           (wq_in_ref_s2),
+      .flight_page_busy_any_i     (busy_any),
+      .flight_page_refresh_i      (refresh_in_flight),
+      .flight_page_rq_picked_i    (rq_picked),
+      .flight_page_wq_picked_i    (wq_picked),
+      .flight_page_rq_busy_i      (rq_page_busy),
+      .flight_page_wq_busy_i      (wq_page_busy),
+      .flight_page_rq_act_fits_i  (rq_act_fits),
+      .flight_page_wq_act_fits_i  (wq_act_fits),
+      .flight_page_act_slots_i    (act_bypass),
+      .flight_page_faw_slots_i    (faw_slots),
+      .rq_page_hits_waiting_i     (rq_hits_waiting),
+      .rq_page_aged_hits_waiting_i(rq_aged_hits_waiting),
+      .wq_page_hits_waiting_i     (wq_hits_waiting),
+      .wq_page_aged_hits_waiting_i(wq_aged_hits_waiting),
+      .sched_page_ref_banks_i     (ref_banks),
+      .sched_page_ref_i           (ref_s2),
+      .sched_page_ref_close_i     (ref_close_s2),
+      .sched_page_ref_slots_i     (ref_slots_s2),
+      .column_page_place_i        (col_place),
+      .column_page_start_i        (col_start),
+      .column_page_in_ref_i       (col_in_ref),
+      .page_sched_cmd_o           (other_next),
+      .page_sched_pre_o           (pair_pre)
   );
 
 
