@@ -21,6 +21,14 @@ module mch_sched_flight
     input logic                                             sched_flight_enable_i,
     input mch_sched_cmd_t                                   sched_flight_col_i,
     input mch_sched_cmd_t                                   sched_flight_other_i,
+    input logic                                             sched_flight_col_read_i,
+    input logic                                             sched_flight_col_write_i,
+    input logic                                             sched_flight_col_pre_i,
+    input logic                                             sched_flight_other_one_i,
+    input logic                                             sched_flight_other_all_i,
+    input logic                                             sched_flight_other_index_i,
+    input logic                                             sched_flight_other_act_i,
+    input logic                                             sched_flight_other_refresh_i,
     input logic            [QUEUE_DEPTH-1:0]                sched_flight_rq_picked_i,
     input logic            [QUEUE_DEPTH-1:0]                sched_flight_wq_picked_i,
     input logic            [            2:0][    SLOTS-1:0] sched_flight_faw_slots_i,
@@ -202,6 +210,15 @@ module mch_sched_flight
   assign other = {other_q, sched_flight_other_i};
 
   // Banks, entries and return slots taken
+  // The scheduler registers the newest commands' kinds beside them, with
+  // their valid bits, so the entries' compares skip the decode.
+  function automatic logic near(logic [BANK_ID_W-1:0] entry_bank);
+    return (sched_flight_other_one_i
+            && (entry_bank == {sched_flight_other_i.cmd.bg, sched_flight_other_i.cmd.bank}))
+           || sched_flight_other_all_i || (sched_flight_other_index_i
+                                           && (entry_bank[BANK_W-1:0] == sched_flight_other_i.cmd.bank));
+  endfunction
+
   // Entries compare their bank with the newest pair directly. The same
   // compare against the stage 1 banks is registered, and gives the older
   // pair's share in the next cycle without a decode in the select loop.
@@ -219,7 +236,7 @@ module mch_sched_flight
   );
 
   // A PRE in the column lane also holds off column commands to its bank
-  assign new_pre = sched_flight_col_i.valid && (sched_flight_col_i.cmd.cmd == CMD_PRE);
+  assign new_pre = sched_flight_col_pre_i;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_col_bank
     assign new_col_banks[b] = sched_flight_col_i.valid
@@ -257,22 +274,10 @@ module mch_sched_flight
     logic wq_other_s1;
     logic wq_col_s1;
 
-    assign rq_other = touches(
-        sched_flight_other_i.valid,
-        sched_flight_other_i.cmd.cmd,
-        sched_flight_other_i.cmd.bg,
-        sched_flight_other_i.cmd.bank,
-        sched_flight_rq_bank_i[i]
-    );
+    assign rq_other = near(sched_flight_rq_bank_i[i]);
     assign rq_col = sched_flight_col_i.valid
         && (sched_flight_rq_bank_i[i] == {sched_flight_col_i.cmd.bg, sched_flight_col_i.cmd.bank});
-    assign wq_other = touches(
-        sched_flight_other_i.valid,
-        sched_flight_other_i.cmd.cmd,
-        sched_flight_other_i.cmd.bg,
-        sched_flight_other_i.cmd.bank,
-        sched_flight_wq_bank_i[i]
-    );
+    assign wq_other = near(sched_flight_wq_bank_i[i]);
     assign wq_col = sched_flight_col_i.valid
         && (sched_flight_wq_bank_i[i] == {sched_flight_col_i.cmd.bg, sched_flight_col_i.cmd.bank});
 
@@ -330,16 +335,14 @@ module mch_sched_flight
   assign flight_sched_wq_picked_o = sched_flight_wq_picked_i | wq_picked_old_q;
 
   always_comb begin
-    flight_sched_refresh_o   = 1'b0;
+    flight_sched_refresh_o = sched_flight_other_refresh_i
+        || (other_q.valid && (other_q.cmd.cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB}));
     flight_sched_ret_named_o = '0;
-    for (int k = 0; k < 2; k++) begin
-      if (other[k].valid
-          && (other[k].cmd.cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB})) begin
-        flight_sched_refresh_o = 1'b1;
-      end
-      if (col[k].valid && (col[k].cmd.cmd == CMD_RD)) begin
-        flight_sched_ret_named_o[col[k].ret_slot] = 1'b1;
-      end
+    if (sched_flight_col_read_i) begin
+      flight_sched_ret_named_o[sched_flight_col_i.ret_slot] = 1'b1;
+    end
+    if (col_q.valid && (col_q.cmd.cmd == CMD_RD)) begin
+      flight_sched_ret_named_o[col_q.ret_slot] = 1'b1;
     end
   end
 
@@ -384,9 +387,9 @@ module mch_sched_flight
   logic new_col_write;
   logic new_act;
 
-  assign new_column = sched_flight_col_i.valid && (sched_flight_col_i.cmd.cmd inside {CMD_RD, CMD_WR});
-  assign new_col_write = (sched_flight_col_i.cmd.cmd == CMD_WR);
-  assign new_act = sched_flight_other_i.valid && (sched_flight_other_i.cmd.cmd == CMD_ACT);
+  assign new_column = sched_flight_col_read_i || sched_flight_col_write_i;
+  assign new_col_write = sched_flight_col_write_i;
+  assign new_act = sched_flight_other_act_i;
   assign new_same = spacing(
       new_column,
       new_col_write,
@@ -550,8 +553,7 @@ module mch_sched_flight
   // The fourth ACT back may be one the tracker has not seen yet
   logic [1:0] acts;
 
-  assign acts = 2'(other[0].valid && (other[0].cmd.cmd == CMD_ACT))
-                + 2'(other[1].valid && (other[1].cmd.cmd == CMD_ACT));
+  assign acts = 2'(sched_flight_other_act_i) + 2'(other_q.valid && (other_q.cmd.cmd == CMD_ACT));
 
   always_comb begin
     unique case (acts)

@@ -74,21 +74,39 @@ module mch_scheduler
   assign sched_run = phy_sched_init_done_i && !phy_sched_hold_i;
 
   // Tracker
-  mch_sched_cmd_t                            col_s3;
-  mch_sched_cmd_t                            other_s3;
+  mch_sched_cmd_t col_s3;
+  mch_sched_cmd_t other_s3;
 
-  logic           [NUM_BANKS-1:0]            track_open;
-  logic           [NUM_BANKS-1:0][ROW_W-1:0] track_row;
-  slots_t         [NUM_BANKS-1:0]            track_act_slots;
-  slots_t         [NUM_BANKS-1:0]            track_pre_slots;
-  slots_t         [NUM_BANKS-1:0]            track_col_slots;
-  slots_t         [   GROUPS-1:0]            track_rd_slots;
-  slots_t         [   GROUPS-1:0]            track_wr_slots;
-  slots_t         [   GROUPS-1:0]            track_act_group_slots;
-  slots_t         [          2:0]            track_faw_slots;
-  slots_t                                    track_refsb_slots;
-  slots_t                                    track_unused_mrw_slots;
-  slots_t                                    track_any_slots;
+  // Kinds of the stage 3 commands, each flag valid only with its command
+  typedef struct packed {
+    logic read;
+    logic write;
+    logic pre;
+  } col_kind_t;
+
+  typedef struct packed {
+    logic one;
+    logic all;
+    logic index;
+    logic act;
+    logic refresh;
+  } other_kind_t;
+
+  col_kind_t                              col_kind_s3;
+  other_kind_t                            other_kind_s3;
+
+  logic        [NUM_BANKS-1:0]            track_open;
+  logic        [NUM_BANKS-1:0][ROW_W-1:0] track_row;
+  slots_t      [NUM_BANKS-1:0]            track_act_slots;
+  slots_t      [NUM_BANKS-1:0]            track_pre_slots;
+  slots_t      [NUM_BANKS-1:0]            track_col_slots;
+  slots_t      [   GROUPS-1:0]            track_rd_slots;
+  slots_t      [   GROUPS-1:0]            track_wr_slots;
+  slots_t      [   GROUPS-1:0]            track_act_group_slots;
+  slots_t      [          2:0]            track_faw_slots;
+  slots_t                                 track_refsb_slots;
+  slots_t                                 track_unused_mrw_slots;
+  slots_t                                 track_any_slots;
 
   mch_bank_tracker u_tracker (
       .clk                          (clk),
@@ -472,38 +490,46 @@ module mch_scheduler
   mch_sched_flight #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_flight (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .regs_flight_timing_i       (regs_sched_timing_i),
-      .sched_flight_enable_i      (sched_run),
-      .sched_flight_col_i         (col_s3),
-      .sched_flight_other_i       (other_s3),
-      .sched_flight_rq_picked_i   (rq_picked_s3),
-      .sched_flight_wq_picked_i   (wq_picked_s3),
-      .sched_flight_faw_slots_i   (faw_slots_s2),
-      .sched_flight_rq_bank_s1_i  (rq_bank_s1),
-      .sched_flight_wq_bank_s1_i  (wq_bank_s1),
-      .sched_flight_wq_write_s1_i (wq_write_s1),
-      .sched_flight_rq_bank_i     (rq_bank_s2),
-      .sched_flight_wq_bank_i     (wq_bank_s2),
-      .sched_flight_wq_write_i    (wq_write_s2),
-      .flight_sched_busy_any_o    (busy_any),
-      .flight_sched_rq_col_busy_o (rq_col_busy),
-      .flight_sched_rq_page_busy_o(rq_page_busy),
-      .flight_sched_wq_col_busy_o (wq_col_busy),
-      .flight_sched_wq_page_busy_o(wq_page_busy),
-      .flight_sched_refresh_o     (refresh_in_flight),
-      .flight_sched_rq_picked_o   (rq_picked),
-      .flight_sched_wq_picked_o   (wq_picked),
-      .flight_sched_ret_named_o   (ret_named),
-      .flight_sched_rq_col_fits_o (rq_col_fits),
-      .flight_sched_wq_col_fits_o (wq_col_fits),
-      .flight_sched_rq_act_fits_o (rq_act_fits),
-      .flight_sched_wq_act_fits_o (wq_act_fits),
-      .flight_sched_rd_slots_o    (rd_bypass),
-      .flight_sched_wr_slots_o    (wr_bypass),
-      .flight_sched_act_slots_o   (act_bypass),
-      .flight_sched_faw_slots_o   (faw_slots)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .regs_flight_timing_i        (regs_sched_timing_i),
+      .sched_flight_enable_i       (sched_run),
+      .sched_flight_col_i          (col_s3),
+      .sched_flight_other_i        (other_s3),
+      .sched_flight_col_read_i     (col_kind_s3.read),
+      .sched_flight_col_write_i    (col_kind_s3.write),
+      .sched_flight_col_pre_i      (col_kind_s3.pre),
+      .sched_flight_other_one_i    (other_kind_s3.one),
+      .sched_flight_other_all_i    (other_kind_s3.all),
+      .sched_flight_other_index_i  (other_kind_s3.index),
+      .sched_flight_other_act_i    (other_kind_s3.act),
+      .sched_flight_other_refresh_i(other_kind_s3.refresh),
+      .sched_flight_rq_picked_i    (rq_picked_s3),
+      .sched_flight_wq_picked_i    (wq_picked_s3),
+      .sched_flight_faw_slots_i    (faw_slots_s2),
+      .sched_flight_rq_bank_s1_i   (rq_bank_s1),
+      .sched_flight_wq_bank_s1_i   (wq_bank_s1),
+      .sched_flight_wq_write_s1_i  (wq_write_s1),
+      .sched_flight_rq_bank_i      (rq_bank_s2),
+      .sched_flight_wq_bank_i      (wq_bank_s2),
+      .sched_flight_wq_write_i     (wq_write_s2),
+      .flight_sched_busy_any_o     (busy_any),
+      .flight_sched_rq_col_busy_o  (rq_col_busy),
+      .flight_sched_rq_page_busy_o (rq_page_busy),
+      .flight_sched_wq_col_busy_o  (wq_col_busy),
+      .flight_sched_wq_page_busy_o (wq_page_busy),
+      .flight_sched_refresh_o      (refresh_in_flight),
+      .flight_sched_rq_picked_o    (rq_picked),
+      .flight_sched_wq_picked_o    (wq_picked),
+      .flight_sched_ret_named_o    (ret_named),
+      .flight_sched_rq_col_fits_o  (rq_col_fits),
+      .flight_sched_wq_col_fits_o  (wq_col_fits),
+      .flight_sched_rq_act_fits_o  (rq_act_fits),
+      .flight_sched_wq_act_fits_o  (wq_act_fits),
+      .flight_sched_rd_slots_o     (rd_bypass),
+      .flight_sched_wr_slots_o     (wr_bypass),
+      .flight_sched_act_slots_o    (act_bypass),
+      .flight_sched_faw_slots_o    (faw_slots)
   );
 
   // Stage 2: return slot
@@ -787,10 +813,18 @@ module mch_scheduler
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      col_s3 <= '0;
+      col_s3      <= '0;
+      col_kind_s3 <= '0;
     end else begin
       if (lane_next.valid || col_s3.valid) begin
         col_s3.valid <= lane_next.valid && !phy_sched_hold_i;
+        col_kind_s3 <= lane_next.valid && !phy_sched_hold_i ?
+        '{
+            read: lane_next.cmd.cmd == CMD_RD,
+            write: lane_next.cmd.cmd == CMD_WR,
+            pre: lane_next.cmd.cmd == CMD_PRE
+        }
+        : '0;
       end
       if (run_s2) begin
         col_s3.slot     <= lane_next.slot;
@@ -819,10 +853,20 @@ module mch_scheduler
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      other_s3 <= '0;
+      other_s3      <= '0;
+      other_kind_s3 <= '0;
     end else begin
       if (other_next.valid || other_s3.valid) begin
         other_s3.valid <= other_next.valid && !phy_sched_hold_i;
+        other_kind_s3 <= other_next.valid && !phy_sched_hold_i ?
+        '{
+            one: other_next.cmd.cmd inside {CMD_ACT, CMD_PRE, CMD_RD, CMD_WR},
+            all: other_next.cmd.cmd inside {CMD_PREAB, CMD_REFAB, CMD_RFMAB},
+            index: other_next.cmd.cmd inside {CMD_PRESB, CMD_REFSB, CMD_RFMSB},
+            act: other_next.cmd.cmd == CMD_ACT,
+            refresh: other_next.cmd.cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB}
+        }
+        : '0;
       end
       if (run_s2) begin
         other_s3.slot     <= other_next.slot;
