@@ -91,13 +91,16 @@ module mch_sched_column
   // Candidates
   // Slot masks only ever allow a tail of the slots, so a two-slot command
   // fits when slot 2 is allowed. Each entry's earliest slot is found beside
-  // the pick, and only a one-hot select follows it.
+  // the pick, one-hot for the page select and as an index for the command,
+  // and only a one-hot select follows it.
   logic [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] rq_bank_s2;
   logic [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] wq_bank_s2;
   logic [QUEUE_DEPTH-1:0] rq_col_candidate;
   logic [QUEUE_DEPTH-1:0] wq_col_candidate;
   slots_t [QUEUE_DEPTH-1:0] rq_col_first;
   slots_t [QUEUE_DEPTH-1:0] wq_col_first;
+  logic [QUEUE_DEPTH-1:0][SLOT_IDX_W-1:0] rq_col_slot;
+  logic [QUEUE_DEPTH-1:0][SLOT_IDX_W-1:0] wq_col_slot;
 
   assign rq_bank_s2 = rq_column_bank_i;
   assign wq_bank_s2 = wq_column_bank_i;
@@ -113,6 +116,8 @@ module mch_sched_column
                                          : flight_column_rd_slots_i[wq_bank_s2[i][BANK_ID_W-1-:BG_W]]);
       rq_col_first[i] = rq_slots & ~(rq_slots << 1);
       wq_col_first[i] = wq_slots & ~(wq_slots << 1);
+      rq_col_slot[i] = first_slot(rq_slots);
+      wq_col_slot[i] = first_slot(wq_slots);
       rq_col_candidate[i] = sched_column_run_i && rq_column_eligible_i[i] && rq_column_ready_i[i]
           && rq_column_hit_i[i] && !flight_column_rq_picked_i[i] && !flight_column_rq_busy_i[i]
           && !rq_column_blocked_i[i] && sched_column_ret_available_i
@@ -165,22 +170,26 @@ module mch_sched_column
   assign col_from_wq = wq_col_valid && (!rq_col_valid || (wq_col_class > rq_col_class));
 
   // Each queue's winner is read out with its own grant, the queue is chosen last
-  logic   [BANK_ID_W-1:0] rq_col_bank;
-  logic   [BANK_ID_W-1:0] wq_col_bank;
-  slots_t                 rq_col_start;
-  slots_t                 wq_col_start;
-  logic                   wq_col_write;
-  logic                   rq_col_in_ref;
-  logic                   wq_col_in_ref;
-  logic   [    COL_W-1:0] rq_col_column;
-  logic   [    COL_W-1:0] wq_col_column;
+  logic   [ BANK_ID_W-1:0] rq_col_bank;
+  logic   [ BANK_ID_W-1:0] wq_col_bank;
+  slots_t                  rq_col_start;
+  slots_t                  wq_col_start;
+  logic   [SLOT_IDX_W-1:0] rq_col_start_slot;
+  logic   [SLOT_IDX_W-1:0] wq_col_start_slot;
+  logic                    wq_col_write;
+  logic                    rq_col_in_ref;
+  logic                    wq_col_in_ref;
+  logic   [     COL_W-1:0] rq_col_column;
+  logic   [     COL_W-1:0] wq_col_column;
 
   always_comb begin
-    rq_col_bank   = '0;
-    wq_col_bank   = '0;
-    rq_col_start  = '0;
-    wq_col_start  = '0;
-    wq_col_write  = 1'b0;
+    rq_col_bank = '0;
+    wq_col_bank = '0;
+    rq_col_start = '0;
+    wq_col_start = '0;
+    rq_col_start_slot = '0;
+    wq_col_start_slot = '0;
+    wq_col_write = 1'b0;
     rq_col_in_ref = 1'b0;
     wq_col_in_ref = 1'b0;
     rq_col_column = '0;
@@ -190,6 +199,8 @@ module mch_sched_column
       wq_col_bank |= {BANK_ID_W{wq_col_grant[i]}} & wq_bank_s2[i];
       rq_col_start |= {SLOTS{rq_col_grant[i]}} & rq_col_first[i];
       wq_col_start |= {SLOTS{wq_col_grant[i]}} & wq_col_first[i];
+      rq_col_start_slot |= {SLOT_IDX_W{rq_col_grant[i]}} & rq_col_slot[i];
+      wq_col_start_slot |= {SLOT_IDX_W{wq_col_grant[i]}} & wq_col_slot[i];
       rq_col_in_ref |= rq_col_grant[i] && rq_column_in_ref_i[i];
       wq_col_in_ref |= wq_col_grant[i] && wq_column_in_ref_i[i];
       wq_col_write |= wq_col_grant[i] && wq_column_write_i[i];
@@ -209,7 +220,7 @@ module mch_sched_column
   assign column_sched_bank_o    = col_from_wq ? wq_col_bank : rq_col_bank;
   assign column_sched_write_o   = col_from_wq && wq_col_write;
   assign column_sched_start_o   = col_from_wq ? wq_col_start : rq_col_start;
-  assign column_sched_slot_o    = first_slot(column_sched_start_o);
+  assign column_sched_slot_o    = col_from_wq ? wq_col_start_slot : rq_col_start_slot;
   assign column_sched_in_ref_o  = col_from_wq ? wq_col_in_ref : rq_col_in_ref;
   assign column_sched_column_o  = col_from_wq ? wq_col_column : rq_col_column;
 

@@ -6,7 +6,9 @@
 // serves, and the bank of the head (the entry that aged first) if the head is
 // here and a row conflict, for the page policy of the next stage. Each bank is
 // also registered one-hot, as a bank group and a bank within it, so that the
-// next stage reads per-bank flags without decoding the bank.
+// next stage reads per-bank flags without decoding the bank. The aged flags
+// of the page picks are registered once for each pick, masked to row misses,
+// closed banks and row conflicts.
 module mch_sched_lookup
   import mch_pkg::*;
 #(
@@ -22,6 +24,7 @@ module mch_sched_lookup
     input logic           [QUEUE_DEPTH-1:0] queue_lookup_ready_i,
     input logic           [QUEUE_DEPTH-1:0] queue_lookup_write_i,
     input logic           [QUEUE_DEPTH-1:0] queue_lookup_aged_i,
+    input logic           [QUEUE_DEPTH-1:0] sched_lookup_pick_aged_i,
     input logic           [QUEUE_DEPTH-1:0] sched_lookup_eligible_i,
     input logic           [QUEUE_DEPTH-1:0] sched_lookup_head_i,
     input mch_dram_addr_t [QUEUE_DEPTH-1:0] queue_lookup_dram_i,
@@ -40,6 +43,9 @@ module mch_sched_lookup
     output logic [QUEUE_DEPTH-1:0]                      lookup_sched_ready_o,
     output logic [QUEUE_DEPTH-1:0]                      lookup_sched_write_o,
     output logic [QUEUE_DEPTH-1:0]                      lookup_sched_aged_o,
+    output logic [QUEUE_DEPTH-1:0]                      lookup_sched_miss_aged_o,
+    output logic [QUEUE_DEPTH-1:0]                      lookup_sched_closed_aged_o,
+    output logic [QUEUE_DEPTH-1:0]                      lookup_sched_conflict_aged_o,
     output logic [QUEUE_DEPTH-1:0]                      lookup_sched_new_group_o,
     output logic [QUEUE_DEPTH-1:0][      BANK_ID_W-1:0] lookup_sched_bank_o,
     output logic [QUEUE_DEPTH-1:0][         GROUPS-1:0] lookup_sched_group_sel_o,
@@ -119,6 +125,9 @@ module mch_sched_lookup
       lookup_sched_ready_o          <= '0;
       lookup_sched_write_o          <= '0;
       lookup_sched_aged_o           <= '0;
+      lookup_sched_miss_aged_o      <= '0;
+      lookup_sched_closed_aged_o    <= '0;
+      lookup_sched_conflict_aged_o  <= '0;
       lookup_sched_new_group_o      <= '0;
       lookup_sched_bank_o           <= '0;
       lookup_sched_group_sel_o      <= '0;
@@ -140,6 +149,9 @@ module mch_sched_lookup
       lookup_sched_ready_o <= queue_lookup_ready_i;
       lookup_sched_write_o <= queue_lookup_write_i;
       lookup_sched_aged_o <= queue_lookup_aged_i;
+      lookup_sched_miss_aged_o <= sched_lookup_pick_aged_i & ~hit_s1;
+      lookup_sched_closed_aged_o <= sched_lookup_pick_aged_i & ~open_s1;
+      lookup_sched_conflict_aged_o <= sched_lookup_pick_aged_i & open_s1 & ~hit_s1;
       lookup_sched_new_group_o <= new_group_s1;
       lookup_sched_bank_o <= bank_s1;
       lookup_sched_group_sel_o <= group_sel_s1;

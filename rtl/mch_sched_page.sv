@@ -24,7 +24,9 @@ module mch_sched_page
     input logic [QUEUE_DEPTH-1:0]                rq_page_open_i,
     input logic [QUEUE_DEPTH-1:0]                rq_page_hit_i,
     input logic [QUEUE_DEPTH-1:0]                rq_page_aged_i,
-    input logic [QUEUE_DEPTH-1:0]                rq_page_pick_aged_i,
+    input logic [QUEUE_DEPTH-1:0]                rq_page_miss_aged_i,
+    input logic [QUEUE_DEPTH-1:0]                rq_page_closed_aged_i,
+    input logic [QUEUE_DEPTH-1:0]                rq_page_conflict_aged_i,
     input logic [QUEUE_DEPTH-1:0]                rq_page_head_i,
     input logic [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] rq_page_bank_i,
     input logic [QUEUE_DEPTH-1:0][    SLOTS-1:0] rq_page_act_slots_i,
@@ -36,6 +38,9 @@ module mch_sched_page
     input logic [QUEUE_DEPTH-1:0]                wq_page_open_i,
     input logic [QUEUE_DEPTH-1:0]                wq_page_hit_i,
     input logic [QUEUE_DEPTH-1:0]                wq_page_aged_i,
+    input logic [QUEUE_DEPTH-1:0]                wq_page_miss_aged_i,
+    input logic [QUEUE_DEPTH-1:0]                wq_page_closed_aged_i,
+    input logic [QUEUE_DEPTH-1:0]                wq_page_conflict_aged_i,
     input logic [QUEUE_DEPTH-1:0]                wq_page_head_i,
     input logic [QUEUE_DEPTH-1:0]                wq_page_write_i,
     input logic [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] wq_page_bank_i,
@@ -166,6 +171,9 @@ module mch_sched_page
   end
 
   // Picks
+  // Every pick has its own copy of the aged flags, masked to the entries it
+  // can take (a row miss, a closed bank or a row conflict), which splits the
+  // load of the age order over several registers.
   // An ACT goes before a PRE of the same class. When nearly every access
   // misses, the ACT rate bounds the bandwidth, and PREs fit into the cycles
   // that tRRD leaves free.
@@ -180,7 +188,7 @@ module mch_sched_page
       .N(QUEUE_DEPTH)
   ) u_rq_pick (
       .candidate_i  (rq_candidate),
-      .aged_i       (rq_page_pick_aged_i),
+      .aged_i       (rq_page_miss_aged_i),
       .preferred_i  (~rq_page_open_i),
       .older_i      (queue_page_rd_older_i),
       .grant_o      (rq_grant),
@@ -192,7 +200,7 @@ module mch_sched_page
       .N(QUEUE_DEPTH)
   ) u_wq_pick (
       .candidate_i  (wq_candidate),
-      .aged_i       (wq_page_aged_i),
+      .aged_i       (wq_page_miss_aged_i),
       .preferred_i  (~wq_page_open_i),
       .older_i      (queue_page_wr_older_i),
       .grant_o      (wq_grant),
@@ -220,7 +228,7 @@ module mch_sched_page
       .N(QUEUE_DEPTH)
   ) u_rq_act_pick (
       .candidate_i  (rq_candidate & ~rq_page_open_i),
-      .aged_i       (rq_page_pick_aged_i),
+      .aged_i       (rq_page_closed_aged_i),
       .preferred_i  ('1),
       .older_i      (queue_page_rd_older_i),
       .grant_o      (rq_act_grant),
@@ -232,7 +240,7 @@ module mch_sched_page
       .N(QUEUE_DEPTH)
   ) u_wq_act_pick (
       .candidate_i  (wq_candidate & ~wq_page_open_i),
-      .aged_i       (wq_page_aged_i),
+      .aged_i       (wq_page_closed_aged_i),
       .preferred_i  ('1),
       .older_i      (queue_page_wr_older_i),
       .grant_o      (wq_act_grant),
@@ -244,7 +252,7 @@ module mch_sched_page
       .N(QUEUE_DEPTH)
   ) u_rq_pre_pick (
       .candidate_i  (rq_candidate & rq_page_open_i),
-      .aged_i       (rq_page_pick_aged_i),
+      .aged_i       (rq_page_conflict_aged_i),
       .preferred_i  ('0),
       .older_i      (queue_page_rd_older_i),
       .grant_o      (rq_pre_grant),
@@ -256,7 +264,7 @@ module mch_sched_page
       .N(QUEUE_DEPTH)
   ) u_wq_pre_pick (
       .candidate_i  (wq_candidate & wq_page_open_i),
-      .aged_i       (wq_page_aged_i),
+      .aged_i       (wq_page_conflict_aged_i),
       .preferred_i  ('0),
       .older_i      (queue_page_wr_older_i),
       .grant_o      (wq_pre_grant),
@@ -413,18 +421,30 @@ module mch_sched_page
   // Only a PREAB or PRESB can meet the column command's bank, and is then
   // dropped: an ACT needs a closed bank, and a row conflict is closed only when
   // no hit to its bank waits or the bank is held for an aged conflict.
-  logic   other_place;
-  fit_t   other_fits;
-  slots_t other_fit;
-  logic   other_hits_col;
+  // Each place of the column command gets its slot found first, and the
+  // column's start, which comes late, only selects among them.
+  logic                                  other_place;
+  fit_t                                  other_fits;
+  logic [     SLOTS-1:0]                 other_fit_any;
+  logic [     SLOTS-1:0][SLOT_IDX_W-1:0] other_fit_slot;
+  logic                                  other_fits_some;
+  logic [SLOT_IDX_W-1:0]                 other_slot;
+  logic                                  other_hits_col;
 
   assign other_place = ref_place || page_place;
   assign other_fits  = ref_place ? fit_around(sched_page_ref_slots_i, 1'b0) : page_fit;
 
+  for (genvar c = 0; c < SLOTS; c++) begin : g_place
+    assign other_fit_any[c]  = |other_fits[c];
+    assign other_fit_slot[c] = first_slot(other_fits[c]);
+  end
+
   always_comb begin
-    other_fit = column_page_place_i ? '0 : other_fits[0];
+    other_fits_some = column_page_place_i ? 1'b0 : other_fit_any[0];
+    other_slot      = column_page_place_i ? '0 : other_fit_slot[0];
     for (int c = 0; c < SLOTS - 1; c++) begin
-      other_fit |= column_page_start_i[c] ? other_fits[c+1] : '0;
+      other_fits_some |= column_page_start_i[c] && other_fit_any[c+1];
+      other_slot |= column_page_start_i[c] ? other_fit_slot[c+1] : '0;
     end
   end
   assign other_hits_col = ref_place && sched_page_ref_close_i && column_page_place_i
@@ -434,9 +454,9 @@ module mch_sched_page
 
   always_comb begin
     main_cmd         = '0;
-    main_cmd.valid   = other_place && (|other_fit) && !other_hits_col;
+    main_cmd.valid   = other_place && other_fits_some && !other_hits_col;
     main_cmd.src     = SRC_NONE;
-    main_cmd.slot    = first_slot(other_fit);
+    main_cmd.slot    = other_slot;
     main_cmd.cmd.cmd = CMD_NOP;
     if (ref_place) begin
       main_cmd.cmd.cmd  = ref_cmd;

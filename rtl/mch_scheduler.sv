@@ -224,6 +224,12 @@ module mch_scheduler
       .order_sched_head_write_o(head_write_s1)
   );
 
+  // While a merge read is at the head, aged host reads lose their class so
+  // that ties between the queues go to the merge read.
+  logic [QUEUE_DEPTH-1:0] rq_pick_aged_s1;
+
+  assign rq_pick_aged_s1 = rq_aged_s1 & {QUEUE_DEPTH{!head_merge_s1}};
+
   // Stage 1: entries of the next cycle's mode
   // The next mode comes from stage 2 registers alone, so it is known early
   // in the cycle and the lookups can filter on it. Merge reads keep a write
@@ -250,6 +256,9 @@ module mch_scheduler
   logic   [QUEUE_DEPTH-1:0]                      rq_ready_s2;
   logic   [QUEUE_DEPTH-1:0]                      rq_unused_write_s2;
   logic   [QUEUE_DEPTH-1:0]                      rq_aged_s2;
+  logic   [QUEUE_DEPTH-1:0]                      rq_miss_aged_s2;
+  logic   [QUEUE_DEPTH-1:0]                      rq_closed_aged_s2;
+  logic   [QUEUE_DEPTH-1:0]                      rq_conflict_aged_s2;
   logic   [QUEUE_DEPTH-1:0]                      rq_new_group_s2;
   logic   [QUEUE_DEPTH-1:0][      BANK_ID_W-1:0] rq_bank_s2;
   logic   [QUEUE_DEPTH-1:0][         GROUPS-1:0] rq_group_sel_s2;
@@ -271,6 +280,9 @@ module mch_scheduler
   logic   [QUEUE_DEPTH-1:0]                      wq_ready_s2;
   logic   [QUEUE_DEPTH-1:0]                      wq_write_s2;
   logic   [QUEUE_DEPTH-1:0]                      wq_aged_s2;
+  logic   [QUEUE_DEPTH-1:0]                      wq_miss_aged_s2;
+  logic   [QUEUE_DEPTH-1:0]                      wq_closed_aged_s2;
+  logic   [QUEUE_DEPTH-1:0]                      wq_conflict_aged_s2;
   logic   [QUEUE_DEPTH-1:0]                      wq_new_group_s2;
   logic   [QUEUE_DEPTH-1:0][      BANK_ID_W-1:0] wq_bank_s2;
   logic   [QUEUE_DEPTH-1:0][         GROUPS-1:0] wq_group_sel_s2;
@@ -298,6 +310,7 @@ module mch_scheduler
       .queue_lookup_ready_i          (rq_ready_s1),
       .queue_lookup_write_i          ('0),
       .queue_lookup_aged_i           (rq_aged_s1),
+      .sched_lookup_pick_aged_i      (rq_pick_aged_s1),
       .queue_lookup_dram_i           (rq_dram_s1),
       .sched_lookup_eligible_i       (rq_eligible_s1),
       .sched_lookup_head_i           (rq_head_s1),
@@ -314,6 +327,9 @@ module mch_scheduler
       .lookup_sched_ready_o          (rq_ready_s2),
       .lookup_sched_write_o          (rq_unused_write_s2),
       .lookup_sched_aged_o           (rq_aged_s2),
+      .lookup_sched_miss_aged_o      (rq_miss_aged_s2),
+      .lookup_sched_closed_aged_o    (rq_closed_aged_s2),
+      .lookup_sched_conflict_aged_o  (rq_conflict_aged_s2),
       .lookup_sched_new_group_o      (rq_new_group_s2),
       .lookup_sched_bank_o           (rq_bank_s2),
       .lookup_sched_group_sel_o      (rq_group_sel_s2),
@@ -342,6 +358,7 @@ module mch_scheduler
       .queue_lookup_ready_i          (wq_ready_s1),
       .queue_lookup_write_i          (wq_write_s1),
       .queue_lookup_aged_i           (wq_aged_s1),
+      .sched_lookup_pick_aged_i      (wq_aged_s1),
       .queue_lookup_dram_i           (wq_dram_s1),
       .sched_lookup_eligible_i       (wq_eligible_s1),
       .sched_lookup_head_i           (wq_head_s1),
@@ -358,6 +375,9 @@ module mch_scheduler
       .lookup_sched_ready_o          (wq_ready_s2),
       .lookup_sched_write_o          (wq_write_s2),
       .lookup_sched_aged_o           (wq_aged_s2),
+      .lookup_sched_miss_aged_o      (wq_miss_aged_s2),
+      .lookup_sched_closed_aged_o    (wq_closed_aged_s2),
+      .lookup_sched_conflict_aged_o  (wq_conflict_aged_s2),
       .lookup_sched_new_group_o      (wq_new_group_s2),
       .lookup_sched_bank_o           (wq_bank_s2),
       .lookup_sched_group_sel_o      (wq_group_sel_s2),
@@ -458,7 +478,7 @@ module mch_scheduler
       faw_slots_s2    <= track_faw_slots;
       rd_count_s2     <= queue_sched_rd_count_i;
       wr_count_s2     <= queue_sched_wr_count_i;
-      rq_pick_aged_s2 <= rq_aged_s1 & {QUEUE_DEPTH{!head_merge_s1}};
+      rq_pick_aged_s2 <= rq_pick_aged_s1;
       head_read_s2    <= head_read_s1;
       head_write_s2   <= head_write_s1;
     end
@@ -600,9 +620,6 @@ module mch_scheduler
     );
   end
 
-  // While a merge read is at the head, aged host reads lose their class so
-  // that ties between the queues go to the merge read. The stage 2 register
-  // rq_pick_aged_s2 holds the aged flags with that applied.
 
   // Stage 2: column command
   logic                     col_place;
@@ -685,7 +702,9 @@ module mch_scheduler
       .rq_page_open_i             (rq_open_s2),
       .rq_page_hit_i              (rq_hit_s2),
       .rq_page_aged_i             (rq_aged_s2),
-      .rq_page_pick_aged_i        (rq_pick_aged_s2),
+      .rq_page_miss_aged_i        (rq_miss_aged_s2),
+      .rq_page_closed_aged_i      (rq_closed_aged_s2),
+      .rq_page_conflict_aged_i    (rq_conflict_aged_s2),
       .rq_page_head_i             (rq_head_s2),
       .rq_page_bank_i             (rq_bank_s2),
       .rq_page_act_slots_i        (rq_act_slots_s2),
@@ -697,6 +716,9 @@ module mch_scheduler
       .wq_page_open_i             (wq_open_s2),
       .wq_page_hit_i              (wq_hit_s2),
       .wq_page_aged_i             (wq_aged_s2),
+      .wq_page_miss_aged_i        (wq_miss_aged_s2),
+      .wq_page_closed_aged_i      (wq_closed_aged_s2),
+      .wq_page_conflict_aged_i    (wq_conflict_aged_s2),
       .wq_page_head_i             (wq_head_s2),
       .wq_page_write_i            (wq_write_s2),
       .wq_page_bank_i             (wq_bank_s2),
