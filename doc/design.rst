@@ -227,6 +227,21 @@ it keeps column commands away from that bank for the two cycles before the
 tracker shows the bank closed. The column spacing, the return slots and the
 bank group of the last column command follow only a RD or WR in lane 0.
 
+The select stage is the scheduler's longest loop, because each pick depends
+on the commands placed in the cycle before. We keep the work after the
+registers small. What the older of the two pairs in flight means for each
+entry (its bank taken, the column and ACT spacing left) is worked out a cycle
+ahead, while that pair is still the newest, against the stage 1 banks, and is
+registered with the lookups. The newest pair keeps its entries one-hot and its
+command kinds in flags beside it, so an entry only compares its bank. Each
+pick folds its classes into the age order, which is known early in the cycle,
+so only one oldest-of-set step follows the candidates. Per-bank flags are read
+through a one-hot bank group and bank registered for each entry. A hold from
+the PHY sequencer clears the valid bits of the stage 3 registers instead of
+every candidate, because it follows the raw alert input. The payload of a
+lane loads in every cycle that runs, so the fields of a lane whose valid bit
+is low carry no meaning. None of this moves a command by a cycle.
+
 A RD names a free return slot taken from ``rdp_sched_ret_free_i``. A slot shown
 free in cycle *t* may be named by an issue in cycle *t* + 1 or *t* + 2, and the
 scheduler names at most one per cycle and none twice.
