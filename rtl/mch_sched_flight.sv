@@ -210,18 +210,16 @@ module mch_sched_flight
   assign other = {other_q, sched_flight_other_i};
 
   // Banks, entries and return slots taken
-  // The scheduler registers the newest commands' kinds beside them, with
-  // their valid bits, so the entries' compares skip the decode.
-  function automatic logic near(logic [BANK_ID_W-1:0] entry_bank);
-    return (sched_flight_other_one_i
-            && (entry_bank == {sched_flight_other_i.cmd.bg, sched_flight_other_i.cmd.bank}))
-           || sched_flight_other_all_i || (sched_flight_other_index_i
-                                           && (entry_bank[BANK_W-1:0] == sched_flight_other_i.cmd.bank));
+  // Entries compare their bank with the newest pair directly, through the
+  // kind flags that the scheduler registers with it. The same compare against
+  // the stage 1 banks is registered, and gives the older pair's share in the
+  // next cycle without a decode in the select loop.
+  function automatic logic near(logic one, logic all, logic index, logic [BG_W-1:0] group,
+                                logic [BANK_W-1:0] bank, logic [BANK_ID_W-1:0] entry_bank);
+    return (one && (entry_bank == {group, bank})) || all
+           || (index && (entry_bank[BANK_W-1:0] == bank));
   endfunction
 
-  // Entries compare their bank with the newest pair directly. The same
-  // compare against the stage 1 banks is registered, and gives the older
-  // pair's share in the next cycle without a decode in the select loop.
   logic [NUM_BANKS-1:0] new_other_banks;
   logic [NUM_BANKS-1:0] new_col_banks;
   logic                 new_pre;
@@ -274,10 +272,24 @@ module mch_sched_flight
     logic wq_other_s1;
     logic wq_col_s1;
 
-    assign rq_other = near(sched_flight_rq_bank_i[i]);
+    assign rq_other = near(
+        sched_flight_other_one_i,
+        sched_flight_other_all_i,
+        sched_flight_other_index_i,
+        sched_flight_other_i.cmd.bg,
+        sched_flight_other_i.cmd.bank,
+        sched_flight_rq_bank_i[i]
+    );
     assign rq_col = sched_flight_col_i.valid
         && (sched_flight_rq_bank_i[i] == {sched_flight_col_i.cmd.bg, sched_flight_col_i.cmd.bank});
-    assign wq_other = near(sched_flight_wq_bank_i[i]);
+    assign wq_other = near(
+        sched_flight_other_one_i,
+        sched_flight_other_all_i,
+        sched_flight_other_index_i,
+        sched_flight_other_i.cmd.bg,
+        sched_flight_other_i.cmd.bank,
+        sched_flight_wq_bank_i[i]
+    );
     assign wq_col = sched_flight_col_i.valid
         && (sched_flight_wq_bank_i[i] == {sched_flight_col_i.cmd.bg, sched_flight_col_i.cmd.bank});
 

@@ -92,21 +92,23 @@ module mch_scheduler
     logic refresh;
   } other_kind_t;
 
-  col_kind_t                              col_kind_s3;
-  other_kind_t                            other_kind_s3;
+  col_kind_t                                col_kind_s3;
+  other_kind_t                              other_kind_s3;
+  logic        [QUEUE_DEPTH-1:0]            rq_picked_s3;
+  logic        [QUEUE_DEPTH-1:0]            wq_picked_s3;
 
-  logic        [NUM_BANKS-1:0]            track_open;
-  logic        [NUM_BANKS-1:0][ROW_W-1:0] track_row;
-  slots_t      [NUM_BANKS-1:0]            track_act_slots;
-  slots_t      [NUM_BANKS-1:0]            track_pre_slots;
-  slots_t      [NUM_BANKS-1:0]            track_col_slots;
-  slots_t      [   GROUPS-1:0]            track_rd_slots;
-  slots_t      [   GROUPS-1:0]            track_wr_slots;
-  slots_t      [   GROUPS-1:0]            track_act_group_slots;
-  slots_t      [          2:0]            track_faw_slots;
-  slots_t                                 track_refsb_slots;
-  slots_t                                 track_unused_mrw_slots;
-  slots_t                                 track_any_slots;
+  logic        [  NUM_BANKS-1:0]            track_open;
+  logic        [  NUM_BANKS-1:0][ROW_W-1:0] track_row;
+  slots_t      [  NUM_BANKS-1:0]            track_act_slots;
+  slots_t      [  NUM_BANKS-1:0]            track_pre_slots;
+  slots_t      [  NUM_BANKS-1:0]            track_col_slots;
+  slots_t      [     GROUPS-1:0]            track_rd_slots;
+  slots_t      [     GROUPS-1:0]            track_wr_slots;
+  slots_t      [     GROUPS-1:0]            track_act_group_slots;
+  slots_t      [            2:0]            track_faw_slots;
+  slots_t                                   track_refsb_slots;
+  slots_t                                   track_unused_mrw_slots;
+  slots_t                                   track_any_slots;
 
   mch_bank_tracker u_tracker (
       .clk                          (clk),
@@ -860,9 +862,6 @@ module mch_scheduler
   end
 
   // Entries of the column command, one-hot for the masks of the next cycle
-  logic [QUEUE_DEPTH-1:0] rq_picked_s3;
-  logic [QUEUE_DEPTH-1:0] wq_picked_s3;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rq_picked_s3 <= '0;
