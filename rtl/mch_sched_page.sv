@@ -171,12 +171,12 @@ module mch_sched_page
   end
 
   // Picks
-  // Every pick has its own copy of the aged flags, masked to the entries it
-  // can take (a row miss, a closed bank or a row conflict), which splits the
-  // load of the age order over several registers.
   // An ACT goes before a PRE of the same class. When nearly every access
   // misses, the ACT rate bounds the bandwidth, and PREs fit into the cycles
-  // that tRRD leaves free.
+  // that tRRD leaves free. Every pick has its own copy of the aged flags,
+  // masked to the entries it can take (a row miss, a closed bank or a row
+  // conflict), which spreads the load of the age orders over several
+  // registers.
   logic [QUEUE_DEPTH-1:0] rq_grant;
   logic                   rq_valid;
   logic [            1:0] rq_class;
