@@ -24,23 +24,30 @@ module mch_sched_page
     input logic [QUEUE_DEPTH-1:0]                rq_page_open_i,
     input logic [QUEUE_DEPTH-1:0]                rq_page_hit_i,
     input logic [QUEUE_DEPTH-1:0]                rq_page_aged_i,
-    input logic [QUEUE_DEPTH-1:0]                rq_page_pick_aged_i,
+    input logic [QUEUE_DEPTH-1:0]                rq_page_miss_aged_i,
+    input logic [QUEUE_DEPTH-1:0]                rq_page_closed_aged_i,
+    input logic [QUEUE_DEPTH-1:0]                rq_page_conflict_aged_i,
     input logic [QUEUE_DEPTH-1:0]                rq_page_head_i,
     input logic [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] rq_page_bank_i,
     input logic [QUEUE_DEPTH-1:0][    SLOTS-1:0] rq_page_act_slots_i,
     input logic [QUEUE_DEPTH-1:0][    SLOTS-1:0] rq_page_pre_slots_i,
     input logic [QUEUE_DEPTH-1:0]                rq_page_held_i,
+    input logic [QUEUE_DEPTH-1:0]                rq_page_in_ref_i,
     input logic [QUEUE_DEPTH-1:0]                wq_page_eligible_i,
     input logic [QUEUE_DEPTH-1:0]                wq_page_ready_i,
     input logic [QUEUE_DEPTH-1:0]                wq_page_open_i,
     input logic [QUEUE_DEPTH-1:0]                wq_page_hit_i,
     input logic [QUEUE_DEPTH-1:0]                wq_page_aged_i,
+    input logic [QUEUE_DEPTH-1:0]                wq_page_miss_aged_i,
+    input logic [QUEUE_DEPTH-1:0]                wq_page_closed_aged_i,
+    input logic [QUEUE_DEPTH-1:0]                wq_page_conflict_aged_i,
     input logic [QUEUE_DEPTH-1:0]                wq_page_head_i,
     input logic [QUEUE_DEPTH-1:0]                wq_page_write_i,
     input logic [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] wq_page_bank_i,
     input logic [QUEUE_DEPTH-1:0][    SLOTS-1:0] wq_page_act_slots_i,
     input logic [QUEUE_DEPTH-1:0][    SLOTS-1:0] wq_page_pre_slots_i,
     input logic [QUEUE_DEPTH-1:0]                wq_page_held_i,
+    input logic [QUEUE_DEPTH-1:0]                wq_page_in_ref_i,
 
     input logic [  NUM_BANKS-1:0]            flight_page_busy_any_i,
     input logic                              flight_page_refresh_i,
@@ -53,9 +60,11 @@ module mch_sched_page
     input logic [     GROUPS-1:0][SLOTS-1:0] flight_page_act_slots_i,
     input logic [      SLOTS-1:0]            flight_page_faw_slots_i,
 
-    input logic [NUM_BANKS-1:0] sched_page_hits_waiting_i,
-    input logic [NUM_BANKS-1:0] sched_page_aged_hits_waiting_i,
-    input logic [NUM_BANKS-1:0] sched_page_ref_banks_i,
+    input logic [QUEUE_DEPTH-1:0] rq_page_hits_waiting_i,
+    input logic [QUEUE_DEPTH-1:0] rq_page_aged_hits_waiting_i,
+    input logic [QUEUE_DEPTH-1:0] wq_page_hits_waiting_i,
+    input logic [QUEUE_DEPTH-1:0] wq_page_aged_hits_waiting_i,
+    input logic [  NUM_BANKS-1:0] sched_page_ref_banks_i,
 
     input mch_ref_req_t             sched_page_ref_i,
     input logic                     sched_page_ref_close_i,
@@ -65,7 +74,6 @@ module mch_sched_page
     input logic [SLOTS-1:0] column_page_start_i,
     input logic             column_page_in_ref_i,
 
-    output logic           page_sched_place_o,
     output mch_sched_cmd_t page_sched_cmd_o,
     output mch_sched_cmd_t page_sched_pre_o
 );
@@ -117,28 +125,28 @@ module mch_sched_page
 
   always_comb begin
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
-      logic [BANK_ID_W-1:0] rq_bank;
-      logic [BANK_ID_W-1:0] wq_bank;
+      logic [BG_W-1:0] rq_group;
+      logic [BG_W-1:0] wq_group;
       logic rq_act;
       logic rq_pre;
       logic wq_act;
       logic wq_pre;
-      rq_bank = rq_page_bank_i[i];
-      wq_bank = wq_page_bank_i[i];
+      rq_group = rq_page_bank_i[i][BANK_ID_W-1-:BG_W];
+      wq_group = wq_page_bank_i[i][BANK_ID_W-1-:BG_W];
 
       rq_act = !rq_page_open_i[i] && act_allowed && rq_page_act_slots_i[i][LAST_TWO_SLOT_START]
                && flight_page_rq_act_fits_i[i];
       rq_pre = rq_page_open_i[i] && !rq_page_hit_i[i] && rq_page_pre_slots_i[i][LAST_SLOT]
-               && (!sched_page_hits_waiting_i[rq_bank]
-                   || (rq_page_aged_i[i] && !sched_page_aged_hits_waiting_i[rq_bank])
+               && (!rq_page_hits_waiting_i[i]
+                   || (rq_page_aged_i[i] && !rq_page_aged_hits_waiting_i[i])
                    || rq_page_head_i[i]);
       rq_candidate[i] = sched_page_run_i && rq_page_eligible_i[i] && rq_page_ready_i[i]
                         && !flight_page_rq_picked_i[i] && !flight_page_rq_busy_i[i]
-                        && !rq_page_held_i[i] && !sched_page_ref_banks_i[rq_bank]
+                        && !rq_page_held_i[i] && !rq_page_in_ref_i[i]
                         && (rq_act || rq_pre);
       rq_fit[i] = fit_around(
         rq_page_open_i[i] ? rq_page_pre_slots_i[i] : rq_page_act_slots_i[i]
-          & flight_page_act_slots_i[rq_bank[BANK_ID_W-1-:BG_W]] & flight_page_faw_slots_i
+          & flight_page_act_slots_i[rq_group] & flight_page_faw_slots_i
           & TWO_SLOT_STARTS,
         !rq_page_open_i[i]
       );
@@ -146,16 +154,16 @@ module mch_sched_page
       wq_act = !wq_page_open_i[i] && act_allowed && wq_page_act_slots_i[i][LAST_TWO_SLOT_START]
                && flight_page_wq_act_fits_i[i];
       wq_pre = wq_page_open_i[i] && !wq_page_hit_i[i] && wq_page_pre_slots_i[i][LAST_SLOT]
-               && (!sched_page_hits_waiting_i[wq_bank]
-                   || (wq_page_aged_i[i] && !sched_page_aged_hits_waiting_i[wq_bank])
+               && (!wq_page_hits_waiting_i[i]
+                   || (wq_page_aged_i[i] && !wq_page_aged_hits_waiting_i[i])
                    || wq_page_head_i[i]);
       wq_candidate[i] = sched_page_run_i && wq_page_eligible_i[i] && wq_page_ready_i[i]
                         && !flight_page_wq_picked_i[i] && !flight_page_wq_busy_i[i]
-                        && !wq_page_held_i[i] && !sched_page_ref_banks_i[wq_bank]
+                        && !wq_page_held_i[i] && !wq_page_in_ref_i[i]
                         && (wq_act || wq_pre);
       wq_fit[i] = fit_around(
         wq_page_open_i[i] ? wq_page_pre_slots_i[i] : wq_page_act_slots_i[i]
-          & flight_page_act_slots_i[wq_bank[BANK_ID_W-1-:BG_W]] & flight_page_faw_slots_i
+          & flight_page_act_slots_i[wq_group] & flight_page_faw_slots_i
           & TWO_SLOT_STARTS,
         !wq_page_open_i[i]
       );
@@ -165,7 +173,10 @@ module mch_sched_page
   // Picks
   // An ACT goes before a PRE of the same class. When nearly every access
   // misses, the ACT rate bounds the bandwidth, and PREs fit into the cycles
-  // that tRRD leaves free.
+  // that tRRD leaves free. Every pick has its own copy of the aged flags,
+  // masked to the entries it can take (a row miss, a closed bank or a row
+  // conflict), which spreads the load of the age orders over several
+  // registers.
   logic [QUEUE_DEPTH-1:0] rq_grant;
   logic                   rq_valid;
   logic [            1:0] rq_class;
@@ -177,7 +188,7 @@ module mch_sched_page
       .N(QUEUE_DEPTH)
   ) u_rq_pick (
       .candidate_i  (rq_candidate),
-      .aged_i       (rq_page_pick_aged_i),
+      .aged_i       (rq_page_miss_aged_i),
       .preferred_i  (~rq_page_open_i),
       .older_i      (queue_page_rd_older_i),
       .grant_o      (rq_grant),
@@ -189,7 +200,7 @@ module mch_sched_page
       .N(QUEUE_DEPTH)
   ) u_wq_pick (
       .candidate_i  (wq_candidate),
-      .aged_i       (wq_page_aged_i),
+      .aged_i       (wq_page_miss_aged_i),
       .preferred_i  (~wq_page_open_i),
       .older_i      (queue_page_wr_older_i),
       .grant_o      (wq_grant),
@@ -217,7 +228,7 @@ module mch_sched_page
       .N(QUEUE_DEPTH)
   ) u_rq_act_pick (
       .candidate_i  (rq_candidate & ~rq_page_open_i),
-      .aged_i       (rq_page_pick_aged_i),
+      .aged_i       (rq_page_closed_aged_i),
       .preferred_i  ('1),
       .older_i      (queue_page_rd_older_i),
       .grant_o      (rq_act_grant),
@@ -229,7 +240,7 @@ module mch_sched_page
       .N(QUEUE_DEPTH)
   ) u_wq_act_pick (
       .candidate_i  (wq_candidate & ~wq_page_open_i),
-      .aged_i       (wq_page_aged_i),
+      .aged_i       (wq_page_closed_aged_i),
       .preferred_i  ('1),
       .older_i      (queue_page_wr_older_i),
       .grant_o      (wq_act_grant),
@@ -241,7 +252,7 @@ module mch_sched_page
       .N(QUEUE_DEPTH)
   ) u_rq_pre_pick (
       .candidate_i  (rq_candidate & rq_page_open_i),
-      .aged_i       (rq_page_pick_aged_i),
+      .aged_i       (rq_page_conflict_aged_i),
       .preferred_i  ('0),
       .older_i      (queue_page_rd_older_i),
       .grant_o      (rq_pre_grant),
@@ -253,7 +264,7 @@ module mch_sched_page
       .N(QUEUE_DEPTH)
   ) u_wq_pre_pick (
       .candidate_i  (wq_candidate & wq_page_open_i),
-      .aged_i       (wq_page_aged_i),
+      .aged_i       (wq_page_conflict_aged_i),
       .preferred_i  ('0),
       .older_i      (queue_page_wr_older_i),
       .grant_o      (wq_pre_grant),
@@ -410,18 +421,30 @@ module mch_sched_page
   // Only a PREAB or PRESB can meet the column command's bank, and is then
   // dropped: an ACT needs a closed bank, and a row conflict is closed only when
   // no hit to its bank waits or the bank is held for an aged conflict.
-  logic   other_place;
-  fit_t   other_fits;
-  slots_t other_fit;
-  logic   other_hits_col;
+  // Each place of the column command gets its slot found first, and the
+  // column's start, which comes late, only selects among them.
+  logic                                  other_place;
+  fit_t                                  other_fits;
+  logic [     SLOTS-1:0]                 other_fit_any;
+  logic [     SLOTS-1:0][SLOT_IDX_W-1:0] other_fit_slot;
+  logic                                  other_fits_some;
+  logic [SLOT_IDX_W-1:0]                 other_slot;
+  logic                                  other_hits_col;
 
   assign other_place = ref_place || page_place;
   assign other_fits  = ref_place ? fit_around(sched_page_ref_slots_i, 1'b0) : page_fit;
 
+  for (genvar c = 0; c < SLOTS; c++) begin : g_place
+    assign other_fit_any[c]  = |other_fits[c];
+    assign other_fit_slot[c] = first_slot(other_fits[c]);
+  end
+
   always_comb begin
-    other_fit = column_page_place_i ? '0 : other_fits[0];
+    other_fits_some = column_page_place_i ? 1'b0 : other_fit_any[0];
+    other_slot      = column_page_place_i ? '0 : other_fit_slot[0];
     for (int c = 0; c < SLOTS - 1; c++) begin
-      other_fit |= column_page_start_i[c] ? other_fits[c+1] : '0;
+      other_fits_some |= column_page_start_i[c] && other_fit_any[c+1];
+      other_slot |= column_page_start_i[c] ? other_fit_slot[c+1] : '0;
     end
   end
   assign other_hits_col = ref_place && sched_page_ref_close_i && column_page_place_i
@@ -431,9 +454,9 @@ module mch_sched_page
 
   always_comb begin
     main_cmd         = '0;
-    main_cmd.valid   = other_place && (|other_fit) && !other_hits_col;
+    main_cmd.valid   = other_place && other_fits_some && !other_hits_col;
     main_cmd.src     = SRC_NONE;
-    main_cmd.slot    = first_slot(other_fit);
+    main_cmd.slot    = other_slot;
     main_cmd.cmd.cmd = CMD_NOP;
     if (ref_place) begin
       main_cmd.cmd.cmd  = ref_cmd;
@@ -497,7 +520,5 @@ module mch_sched_page
     page_sched_pre_o.cmd.bank = pre_bank[BANK_W-1:0];
     page_sched_pre_o.src      = SRC_NONE;
   end
-
-  assign page_sched_place_o = other_place;
 
 endmodule

@@ -40,9 +40,23 @@ module mch_scheduler
     output mch_sched_cmd_t [1:0] sched_phy_cmd_o
 );
   localparam int GROUPS = 1 << BG_W;
+  localparam int BANKS_PER_GROUP = 1 << BANK_W;
   localparam int SLOTS = SLOTS_PER_CYCLE;
 
   typedef logic [SLOTS-1:0] slots_t;
+
+  function automatic logic bank_flag(logic [GROUPS-1:0] group_sel,
+                                     logic [BANKS_PER_GROUP-1:0] bank_sel,
+                                     logic [NUM_BANKS-1:0] flags);
+    logic flag;
+    flag = 1'b0;
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int b = 0; b < BANKS_PER_GROUP; b++) begin
+        flag |= group_sel[g] && bank_sel[b] && flags[g*BANKS_PER_GROUP+b];
+      end
+    end
+    return flag;
+  endfunction
 
   function automatic logic [NUM_BANKS-1:0] refresh_banks(logic valid, logic all_bank,
                                                          logic [BANK_W-1:0] bank);
@@ -60,21 +74,41 @@ module mch_scheduler
   assign sched_run = phy_sched_init_done_i && !phy_sched_hold_i;
 
   // Tracker
-  mch_sched_cmd_t                            col_s3;
-  mch_sched_cmd_t                            other_s3;
+  mch_sched_cmd_t col_s3;
+  mch_sched_cmd_t other_s3;
 
-  logic           [NUM_BANKS-1:0]            track_open;
-  logic           [NUM_BANKS-1:0][ROW_W-1:0] track_row;
-  slots_t         [NUM_BANKS-1:0]            track_act_slots;
-  slots_t         [NUM_BANKS-1:0]            track_pre_slots;
-  slots_t         [NUM_BANKS-1:0]            track_col_slots;
-  slots_t         [   GROUPS-1:0]            track_rd_slots;
-  slots_t         [   GROUPS-1:0]            track_wr_slots;
-  slots_t         [   GROUPS-1:0]            track_act_group_slots;
-  slots_t         [          2:0]            track_faw_slots;
-  slots_t                                    track_refsb_slots;
-  slots_t                                    track_unused_mrw_slots;
-  slots_t                                    track_any_slots;
+  // Kinds of the stage 3 commands, each flag valid only with its command
+  typedef struct packed {
+    logic read;
+    logic write;
+    logic pre;
+  } col_kind_t;
+
+  typedef struct packed {
+    logic one;
+    logic all;
+    logic index;
+    logic act;
+    logic refresh;
+  } other_kind_t;
+
+  col_kind_t                                col_kind_s3;
+  other_kind_t                              other_kind_s3;
+  logic        [QUEUE_DEPTH-1:0]            rq_picked_s3;
+  logic        [QUEUE_DEPTH-1:0]            wq_picked_s3;
+
+  logic        [  NUM_BANKS-1:0]            track_open;
+  logic        [  NUM_BANKS-1:0][ROW_W-1:0] track_row;
+  slots_t      [  NUM_BANKS-1:0]            track_act_slots;
+  slots_t      [  NUM_BANKS-1:0]            track_pre_slots;
+  slots_t      [  NUM_BANKS-1:0]            track_col_slots;
+  slots_t      [     GROUPS-1:0]            track_rd_slots;
+  slots_t      [     GROUPS-1:0]            track_wr_slots;
+  slots_t      [     GROUPS-1:0]            track_act_group_slots;
+  slots_t      [            2:0]            track_faw_slots;
+  slots_t                                   track_refsb_slots;
+  slots_t                                   track_unused_mrw_slots;
+  slots_t                                   track_any_slots;
 
   mch_bank_tracker u_tracker (
       .clk                          (clk),
@@ -192,6 +226,12 @@ module mch_scheduler
       .order_sched_head_write_o(head_write_s1)
   );
 
+  // While a merge read is at the head, aged host reads lose their class so
+  // that ties between the queues go to the merge read.
+  logic [QUEUE_DEPTH-1:0] rq_pick_aged_s1;
+
+  assign rq_pick_aged_s1 = rq_aged_s1 & {QUEUE_DEPTH{!head_merge_s1}};
+
   // Stage 1: entries of the next cycle's mode
   // The next mode comes from stage 2 registers alone, so it is known early
   // in the cycle and the lookups can filter on it. Merge reads keep a write
@@ -213,45 +253,55 @@ module mch_scheduler
                                         : ~wq_write_s1;
 
   // Stage 1: lookups
-  logic   [       BG_W-1:0]                last_group_q;
+  logic   [       BG_W-1:0]                      last_group_q;
 
-  logic   [QUEUE_DEPTH-1:0]                rq_ready_s2;
-  logic   [QUEUE_DEPTH-1:0]                rq_unused_write_s2;
-  logic   [QUEUE_DEPTH-1:0]                rq_aged_s2;
-  logic   [QUEUE_DEPTH-1:0]                rq_new_group_s2;
-  logic   [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] rq_bank_s2;
-  logic   [QUEUE_DEPTH-1:0]                rq_open_s2;
-  logic   [QUEUE_DEPTH-1:0]                rq_hit_s2;
-  slots_t [QUEUE_DEPTH-1:0]                rq_col_slots_s2;
-  slots_t [QUEUE_DEPTH-1:0]                rq_act_slots_s2;
-  slots_t [QUEUE_DEPTH-1:0]                rq_pre_slots_s2;
-  logic   [QUEUE_DEPTH-1:0]                rq_eligible_s2;
-  logic   [QUEUE_DEPTH-1:0]                rq_head_s2;
-  logic   [  NUM_BANKS-1:0]                rq_hits_s2;
-  logic   [  NUM_BANKS-1:0]                rq_aged_hits_s2;
-  logic   [  NUM_BANKS-1:0]                rq_aged_conflicts_s2;
-  logic   [  NUM_BANKS-1:0]                rq_head_conflict_s2;
-  logic                                    rq_any_ready_s2;
-  logic                                    rq_unused_write_ready_s2;
+  logic   [QUEUE_DEPTH-1:0]                      rq_ready_s2;
+  logic   [QUEUE_DEPTH-1:0]                      rq_unused_write_s2;
+  logic   [QUEUE_DEPTH-1:0]                      rq_aged_s2;
+  logic   [QUEUE_DEPTH-1:0]                      rq_miss_aged_s2;
+  logic   [QUEUE_DEPTH-1:0]                      rq_closed_aged_s2;
+  logic   [QUEUE_DEPTH-1:0]                      rq_conflict_aged_s2;
+  logic   [QUEUE_DEPTH-1:0]                      rq_new_group_s2;
+  logic   [QUEUE_DEPTH-1:0][      BANK_ID_W-1:0] rq_bank_s2;
+  logic   [QUEUE_DEPTH-1:0][         GROUPS-1:0] rq_group_sel_s2;
+  logic   [QUEUE_DEPTH-1:0][BANKS_PER_GROUP-1:0] rq_bank_sel_s2;
+  logic   [QUEUE_DEPTH-1:0]                      rq_open_s2;
+  logic   [QUEUE_DEPTH-1:0]                      rq_hit_s2;
+  slots_t [QUEUE_DEPTH-1:0]                      rq_col_slots_s2;
+  slots_t [QUEUE_DEPTH-1:0]                      rq_act_slots_s2;
+  slots_t [QUEUE_DEPTH-1:0]                      rq_pre_slots_s2;
+  logic   [QUEUE_DEPTH-1:0]                      rq_eligible_s2;
+  logic   [QUEUE_DEPTH-1:0]                      rq_head_s2;
+  logic   [  NUM_BANKS-1:0]                      rq_hits_s2;
+  logic   [  NUM_BANKS-1:0]                      rq_aged_hits_s2;
+  logic   [  NUM_BANKS-1:0]                      rq_aged_conflicts_s2;
+  logic   [  NUM_BANKS-1:0]                      rq_head_conflict_s2;
+  logic                                          rq_any_ready_s2;
+  logic                                          rq_unused_write_ready_s2;
 
-  logic   [QUEUE_DEPTH-1:0]                wq_ready_s2;
-  logic   [QUEUE_DEPTH-1:0]                wq_write_s2;
-  logic   [QUEUE_DEPTH-1:0]                wq_aged_s2;
-  logic   [QUEUE_DEPTH-1:0]                wq_new_group_s2;
-  logic   [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] wq_bank_s2;
-  logic   [QUEUE_DEPTH-1:0]                wq_open_s2;
-  logic   [QUEUE_DEPTH-1:0]                wq_hit_s2;
-  slots_t [QUEUE_DEPTH-1:0]                wq_col_slots_s2;
-  slots_t [QUEUE_DEPTH-1:0]                wq_act_slots_s2;
-  slots_t [QUEUE_DEPTH-1:0]                wq_pre_slots_s2;
-  logic   [QUEUE_DEPTH-1:0]                wq_eligible_s2;
-  logic   [QUEUE_DEPTH-1:0]                wq_head_s2;
-  logic   [  NUM_BANKS-1:0]                wq_hits_s2;
-  logic   [  NUM_BANKS-1:0]                wq_aged_hits_s2;
-  logic   [  NUM_BANKS-1:0]                wq_aged_conflicts_s2;
-  logic   [  NUM_BANKS-1:0]                wq_head_conflict_s2;
-  logic                                    mrd_any_ready_s2;
-  logic                                    wr_any_ready_s2;
+  logic   [QUEUE_DEPTH-1:0]                      wq_ready_s2;
+  logic   [QUEUE_DEPTH-1:0]                      wq_write_s2;
+  logic   [QUEUE_DEPTH-1:0]                      wq_aged_s2;
+  logic   [QUEUE_DEPTH-1:0]                      wq_miss_aged_s2;
+  logic   [QUEUE_DEPTH-1:0]                      wq_closed_aged_s2;
+  logic   [QUEUE_DEPTH-1:0]                      wq_conflict_aged_s2;
+  logic   [QUEUE_DEPTH-1:0]                      wq_new_group_s2;
+  logic   [QUEUE_DEPTH-1:0][      BANK_ID_W-1:0] wq_bank_s2;
+  logic   [QUEUE_DEPTH-1:0][         GROUPS-1:0] wq_group_sel_s2;
+  logic   [QUEUE_DEPTH-1:0][BANKS_PER_GROUP-1:0] wq_bank_sel_s2;
+  logic   [QUEUE_DEPTH-1:0]                      wq_open_s2;
+  logic   [QUEUE_DEPTH-1:0]                      wq_hit_s2;
+  slots_t [QUEUE_DEPTH-1:0]                      wq_col_slots_s2;
+  slots_t [QUEUE_DEPTH-1:0]                      wq_act_slots_s2;
+  slots_t [QUEUE_DEPTH-1:0]                      wq_pre_slots_s2;
+  logic   [QUEUE_DEPTH-1:0]                      wq_eligible_s2;
+  logic   [QUEUE_DEPTH-1:0]                      wq_head_s2;
+  logic   [  NUM_BANKS-1:0]                      wq_hits_s2;
+  logic   [  NUM_BANKS-1:0]                      wq_aged_hits_s2;
+  logic   [  NUM_BANKS-1:0]                      wq_aged_conflicts_s2;
+  logic   [  NUM_BANKS-1:0]                      wq_head_conflict_s2;
+  logic                                          mrd_any_ready_s2;
+  logic                                          wr_any_ready_s2;
 
   mch_sched_lookup #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
@@ -262,6 +312,7 @@ module mch_scheduler
       .queue_lookup_ready_i          (rq_ready_s1),
       .queue_lookup_write_i          ('0),
       .queue_lookup_aged_i           (rq_aged_s1),
+      .sched_lookup_pick_aged_i      (rq_pick_aged_s1),
       .queue_lookup_dram_i           (rq_dram_s1),
       .sched_lookup_eligible_i       (rq_eligible_s1),
       .sched_lookup_head_i           (rq_head_s1),
@@ -278,8 +329,13 @@ module mch_scheduler
       .lookup_sched_ready_o          (rq_ready_s2),
       .lookup_sched_write_o          (rq_unused_write_s2),
       .lookup_sched_aged_o           (rq_aged_s2),
+      .lookup_sched_miss_aged_o      (rq_miss_aged_s2),
+      .lookup_sched_closed_aged_o    (rq_closed_aged_s2),
+      .lookup_sched_conflict_aged_o  (rq_conflict_aged_s2),
       .lookup_sched_new_group_o      (rq_new_group_s2),
       .lookup_sched_bank_o           (rq_bank_s2),
+      .lookup_sched_group_sel_o      (rq_group_sel_s2),
+      .lookup_sched_bank_sel_o       (rq_bank_sel_s2),
       .lookup_sched_open_o           (rq_open_s2),
       .lookup_sched_hit_o            (rq_hit_s2),
       .lookup_sched_col_slots_o      (rq_col_slots_s2),
@@ -304,6 +360,7 @@ module mch_scheduler
       .queue_lookup_ready_i          (wq_ready_s1),
       .queue_lookup_write_i          (wq_write_s1),
       .queue_lookup_aged_i           (wq_aged_s1),
+      .sched_lookup_pick_aged_i      (wq_aged_s1),
       .queue_lookup_dram_i           (wq_dram_s1),
       .sched_lookup_eligible_i       (wq_eligible_s1),
       .sched_lookup_head_i           (wq_head_s1),
@@ -320,8 +377,13 @@ module mch_scheduler
       .lookup_sched_ready_o          (wq_ready_s2),
       .lookup_sched_write_o          (wq_write_s2),
       .lookup_sched_aged_o           (wq_aged_s2),
+      .lookup_sched_miss_aged_o      (wq_miss_aged_s2),
+      .lookup_sched_closed_aged_o    (wq_closed_aged_s2),
+      .lookup_sched_conflict_aged_o  (wq_conflict_aged_s2),
       .lookup_sched_new_group_o      (wq_new_group_s2),
       .lookup_sched_bank_o           (wq_bank_s2),
+      .lookup_sched_group_sel_o      (wq_group_sel_s2),
+      .lookup_sched_bank_sel_o       (wq_bank_sel_s2),
       .lookup_sched_open_o           (wq_open_s2),
       .lookup_sched_hit_o            (wq_hit_s2),
       .lookup_sched_col_slots_o      (wq_col_slots_s2),
@@ -350,6 +412,19 @@ module mch_scheduler
   );
   assign ref_close_s1 = |(ref_banks_s1 & track_open);
 
+  // Each entry's bank against the refresh, registered for the selects
+  logic [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] rq_bank_s1;
+  logic [QUEUE_DEPTH-1:0][BANK_ID_W-1:0] wq_bank_s1;
+  logic [QUEUE_DEPTH-1:0]                rq_in_ref_s1;
+  logic [QUEUE_DEPTH-1:0]                wq_in_ref_s1;
+
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_entry_bank
+    assign rq_bank_s1[i]   = {rq_dram_s1[i].bg, rq_dram_s1[i].bank};
+    assign wq_bank_s1[i]   = {wq_dram_s1[i].bg, wq_dram_s1[i].bank};
+    assign rq_in_ref_s1[i] = ref_banks_s1[rq_bank_s1[i]];
+    assign wq_in_ref_s1[i] = ref_banks_s1[wq_bank_s1[i]];
+  end
+
   always_comb begin
     ref_close_slots_s1   = track_any_slots;
     ref_refresh_slots_s1 = track_any_slots & (ref_sched_req_i.all_bank ? '1 : track_refsb_slots);
@@ -360,16 +435,18 @@ module mch_scheduler
   end
 
   // Stage 2 registers of our own
-  mch_ref_req_t                 ref_s2;
-  logic                         ref_close_s2;
-  slots_t                       ref_slots_s2;
-  logic         [RET_SLOTS-1:0] ret_free_s2;
-  slots_t       [          2:0] faw_slots_s2;
-  logic         [     QIDX_W:0] rd_count_s2;
-  logic         [     QIDX_W:0] wr_count_s2;
-  logic                         head_merge_s2;
-  logic                         head_read_s2;
-  logic                         head_write_s2;
+  mch_ref_req_t                   ref_s2;
+  logic                           ref_close_s2;
+  slots_t                         ref_slots_s2;
+  logic         [  RET_SLOTS-1:0] ret_free_s2;
+  slots_t       [            2:0] faw_slots_s2;
+  logic         [       QIDX_W:0] rd_count_s2;
+  logic         [       QIDX_W:0] wr_count_s2;
+  logic         [QUEUE_DEPTH-1:0] rq_in_ref_s2;
+  logic         [QUEUE_DEPTH-1:0] wq_in_ref_s2;
+  logic         [QUEUE_DEPTH-1:0] rq_pick_aged_s2;
+  logic                           head_read_s2;
+  logic                           head_write_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -381,27 +458,31 @@ module mch_scheduler
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_s2        <= '0;
-      ref_close_s2  <= 1'b0;
-      ref_slots_s2  <= '0;
-      ret_free_s2   <= '0;
-      faw_slots_s2  <= '0;
-      rd_count_s2   <= '0;
-      wr_count_s2   <= '0;
-      head_merge_s2 <= 1'b0;
-      head_read_s2  <= 1'b0;
-      head_write_s2 <= 1'b0;
+      ref_s2          <= '0;
+      rq_in_ref_s2    <= '0;
+      wq_in_ref_s2    <= '0;
+      ref_close_s2    <= 1'b0;
+      ref_slots_s2    <= '0;
+      ret_free_s2     <= '0;
+      faw_slots_s2    <= '0;
+      rd_count_s2     <= '0;
+      wr_count_s2     <= '0;
+      rq_pick_aged_s2 <= '0;
+      head_read_s2    <= 1'b0;
+      head_write_s2   <= 1'b0;
     end else if (sched_run) begin
-      ref_s2        <= ref_sched_req_i;
-      ref_close_s2  <= ref_close_s1;
-      ref_slots_s2  <= ref_close_s1 ? ref_close_slots_s1 : ref_refresh_slots_s1;
-      ret_free_s2   <= rdp_sched_ret_free_i;
-      faw_slots_s2  <= track_faw_slots;
-      rd_count_s2   <= queue_sched_rd_count_i;
-      wr_count_s2   <= queue_sched_wr_count_i;
-      head_merge_s2 <= head_merge_s1;
-      head_read_s2  <= head_read_s1;
-      head_write_s2 <= head_write_s1;
+      ref_s2          <= ref_sched_req_i;
+      rq_in_ref_s2    <= rq_in_ref_s1;
+      wq_in_ref_s2    <= wq_in_ref_s1;
+      ref_close_s2    <= ref_close_s1;
+      ref_slots_s2    <= ref_close_s1 ? ref_close_slots_s1 : ref_refresh_slots_s1;
+      ret_free_s2     <= rdp_sched_ret_free_i;
+      faw_slots_s2    <= track_faw_slots;
+      rd_count_s2     <= queue_sched_rd_count_i;
+      wr_count_s2     <= queue_sched_wr_count_i;
+      rq_pick_aged_s2 <= rq_pick_aged_s1;
+      head_read_s2    <= head_read_s1;
+      head_write_s2   <= head_write_s1;
     end
   end
 
@@ -431,32 +512,46 @@ module mch_scheduler
   mch_sched_flight #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_flight (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .regs_flight_timing_i       (regs_sched_timing_i),
-      .sched_flight_col_i         (col_s3),
-      .sched_flight_other_i       (other_s3),
-      .sched_flight_faw_slots_i   (faw_slots_s2),
-      .sched_flight_rq_bank_i     (rq_bank_s2),
-      .sched_flight_wq_bank_i     (wq_bank_s2),
-      .sched_flight_wq_write_i    (wq_write_s2),
-      .flight_sched_busy_any_o    (busy_any),
-      .flight_sched_rq_col_busy_o (rq_col_busy),
-      .flight_sched_rq_page_busy_o(rq_page_busy),
-      .flight_sched_wq_col_busy_o (wq_col_busy),
-      .flight_sched_wq_page_busy_o(wq_page_busy),
-      .flight_sched_refresh_o     (refresh_in_flight),
-      .flight_sched_rq_picked_o   (rq_picked),
-      .flight_sched_wq_picked_o   (wq_picked),
-      .flight_sched_ret_named_o   (ret_named),
-      .flight_sched_rq_col_fits_o (rq_col_fits),
-      .flight_sched_wq_col_fits_o (wq_col_fits),
-      .flight_sched_rq_act_fits_o (rq_act_fits),
-      .flight_sched_wq_act_fits_o (wq_act_fits),
-      .flight_sched_rd_slots_o    (rd_bypass),
-      .flight_sched_wr_slots_o    (wr_bypass),
-      .flight_sched_act_slots_o   (act_bypass),
-      .flight_sched_faw_slots_o   (faw_slots)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .regs_flight_timing_i        (regs_sched_timing_i),
+      .sched_flight_enable_i       (sched_run),
+      .sched_flight_col_i          (col_s3),
+      .sched_flight_other_i        (other_s3),
+      .sched_flight_col_read_i     (col_kind_s3.read),
+      .sched_flight_col_write_i    (col_kind_s3.write),
+      .sched_flight_col_pre_i      (col_kind_s3.pre),
+      .sched_flight_other_one_i    (other_kind_s3.one),
+      .sched_flight_other_all_i    (other_kind_s3.all),
+      .sched_flight_other_index_i  (other_kind_s3.index),
+      .sched_flight_other_act_i    (other_kind_s3.act),
+      .sched_flight_other_refresh_i(other_kind_s3.refresh),
+      .sched_flight_rq_picked_i    (rq_picked_s3),
+      .sched_flight_wq_picked_i    (wq_picked_s3),
+      .sched_flight_faw_slots_i    (faw_slots_s2),
+      .sched_flight_rq_bank_s1_i   (rq_bank_s1),
+      .sched_flight_wq_bank_s1_i   (wq_bank_s1),
+      .sched_flight_wq_write_s1_i  (wq_write_s1),
+      .sched_flight_rq_bank_i      (rq_bank_s2),
+      .sched_flight_wq_bank_i      (wq_bank_s2),
+      .sched_flight_wq_write_i     (wq_write_s2),
+      .flight_sched_busy_any_o     (busy_any),
+      .flight_sched_rq_col_busy_o  (rq_col_busy),
+      .flight_sched_rq_page_busy_o (rq_page_busy),
+      .flight_sched_wq_col_busy_o  (wq_col_busy),
+      .flight_sched_wq_page_busy_o (wq_page_busy),
+      .flight_sched_refresh_o      (refresh_in_flight),
+      .flight_sched_rq_picked_o    (rq_picked),
+      .flight_sched_wq_picked_o    (wq_picked),
+      .flight_sched_ret_named_o    (ret_named),
+      .flight_sched_rq_col_fits_o  (rq_col_fits),
+      .flight_sched_wq_col_fits_o  (wq_col_fits),
+      .flight_sched_rq_act_fits_o  (rq_act_fits),
+      .flight_sched_wq_act_fits_o  (wq_act_fits),
+      .flight_sched_rd_slots_o     (rd_bypass),
+      .flight_sched_wr_slots_o     (wr_bypass),
+      .flight_sched_act_slots_o    (act_bypass),
+      .flight_sched_faw_slots_o    (faw_slots)
   );
 
   // Stage 2: return slot
@@ -477,13 +572,15 @@ module mch_scheduler
   end
 
   // Stage 2: bank policy
-  logic [NUM_BANKS-1:0] ref_banks;
-  logic [NUM_BANKS-1:0] hits_waiting;
-  logic [NUM_BANKS-1:0] aged_hits_waiting;
-  logic [NUM_BANKS-1:0] aged_conflicts;
-  logic [NUM_BANKS-1:0] aged_closing;
-  logic [NUM_BANKS-1:0] head_closing;
-  logic [NUM_BANKS-1:0] col_blocked;
+  logic [  NUM_BANKS-1:0] ref_banks;
+  logic [  NUM_BANKS-1:0] hits_waiting;
+  logic [  NUM_BANKS-1:0] aged_hits_waiting;
+  logic [  NUM_BANKS-1:0] aged_conflicts;
+  logic [  NUM_BANKS-1:0] aged_closing;
+  logic [  NUM_BANKS-1:0] head_closing;
+  logic [  NUM_BANKS-1:0] closing;
+  logic [QUEUE_DEPTH-1:0] rq_col_blocked;
+  logic [QUEUE_DEPTH-1:0] wq_col_blocked;
 
   assign ref_banks = refresh_banks(ref_s2.valid, ref_s2.all_bank, ref_s2.bank);
   assign hits_waiting = rq_hits_s2 | wq_hits_s2;
@@ -500,29 +597,49 @@ module mch_scheduler
   // A forced refresh and an aged conflict both stop column commands to the
   // banks they must close. Each RD restarts tRTP, so a stream of row hits
   // would otherwise hold the PRE off for good.
-  assign col_blocked = (ref_s2.force_now ? ref_banks : '0) | aged_closing | head_closing;
+  assign closing = aged_closing | head_closing;
 
-  // While a merge read is at the head, aged host reads lose their class so
-  // that ties between the queues go to the merge read.
-  logic [QUEUE_DEPTH-1:0] rq_pick_aged;
+  // Per entry, read through the one-hot bank of the lookup
+  logic [QUEUE_DEPTH-1:0] rq_hits_waiting;
+  logic [QUEUE_DEPTH-1:0] rq_aged_hits_waiting;
+  logic [QUEUE_DEPTH-1:0] wq_hits_waiting;
+  logic [QUEUE_DEPTH-1:0] wq_aged_hits_waiting;
 
-  assign rq_pick_aged = rq_aged_s2 & {QUEUE_DEPTH{!head_merge_s2}};
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_bank_flags
+    assign rq_col_blocked[i] = (ref_s2.force_now && rq_in_ref_s2[i]) || bank_flag(
+        rq_group_sel_s2[i], rq_bank_sel_s2[i], closing
+    );
+    assign wq_col_blocked[i] = (ref_s2.force_now && wq_in_ref_s2[i]) || bank_flag(
+        wq_group_sel_s2[i], wq_bank_sel_s2[i], closing
+    );
+    assign rq_hits_waiting[i] = bank_flag(rq_group_sel_s2[i], rq_bank_sel_s2[i], hits_waiting);
+    assign wq_hits_waiting[i] = bank_flag(wq_group_sel_s2[i], wq_bank_sel_s2[i], hits_waiting);
+    assign rq_aged_hits_waiting[i] = bank_flag(
+        rq_group_sel_s2[i], rq_bank_sel_s2[i], aged_hits_waiting
+    );
+    assign wq_aged_hits_waiting[i] = bank_flag(
+        wq_group_sel_s2[i], wq_bank_sel_s2[i], aged_hits_waiting
+    );
+  end
+
 
   // Stage 2: column command
-  logic                    col_place;
-  logic                    col_from_wq;
-  logic   [    QIDX_W-1:0] col_index;
-  logic   [ BANK_ID_W-1:0] col_bank;
-  logic                    col_write;
-  slots_t                  col_start;
-  logic   [SLOT_IDX_W-1:0] col_slot;
-  logic                    col_in_ref;
-  logic   [     COL_W-1:0] col_column;
+  logic                     col_place;
+  logic   [QUEUE_DEPTH-1:0] rq_col_grant;
+  logic   [QUEUE_DEPTH-1:0] wq_col_grant;
+  logic                     col_from_wq;
+  logic   [     QIDX_W-1:0] col_index;
+  logic   [  BANK_ID_W-1:0] col_bank;
+  logic                     col_write;
+  slots_t                   col_start;
+  logic   [ SLOT_IDX_W-1:0] col_slot;
+  logic                     col_in_ref;
+  logic   [      COL_W-1:0] col_column;
 
   mch_sched_column #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_column (
-      .sched_column_run_i          (place_s2),
+      .sched_column_run_i          (run_s2),
       .sched_column_ret_available_i(ret_available),
       .queue_column_rd_cand_i      (queue_sched_rd_cand_i),
       .queue_column_wr_cand_i      (queue_sched_wr_cand_i),
@@ -532,7 +649,7 @@ module mch_scheduler
       .rq_column_eligible_i        (rq_eligible_s2),
       .rq_column_ready_i           (rq_ready_s2),
       .rq_column_hit_i             (rq_hit_s2),
-      .rq_column_aged_i            (rq_pick_aged),
+      .rq_column_aged_i            (rq_pick_aged_s2),
       .rq_column_new_group_i       (rq_new_group_s2),
       .rq_column_bank_i            (rq_bank_s2),
       .rq_column_slots_i           (rq_col_slots_s2),
@@ -552,9 +669,13 @@ module mch_scheduler
       .flight_column_wq_fits_i     (wq_col_fits),
       .flight_column_rd_slots_i    (rd_bypass),
       .flight_column_wr_slots_i    (wr_bypass),
-      .sched_column_blocked_i      (col_blocked),
-      .sched_column_ref_banks_i    (ref_banks),
+      .rq_column_blocked_i         (rq_col_blocked),
+      .rq_column_in_ref_i          (rq_in_ref_s2),
+      .wq_column_blocked_i         (wq_col_blocked),
+      .wq_column_in_ref_i          (wq_in_ref_s2),
       .column_sched_place_o        (col_place),
+      .column_sched_rq_grant_o     (rq_col_grant),
+      .column_sched_wq_grant_o     (wq_col_grant),
       .column_sched_from_wq_o      (col_from_wq),
       .column_sched_index_o        (col_index),
       .column_sched_bank_o         (col_bank),
@@ -568,61 +689,68 @@ module mch_scheduler
   // Stage 2: refresh or ACT or PRE
   mch_sched_cmd_t other_next;
   mch_sched_cmd_t pair_pre;
-  logic           other_place;
 
   mch_sched_page #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_page (
-      .sched_page_run_i              (place_s2),
-      .queue_page_rd_cand_i          (queue_sched_rd_cand_i),
-      .queue_page_wr_cand_i          (queue_sched_wr_cand_i),
-      .queue_page_mrd_cand_i         (queue_sched_mrd_cand_i),
-      .queue_page_rd_older_i         (queue_sched_rd_older_i),
-      .queue_page_wr_older_i         (queue_sched_wr_older_i),
-      .rq_page_eligible_i            (rq_eligible_s2),
-      .rq_page_ready_i               (rq_ready_s2),
-      .rq_page_open_i                (rq_open_s2),
-      .rq_page_hit_i                 (rq_hit_s2),
-      .rq_page_aged_i                (rq_aged_s2),
-      .rq_page_pick_aged_i           (rq_pick_aged),
-      .rq_page_head_i                (rq_head_s2),
-      .rq_page_bank_i                (rq_bank_s2),
-      .rq_page_act_slots_i           (rq_act_slots_s2),
-      .rq_page_pre_slots_i           (rq_pre_slots_s2),
-      .rq_page_held_i                (rq_held_s2),
-      .wq_page_eligible_i            (wq_eligible_s2),
-      .wq_page_ready_i               (wq_ready_s2),
-      .wq_page_open_i                (wq_open_s2),
-      .wq_page_hit_i                 (wq_hit_s2),
-      .wq_page_aged_i                (wq_aged_s2),
-      .wq_page_head_i                (wq_head_s2),
-      .wq_page_write_i               (wq_write_s2),
-      .wq_page_bank_i                (wq_bank_s2),
-      .wq_page_act_slots_i           (wq_act_slots_s2),
-      .wq_page_pre_slots_i           (wq_pre_slots_s2),
-      .wq_page_held_i                (wq_held_s2),
-      .flight_page_busy_any_i        (busy_any),
-      .flight_page_refresh_i         (refresh_in_flight),
-      .flight_page_rq_picked_i       (rq_picked),
-      .flight_page_wq_picked_i       (wq_picked),
-      .flight_page_rq_busy_i         (rq_page_busy),
-      .flight_page_wq_busy_i         (wq_page_busy),
-      .flight_page_rq_act_fits_i     (rq_act_fits),
-      .flight_page_wq_act_fits_i     (wq_act_fits),
-      .flight_page_act_slots_i       (act_bypass),
-      .flight_page_faw_slots_i       (faw_slots),
-      .sched_page_hits_waiting_i     (hits_waiting),
-      .sched_page_aged_hits_waiting_i(aged_hits_waiting),
-      .sched_page_ref_banks_i        (ref_banks),
-      .sched_page_ref_i              (ref_s2),
-      .sched_page_ref_close_i        (ref_close_s2),
-      .sched_page_ref_slots_i        (ref_slots_s2),
-      .column_page_place_i           (col_place),
-      .column_page_start_i           (col_start),
-      .column_page_in_ref_i          (col_in_ref),
-      .page_sched_place_o            (other_place),
-      .page_sched_cmd_o              (other_next),
-      .page_sched_pre_o              (pair_pre)
+      .sched_page_run_i           (run_s2),
+      .queue_page_rd_cand_i       (queue_sched_rd_cand_i),
+      .queue_page_wr_cand_i       (queue_sched_wr_cand_i),
+      .queue_page_mrd_cand_i      (queue_sched_mrd_cand_i),
+      .queue_page_rd_older_i      (queue_sched_rd_older_i),
+      .queue_page_wr_older_i      (queue_sched_wr_older_i),
+      .rq_page_eligible_i         (rq_eligible_s2),
+      .rq_page_ready_i            (rq_ready_s2),
+      .rq_page_open_i             (rq_open_s2),
+      .rq_page_hit_i              (rq_hit_s2),
+      .rq_page_aged_i             (rq_aged_s2),
+      .rq_page_miss_aged_i        (rq_miss_aged_s2),
+      .rq_page_closed_aged_i      (rq_closed_aged_s2),
+      .rq_page_conflict_aged_i    (rq_conflict_aged_s2),
+      .rq_page_head_i             (rq_head_s2),
+      .rq_page_bank_i             (rq_bank_s2),
+      .rq_page_act_slots_i        (rq_act_slots_s2),
+      .rq_page_pre_slots_i        (rq_pre_slots_s2),
+      .rq_page_held_i             (rq_held_s2),
+      .rq_page_in_ref_i           (rq_in_ref_s2),
+      .wq_page_eligible_i         (wq_eligible_s2),
+      .wq_page_ready_i            (wq_ready_s2),
+      .wq_page_open_i             (wq_open_s2),
+      .wq_page_hit_i              (wq_hit_s2),
+      .wq_page_aged_i             (wq_aged_s2),
+      .wq_page_miss_aged_i        (wq_miss_aged_s2),
+      .wq_page_closed_aged_i      (wq_closed_aged_s2),
+      .wq_page_conflict_aged_i    (wq_conflict_aged_s2),
+      .wq_page_head_i             (wq_head_s2),
+      .wq_page_write_i            (wq_write_s2),
+      .wq_page_bank_i             (wq_bank_s2),
+      .wq_page_act_slots_i        (wq_act_slots_s2),
+      .wq_page_pre_slots_i        (wq_pre_slots_s2),
+      .wq_page_held_i             (wq_held_s2),
+      .wq_page_in_ref_i           (wq_in_ref_s2),
+      .flight_page_busy_any_i     (busy_any),
+      .flight_page_refresh_i      (refresh_in_flight),
+      .flight_page_rq_picked_i    (rq_picked),
+      .flight_page_wq_picked_i    (wq_picked),
+      .flight_page_rq_busy_i      (rq_page_busy),
+      .flight_page_wq_busy_i      (wq_page_busy),
+      .flight_page_rq_act_fits_i  (rq_act_fits),
+      .flight_page_wq_act_fits_i  (wq_act_fits),
+      .flight_page_act_slots_i    (act_bypass),
+      .flight_page_faw_slots_i    (faw_slots),
+      .rq_page_hits_waiting_i     (rq_hits_waiting),
+      .rq_page_aged_hits_waiting_i(rq_aged_hits_waiting),
+      .wq_page_hits_waiting_i     (wq_hits_waiting),
+      .wq_page_aged_hits_waiting_i(wq_aged_hits_waiting),
+      .sched_page_ref_banks_i     (ref_banks),
+      .sched_page_ref_i           (ref_s2),
+      .sched_page_ref_close_i     (ref_close_s2),
+      .sched_page_ref_slots_i     (ref_slots_s2),
+      .column_page_place_i        (col_place),
+      .column_page_start_i        (col_start),
+      .column_page_in_ref_i       (col_in_ref),
+      .page_sched_cmd_o           (other_next),
+      .page_sched_pre_o           (pair_pre)
   );
 
 
@@ -692,35 +820,76 @@ module mch_scheduler
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_group_q <= '0;
-    end else if (col_place) begin
+    end else if (col_place && !phy_sched_hold_i) begin
       last_group_q <= col_next.cmd.bg;
     end
   end
 
   // Stage 3
-  // The PRE of a pair takes the column lane, which is free in that cycle
+  // The PRE of a pair takes the column lane, which is free in that cycle.
+  // Only the valid bits wait for the select. The payloads load in every cycle
+  // that runs, because nothing reads the payload of an invalid command. The
+  // selects run from the registered run flag, and a hold, which comes from the
+  // raw alert input, clears the valid bits here instead of every candidate.
   mch_sched_cmd_t lane_next;
 
   assign lane_next = col_place ? col_next : pair_pre;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      col_s3 <= '0;
-    end else if (lane_next.valid || col_s3.valid) begin
-      col_s3 <= lane_next;
+      col_s3      <= '0;
+      col_kind_s3 <= '0;
+    end else begin
+      if (lane_next.valid || col_s3.valid) begin
+        col_s3.valid <= lane_next.valid && !phy_sched_hold_i;
+        col_kind_s3 <= lane_next.valid && !phy_sched_hold_i ?
+        '{
+            read: lane_next.cmd.cmd == CMD_RD,
+            write: lane_next.cmd.cmd == CMD_WR,
+            pre: lane_next.cmd.cmd == CMD_PRE
+        }
+        : '0;
+      end
+      if (run_s2) begin
+        col_s3.slot     <= lane_next.slot;
+        col_s3.cmd      <= lane_next.cmd;
+        col_s3.src      <= lane_next.src;
+        col_s3.index    <= lane_next.index;
+        col_s3.ret_slot <= lane_next.ret_slot;
+        col_s3.host     <= lane_next.host;
+      end
     end
   end
 
-  // The payload loads from the pick alone and the valid bit takes the slot
-  // checks, which keeps the fit logic off the payload flops.
+  // Entries of the column command, one-hot for the masks of the next cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      other_s3 <= '0;
+      rq_picked_s3 <= '0;
+      wq_picked_s3 <= '0;
+    end else if (run_s2 || (|rq_picked_s3) || (|wq_picked_s3)) begin
+      rq_picked_s3 <= phy_sched_hold_i ? '0 : rq_col_grant;
+      wq_picked_s3 <= phy_sched_hold_i ? '0 : wq_col_grant;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      other_s3      <= '0;
+      other_kind_s3 <= '0;
     end else begin
       if (other_next.valid || other_s3.valid) begin
-        other_s3.valid <= other_next.valid;
+        other_s3.valid <= other_next.valid && !phy_sched_hold_i;
+        other_kind_s3 <= other_next.valid && !phy_sched_hold_i ?
+        '{
+            one: other_next.cmd.cmd inside {CMD_ACT, CMD_PRE, CMD_RD, CMD_WR},
+            all: other_next.cmd.cmd inside {CMD_PREAB, CMD_REFAB, CMD_RFMAB},
+            index: other_next.cmd.cmd inside {CMD_PRESB, CMD_REFSB, CMD_RFMSB},
+            act: other_next.cmd.cmd == CMD_ACT,
+            refresh: other_next.cmd.cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB}
+        }
+        : '0;
       end
-      if (other_place) begin
+      if (run_s2) begin
         other_s3.slot     <= other_next.slot;
         other_s3.cmd      <= other_next.cmd;
         other_s3.src      <= other_next.src;
