@@ -1,5 +1,6 @@
 """Self-test of the scrub and error log model."""
 
+import asyncio
 import random
 
 import pytest
@@ -9,23 +10,34 @@ from mch_tb.dimm import DimmCore
 from mch_tb.errlog import (
     KIND_CORRECTED,
     KIND_UNCORRECTABLE,
+    REG_RECORD_ADDR,
+    REG_RECORD_INFO,
+    REG_RECORD_LINE_HI,
+    REG_RECORD_LINE_LO,
     SOURCE_HOST,
     SOURCE_SCRUB,
     DramAccess,
     DramTap,
+    LogReader,
     Record,
     classify,
     dram_to_line,
     granule_row,
     match_records,
+    record_line,
     record_matches,
+    selected_bits,
     unpack_record,
     walk_position,
 )
-from mch_tb.model import MAP_RESET, AddressMap
+from mch_tb.model import MAP_BANK, MAP_COL, MAP_RESET, MAP_RESET_ONE_CHANNEL, MAP_ROW, AddressMap
 from mch_tb.phy_fields import Cmd, DfiCmd
 
 SINGLE_CHANNEL_MAP = (34, 0, 1, 2, 3, 11, 12) + tuple(range(13, 29)) + tuple(range(4, 11))
+# The utilization map of the test plan, typed from its table
+STREAMING_MAP = (0, 1, 22, 23, 24, 25, 21) + tuple(range(9, 21)) + tuple(range(26, 30)) + tuple(range(2, 9))
+STREAMING_MAP_ONE_CHANNEL = (63, 0, 22, 23, 24, 25, 21) + tuple(range(8, 21)) + (26, 27, 28) \
+    + tuple(range(1, 8))
 
 
 def random_line(rng):
@@ -55,6 +67,52 @@ def test_map_inverse(channels, selects):
         where = amap.decode(addr)
         assert (where.sub, where.bg, where.bank, where.row, where.col) == (sub, bg, bank, row, col)
         assert addr >> 22 == granule
+
+
+@pytest.mark.parametrize("channels,selects", [
+    (2, MAP_RESET), (1, MAP_RESET_ONE_CHANNEL), (2, STREAMING_MAP), (1, STREAMING_MAP_ONE_CHANNEL)])
+def test_record_line_one_to_one(channels, selects):
+    """On a one-to-one map the record's line is the line that was read."""
+    rng = random.Random(17)
+    amap = AddressMap(channels, selects)
+    mask = selected_bits(selects, channels)
+    assert mask == (1 << (30 if channels > 1 else 29)) - 1
+    for _ in range(500):
+        addr = rng.getrandbits(34) & mask
+        where = amap.decode(addr)
+        assert record_line(selects, channels, where.sub, where.bg, where.bank, where.row, where.col) == addr
+
+
+def test_record_line_lowest_field():
+    """Row bit 0 shares the line bit of column bit 0, so a location where the
+    two differ takes the row bit. Row bit 15 reads as zero, and line bits 14
+    and 29 are selected by nothing and read 0."""
+    selects = list(MAP_RESET)
+    selects[MAP_ROW] = 5
+    selects[MAP_ROW + 15] = 63
+    assert record_line(selects, 2, 0, 0, 0, 0, 0) == 0
+    assert record_line(selects, 2, 0, 0, 0, 1, 0) == 1 << 5
+    assert record_line(selects, 2, 0, 0, 0, 0, 1) == 0
+    assert record_line(selects, 2, 3, 7, 3, 0xFFFF, 0x7F) == 0x1FFFFFFF & ~(1 << 14)
+
+    # Bank bit 0 shares the line bit of row bit 0, and its field is the lower
+    shared = list(MAP_RESET)
+    shared[MAP_BANK] = 14
+    assert record_line(shared, 2, 0, 0, 1, 0, 0) == 1 << 14
+    assert record_line(shared, 2, 0, 0, 0, 1, 0) == 0
+    assert record_line(shared, 2, 0, 0, 1, 1, 0) == 1 << 14
+
+    # The channel and subchannel bits come from the subchannel number
+    assert record_line(MAP_RESET, 2, 2, 0, 0, 0, 0) == 1
+    assert record_line(MAP_RESET, 2, 1, 0, 0, 0, 0) == 2
+
+
+def test_record_line_one_channel_ignores_channel_field():
+    selects = list(MAP_RESET_ONE_CHANNEL)
+    selects[0] = selects[MAP_COL]
+    assert record_line(selects, 1, 1, 0, 0, 0, 1) == 1 | 1 << selects[MAP_COL]
+    assert record_line(selects, 1, 1, 0, 0, 0, 0) == 1
+    assert selected_bits(selects, 1) == selected_bits(MAP_RESET_ONE_CHANNEL, 1)
 
 
 def test_classify():
@@ -87,6 +145,8 @@ def test_record_fields():
         (1, 2, 3, 9, 14, 5)
     assert record.location == (6, 2, 0xBEEF, 0x45)
     assert (record.s0, record.s1) == (0x5A, 0xA5)
+    assert record.line == 0
+    assert unpack_record(info, addr, 0, 0x89ABCDEF, 0xFFFFFFFE).line == 0x289ABCDEF
     assert unpack_record(0, addr, 0) is None
 
 
@@ -172,3 +232,67 @@ def test_match_records_order_and_skips():
     bad = Record(**{**bad.__dict__, "s1": bad.s1 ^ 0x10})
     assert match_records([bad], sure)
     assert match_records([_record(access, finding)], sure, sub_filter={1})
+
+
+class _Access:
+    def __init__(self, rdata, slverr=False):
+        self.rdata = rdata
+        self.slverr = slverr
+
+
+class _LogRegisters:
+    """APB side of a log that holds at most one record."""
+
+    def __init__(self, words, unmapped):
+        self.words = words
+        self.unmapped = set(unmapped)
+
+    async def read(self, offset):
+        if offset in self.unmapped:
+            return _Access(0, True)
+        return _Access(self.words.get(offset, 0))
+
+
+class _LogEnv:
+    num_channels = 2
+
+    def __init__(self, words, unmapped=()):
+        self.apb = _LogRegisters(words, unmapped)
+        self.model = type("Model", (), {"map": AddressMap(2)})()
+
+    async def read(self, offset):
+        return (await self.apb.read(offset)).rdata
+
+
+def _reader(words, unmapped=(), problems=None):
+    return LogReader(_LogEnv(words, unmapped), problems)
+
+
+def test_reader_checks_line_address():
+    addr = 0x45 | 0x1234 << 7 | 2 << 23 | 6 << 25
+    info = 1 << 31 | 3 << 8
+    line = record_line(MAP_RESET, 2, 3, 6, 2, 0x1234, 0x45)
+    words = {REG_RECORD_INFO: info, REG_RECORD_ADDR: addr, REG_RECORD_LINE_LO: line & 0xFFFFFFFF,
+             REG_RECORD_LINE_HI: line >> 32}
+    _, record = asyncio.run(_reader(words).head())
+    assert record.line == line
+
+    for wrong in ({REG_RECORD_LINE_LO: line ^ 1 << 7}, {REG_RECORD_LINE_HI: 4}):
+        problems = []
+        asyncio.run(_reader({**words, **wrong}, problems=problems).head())
+        assert problems, f"no problem with {wrong}"
+    with pytest.raises(AssertionError):
+        asyncio.run(_reader(words, unmapped={REG_RECORD_LINE_LO}).head())
+
+    # Another map in force at entry gives another line
+    other = list(MAP_RESET)
+    other[MAP_ROW], other[MAP_COL] = other[MAP_COL], other[MAP_ROW]
+    with pytest.raises(AssertionError):
+        asyncio.run(_reader(words).head(selects=other))
+
+    # Empty queue
+    problems = []
+    asyncio.run(_reader({REG_RECORD_LINE_LO: 5}, problems=problems).head())
+    assert problems
+    problems = []
+    assert asyncio.run(_reader({}, problems=problems).head())[1] is None and not problems

@@ -3,7 +3,16 @@
 from dataclasses import dataclass, field
 
 from . import rs
-from .model import MAP_BANK, MAP_BG, MAP_CHANNEL, MAP_COL, MAP_ROW, MAP_SUBCH, SUBCH_PER_CHANNEL
+from .model import (
+    MAP_BANK,
+    MAP_BG,
+    MAP_CHANNEL,
+    MAP_COL,
+    MAP_FIELDS,
+    MAP_ROW,
+    MAP_SUBCH,
+    SUBCH_PER_CHANNEL,
+)
 from .phy_fields import Cmd
 
 # Registers
@@ -18,10 +27,12 @@ REG_RECORD_SYNDROME = 0x006C
 REG_RECORD_POP = 0x0070
 REG_EVENT_OVERFLOW = 0x0074
 REG_ERROR_THRESHOLD = 0x0078
+REG_RECORD_LINE_LO = 0x007C
 REG_SCRUB_CTRL = 0x0080
 REG_SCRUB_PERIOD = 0x0084
 REG_SCRUB_ROWS = 0x0088
 REG_SCRUB_COUNT = 0x0090
+REG_RECORD_LINE_HI = 0x00A0
 REG_CHIP_ERRORS = 0x0400
 
 IRQ_PHY_ERROR = 1 << 0
@@ -44,6 +55,9 @@ KIND_UNCORRECTABLE = 1
 SOURCE_HOST = 0
 SOURCE_MERGE = 1
 SOURCE_SCRUB = 2
+
+LINE_BITS = 34
+LINE_HI_BITS = 2
 
 COLUMNS = 128
 BANK_GROUPS = 8
@@ -68,6 +82,8 @@ def log_registers(num_subch):
         REG_RECORD_INFO: (0, 0, "RO"),
         REG_RECORD_ADDR: (0, 0, "RO"),
         REG_RECORD_SYNDROME: (0, 0, "RO"),
+        REG_RECORD_LINE_LO: (0, 0, "RO"),
+        REG_RECORD_LINE_HI: (0, 0, "RO"),
         REG_RECORD_POP: (0, 0, "WO"),
         REG_EVENT_OVERFLOW: (0, 0, "RO"),
         REG_ERROR_THRESHOLD: (THRESHOLD_RESET, 0xFFFF, "RW"),
@@ -84,7 +100,7 @@ def log_registers(num_subch):
 
 
 def unmapped_log_offsets(num_subch):
-    offsets = [REG_CHIP_ERRORS + 4 * rs.NUM_CHIPS, REG_CHIP_ERRORS + 60, 0x007C, 0x008C]
+    offsets = [REG_CHIP_ERRORS + 4 * rs.NUM_CHIPS, REG_CHIP_ERRORS + 60, 0x008C, 0x00A4]
     for sub in range(num_subch, 4):
         offsets += [REG_FAILED_CHIP + 4 * sub, REG_SCRUB_COUNT + 4 * sub, chip_errors_offset(sub, 0)]
     return offsets
@@ -106,6 +122,7 @@ class Record:
     col: int
     s0: int
     s1: int
+    line: int = 0
 
     @property
     def location(self):
@@ -114,10 +131,10 @@ class Record:
     def __str__(self):
         return (f"kind {self.kind} source {self.source} subchannel {self.sub} chip {self.chip} "
                 f"host {self.host} bg {self.bg} bank {self.bank} row 0x{self.row:x} col {self.col} "
-                f"codeword {self.codeword} S0 0x{self.s0:02x} S1 0x{self.s1:02x}")
+                f"line 0x{self.line:x} codeword {self.codeword} S0 0x{self.s0:02x} S1 0x{self.s1:02x}")
 
 
-def unpack_record(info, addr, syndrome):
+def unpack_record(info, addr, syndrome, line_lo=0, line_hi=0):
     if not info >> 31 & 1:
         return None
     return Record(
@@ -133,6 +150,7 @@ def unpack_record(info, addr, syndrome):
         bg=addr >> 25 & 0x7,
         s0=syndrome & 0xFF,
         s1=syndrome >> 8 & 0xFF,
+        line=line_lo & 0xFFFFFFFF | (line_hi & ((1 << LINE_HI_BITS) - 1)) << 32,
     )
 
 
@@ -229,6 +247,40 @@ def dram_to_line(selects, num_channels, sub, bg, bank, row, col):
     return addr
 
 
+def dram_bits(num_channels, sub, bg, bank, row, col):
+    """Value of every map field's DRAM bit at this location, None for the
+    channel field of a one-channel build, which selects nothing."""
+    channel, subch = divmod(sub, SUBCH_PER_CHANNEL)
+    values = [channel if num_channels > 1 else None, subch]
+    for count, value in ((3, bg), (2, bank), (16, row), (7, col)):
+        values += [value >> bit & 1 for bit in range(count)]
+    assert len(values) == MAP_FIELDS
+    return values
+
+
+def record_line(selects, num_channels, sub, bg, bank, row, col):
+    """Line address of an error record. Line bit i comes from the lowest
+    field that selects i and is 0 where no field does, so on a map that is
+    not one-to-one it can differ from every line that reaches the location."""
+    values = dram_bits(num_channels, sub, bg, bank, row, col)
+    line = 0
+    for bit in range(LINE_BITS):
+        for field_index, value in enumerate(values):
+            if value is not None and selects[field_index] == bit:
+                line |= value << bit
+                break
+    return line
+
+
+def selected_bits(selects, num_channels):
+    """Mask of the line bits that some field selects."""
+    mask = 0
+    for field_index, select in enumerate(selects[:MAP_FIELDS]):
+        if select < LINE_BITS and (field_index != MAP_CHANNEL or num_channels > 1):
+            mask |= 1 << select
+    return mask
+
+
 def granule_row(selects, granule, offset):
     """A row whose lines lie in granule, offset in the row bits below it."""
     row = offset
@@ -319,25 +371,63 @@ class DramTap:
 
 
 class LogReader:
-    """Register access to the log through the environment's APB master."""
+    """Register access to the log through the environment's APB master.
+    Every record read is checked for its line address against the map that
+    the reader is given, by default the model's current one. Problems are
+    raised at once, or kept in problems when a list is given."""
 
-    def __init__(self, env):
+    def __init__(self, env, problems=None):
         self.env = env
+        self.problems = problems
+
+    def _problem(self, text):
+        if self.problems is None:
+            raise AssertionError(text)
+        self.problems.append(text)
+
+    def expected_line(self, record, selects=None):
+        if selects is None:
+            selects = self.env.model.map.selects
+        return record_line(selects, self.env.num_channels, record.sub, record.bg, record.bank,
+                           record.row, record.col)
+
+    async def _read_line_word(self, offset, name):
+        access = await self.env.apb.read(offset)
+        if access.slverr:
+            self._problem(f"{name} (0x{offset:04x}) answered with pslverr")
+            return 0
+        return access.rdata
 
     async def record_status(self):
         word = await self.env.read(REG_RECORD_STATUS)
         return word & 0x3F, word >> 16 & 0xFFFF
 
-    async def head(self):
+    async def head(self, selects=None):
+        """The oldest record, with selects the map in force when it entered
+        the queue."""
         info = await self.env.read(REG_RECORD_INFO)
         addr = await self.env.read(REG_RECORD_ADDR)
         syndrome = await self.env.read(REG_RECORD_SYNDROME)
-        return info, unpack_record(info, addr, syndrome)
+        line_lo = await self._read_line_word(REG_RECORD_LINE_LO, "RECORD_LINE_LO")
+        line_hi = await self._read_line_word(REG_RECORD_LINE_HI, "RECORD_LINE_HI")
+        record = unpack_record(info, addr, syndrome, line_lo, line_hi)
+        if record is None:
+            if line_lo or line_hi:
+                self._problem(f"RECORD_LINE_LO 0x{line_lo:08x} and RECORD_LINE_HI 0x{line_hi:08x} "
+                              "with the record queue empty")
+            return info, record
+        if line_hi >> LINE_HI_BITS:
+            self._problem(f"RECORD_LINE_HI 0x{line_hi:08x} has bits above 1 set")
+        expected = self.expected_line(record, selects)
+        if record.line != expected:
+            self._problem(f"record {record}: line address 0x{record.line:x}, expected 0x{expected:x} "
+                          "from its DRAM address")
+        return info, record
 
-    async def pop_all(self, limit=RECORD_DEPTH + 1):
+    async def pop_all(self, limit=RECORD_DEPTH + 1, selects=None):
         records = []
         for _ in range(limit):
-            info, record = await self.head()
+            info, record = await self.head(selects)
             if record is None:
                 assert info == 0, f"RECORD_INFO 0x{info:08x} with VALID clear"
                 break
