@@ -3,7 +3,7 @@
 import cocotb
 
 from mch_tb import rs
-from mch_tb.env import SHARED_GRANULE, MchEnv, WatchdogError
+from mch_tb.env import GRANULE_LINES, SHARED_GRANULE, MchEnv, WatchdogError
 from mch_tb.errlog import (
     FAILED_VALID,
     IRQ_CHIP_FAILED,
@@ -29,13 +29,18 @@ from mch_tb.errlog import (
     granule_row,
     log_registers,
     match_records,
+    record_line,
     record_matches,
     scrub_rows_word,
+    selected_bits,
     unmapped_log_offsets,
     walk_position,
 )
 from mch_tb.host_fields import LINE_BYTES, Op, Status
 from mch_tb.model import (
+    MAP_CHANNEL,
+    MAP_COL,
+    MAP_ROW,
     REG_HOST_CREDITS,
     REG_ID,
     REG_POOL_EXTENT,
@@ -43,8 +48,23 @@ from mch_tb.model import (
     REG_STATUS,
     STATUS_IDLE,
     TIMING_RESET,
+    AddressMap,
     extent_word,
+    map_reset,
 )
+from mch_tb.phy_fields import Cmd
+from test_rowhammer import (
+    KIND_ROW_HAMMER,
+    REG_RH_CLEAR_PERIOD,
+    REG_RH_CTRL,
+    REG_RH_EVENTS,
+    REG_RH_LIMIT,
+    RH_ENABLE,
+    SOURCE_COMMAND,
+    Hammer,
+    hammer_rows,
+)
+from test_top import streaming_map
 
 # Rows of the walk lie well inside a granule, away from the lines of other tests
 WALK_ROW_OFFSET = 40
@@ -254,10 +274,11 @@ async def test_scrub_write_back(dut):
         expected.append((location, reads[location].finding()))
     assert len(records) == len(expected), \
         f"{len(records)} records: {[str(r) for r in records]}, expected {len(expected)}"
-    for record, (location, finding) in zip(records, expected):
+    for record, index, (location, finding) in zip(records, (2, 5, 7, 10), expected):
         assert record.sub == sub and record.location == location and record.source == SOURCE_SCRUB \
             and record.host == 0 and record_matches(record, finding), \
             f"record {record}, expected {location} {finding} from the scrub"
+        assert record.line == lines[index], f"record {record}, expected line 0x{lines[index]:x}"
     assert [r.kind for r in records] == [KIND_CORRECTED, KIND_CORRECTED, KIND_UNCORRECTABLE,
                                          KIND_CORRECTED]
     assert [r.chip for r in records] == [3, 9, 0, 6], [r.chip for r in records]
@@ -723,9 +744,9 @@ async def test_record_queue(dut):
         assert record.sub == sub and record.location == access.location \
             and record.source == SOURCE_HOST and record.host in readers[addr] \
             and record_matches(record, finding) and record.kind == KIND_CORRECTED \
-            and record.chip == chip_of[addr], \
+            and record.chip == chip_of[addr] and record.line == addr, \
             f"record {index}: {record}, expected {access.location} {finding} from host " \
-            f"{sorted(readers[addr])}"
+            f"{sorted(readers[addr])} for line 0x{addr:x}"
         await env.write(REG_RECORD_POP, 1)
         assert await log.record_status() == (RECORD_DEPTH - index - 1, len(lines) - RECORD_DEPTH)
     assert await env.read(REG_RECORD_INFO) == 0, "RECORD_INFO not 0 with the queue empty"
@@ -747,8 +768,8 @@ async def test_record_queue(dut):
     access, finding = merges[0]
     _, record = await log.head()
     assert record.source == SOURCE_MERGE and record.host == writer and record.sub == sub \
-        and record.location == access.location and record.chip == 7 \
-        and record_matches(record, finding), f"merge record {record}, expected {finding}"
+        and record.location == access.location and record.chip == 7 and record.line == fresh \
+        and record_matches(record, finding), f"merge record {record}, expected {finding} for 0x{fresh:x}"
     await log.pop_all()
     env.request(writer, Op.READ, fresh)
     await env.write(REG_IRQ_STATUS, IRQ_RECORD)
@@ -898,7 +919,324 @@ async def test_scrub_reset_first_cycles(dut):
         "the corrected line was not written back after reset"
     records = await log.pop_all()
     assert len(records) == 1 and records[0].location == target and records[0].chip == 8 \
-        and records[0].source == SOURCE_SCRUB, f"records after reset: {[str(r) for r in records]}"
+        and records[0].source == SOURCE_SCRUB and records[0].line == walked[3], \
+        f"records after reset: {[str(r) for r in records]}, line 0x{walked[3]:x}"
     for addr in walked:
         env.request(hosts[0], Op.READ, addr)
+    await env.finish()
+
+
+# Line address of the records
+
+def sparse_map(num_channels):
+    """The reset map with row bit 0 on the line bit of column bit 0, column
+    bit 1 on the line bit of row bit 1, and row bit 15 reading as zero. Line
+    bits are then shared by two fields or selected by none. With one channel
+    the channel field also names the line bit of column bit 2, which it must
+    not take, because that field selects nothing there."""
+    selects = list(map_reset(num_channels))
+    selects[MAP_ROW] = selects[MAP_COL]
+    selects[MAP_COL + 1] = selects[MAP_ROW + 1]
+    selects[MAP_ROW + 15] = 63
+    if num_channels == 1:
+        selects[MAP_CHANNEL] = selects[MAP_COL + 2]
+    return tuple(selects)
+
+
+async def wait_idle(env, limit=2000):
+    begin = env.cycle
+    while not (await env.read(REG_STATUS)) & STATUS_IDLE:
+        if env.cycle - begin > limit:
+            raise WatchdogError(f"STATUS.IDLE not set {limit} cycles after the last response")
+        await env.wait_cycles(16)
+
+
+async def program_map_idle(env, selects):
+    """MAP_SEL may change only while the controller is idle."""
+    await env.drain()
+    await wait_idle(env)
+    await env.program_map(selects)
+
+
+def spread_lines(env, granule, count, keep_mask):
+    """Distinct lines of a granule, with only keep_mask bits of the offset
+    set, in as many banks as the map gives the granule."""
+    found = []
+    seen = set()
+    index = 0
+    while len(found) < count:
+        offset = (index * 0x2461) & keep_mask & (GRANULE_LINES - 1)
+        index += 1
+        addr = env.line_address(granule, offset)
+        where = env.location(addr)
+        key = (where.sub, where.bg, where.bank)
+        if addr in found or key in seen and index < 4096:
+            continue
+        seen.add(key)
+        found.append(addr)
+    return found
+
+
+async def read_corrupt(env, lines, hosts):
+    """Store a single-bit error in every line and read each once. Returns
+    the host of each line."""
+    readers = {}
+    for index, addr in enumerate(lines):
+        preload_corrupt(env, addr, single_bit(index % rs.NUM_CHIPS, (5 * index) % 16, index % 4))
+    for index, addr in enumerate(lines):
+        readers[addr] = hosts[index % len(hosts)]
+        env.request(readers[addr], Op.READ, addr)
+    await wait_quiet(env)
+    return readers
+
+
+def check_host_records(env, records, readers, expected_line, amap=None):
+    """Every line read gives one record that names its location under amap,
+    its host and expected_line(line)."""
+    amap = env.model.map if amap is None else amap
+    by_location = {}
+    for addr in readers:
+        where = amap.decode(addr)
+        by_location[(where.sub, (where.bg, where.bank, where.row, where.col))] = addr
+    assert len(records) == len(readers), \
+        f"{len(records)} records for {len(readers)} corrected reads: {[str(r) for r in records]}"
+    for record in records:
+        addr = by_location.get((record.sub, record.location))
+        assert addr is not None, f"record {record} names no line that was read"
+        assert record.source == SOURCE_HOST and record.kind == KIND_CORRECTED \
+            and record.host == readers[addr] and record.line == expected_line(addr), \
+            f"record {record}, expected host {readers[addr]} and line 0x{expected_line(addr):x} " \
+            f"for a read of 0x{addr:x}"
+        del by_location[(record.sub, record.location)]
+
+
+@cocotb.test()
+async def test_record_line_map_change(dut):
+    """Corrected reads on every subchannel under the reset map leave records
+    waiting in the queue while MAP_SEL is changed to the test plan's
+    utilization map. Those records keep the lines of the reset map. Reads
+    and a scrub walk under the new map then give the lines of the new map."""
+    env, tap, log = await bring_up(dut, refresh=False)
+    await env.write(REG_ERROR_THRESHOLD, 0)
+    hosts = hosts_of(env)
+    reset_selects = tuple(env.model.map.selects)
+    first = spread_lines(env, SHARED_GRANULE, 8, GRANULE_LINES - 1)
+    first_readers = await read_corrupt(env, first, hosts)
+    waiting, lost = await log.record_status()
+    assert (waiting, lost) == (len(first), 0), f"RECORD_STATUS {waiting} and {lost} lost"
+
+    streaming = streaming_map(env.num_channels)
+    await program_map_idle(env, streaming)
+    moved = [addr for addr in first
+             if record_line(streaming, env.num_channels, *dram_fields(reset_selects, env, addr)) != addr]
+    assert moved, "the new map gives the waiting records the same lines, so the test cannot fail"
+
+    second = spread_lines(env, SHARED_GRANULE, 12, GRANULE_LINES - 1)
+    second_readers = await read_corrupt(env, second, hosts)
+    sub = env.num_subch - 1
+    row = walk_row(env)
+    walked = [walk_line(env, sub, row, index) for index in range(4)]
+    for index in (1, 3):
+        preload_corrupt(env, walked[index], single_bit(2 * index, index, 1))
+    mark = tap.mark()
+    await log.start_scrub(40, row, row)
+    await wait_scrub_read(env, tap, sub, dram_location(env, walked[-1]), mark, 4 * 40 + 2000)
+    await env.wait_cycles(LOG_LATENCY)
+    await log.stop_scrub()
+    await env.wait_cycles(LOG_LATENCY)
+
+    old = []
+    for _ in range(len(first)):
+        _, record = await log.head(selects=reset_selects)
+        assert record is not None, f"queue empty after {len(old)} of the waiting records"
+        old.append(record)
+        await env.write(REG_RECORD_POP, 1)
+    new = await log.pop_all()
+    figure(dut, "record_line_map_change", waiting=len(old), moved_by_new_map=len(moved), after=len(new))
+    check_host_records(env, old, first_readers, lambda addr: addr, AddressMap(env.num_channels, reset_selects))
+    host_records = [r for r in new if r.source == SOURCE_HOST]
+    scrub_records = [r for r in new if r.source == SOURCE_SCRUB]
+    check_host_records(env, host_records, second_readers, lambda addr: addr)
+    assert [(r.sub, r.line, r.host) for r in scrub_records] == [(sub, walked[1], 0), (sub, walked[3], 0)], \
+        f"scrub records {[str(r) for r in scrub_records]}, expected lines 0x{walked[1]:x} and 0x{walked[3]:x}"
+    await env.finish()
+
+
+def dram_fields(selects, env, addr):
+    """(subchannel, bg, bank, row, col) of a line under selects."""
+    where = AddressMap(env.num_channels, selects).decode(addr)
+    return where.sub, where.bg, where.bank, where.row, where.col
+
+
+@cocotb.test()
+async def test_record_line_sparse_map(dut):
+    """Under a map where some line bits are selected by no field and others
+    by two, host reads of lines with the unselected bits set give records
+    whose line has those bits clear. The scrub then reads locations that no
+    line reaches, where the two fields of a shared bit differ, and the
+    lower field gives the bit."""
+    env, tap, log = await bring_up(dut, refresh=False)
+    await env.write(REG_ERROR_THRESHOLD, 0)
+    hosts = hosts_of(env)
+    selects = sparse_map(env.num_channels)
+    await program_map_idle(env, selects)
+    selected = selected_bits(selects, env.num_channels)
+    unselected = [bit for bit in range(22) if not selected >> bit & 1]
+    assert len(unselected) == 2, f"line bits {unselected} below the granule are selected by no field"
+
+    # Host reads
+    bases = spread_lines(env, SHARED_GRANULE, 16, selected)
+    lines = []
+    for index, addr in enumerate(bases):
+        for position, bit in enumerate(unselected):
+            if index >> position & 1:
+                addr |= 1 << bit
+        lines.append(addr)
+    readers = await read_corrupt(env, lines, hosts)
+    records = await log.pop_all()
+    check_host_records(env, records, readers, lambda addr: addr & selected)
+    assert sum(1 for addr in lines if addr & selected != addr) >= len(lines) // 2
+
+    # Scrub of a row with bit 1 set and bit 0 clear, at columns 0, 1 and 5
+    sub = env.num_subch - 1
+    row = granule_row(selects, 0, 42)
+    assert row & 3 == 2
+    targets = [0, 1, 5]
+    for index in targets:
+        bg, bank, _, col = walk_position(index, row, row)
+        burst = single_bit(3 + index, index, 2)(rs.encode_line(env.random_line()))
+        env.dimms[sub].backdoor_write(bg, bank, row, col, burst)
+    mark = tap.mark()
+    await log.start_scrub(40, row, row)
+    await wait_scrub_read(env, tap, sub, walk_position(6, row, row), mark, 7 * 40 + 2000)
+    await env.wait_cycles(LOG_LATENCY)
+    await log.stop_scrub()
+    await env.wait_cycles(LOG_LATENCY)
+    records = await log.pop_all()
+    assert [(r.sub, r.source, r.location) for r in records] == \
+        [(sub, SOURCE_SCRUB, walk_position(index, row, row)) for index in targets], \
+        f"scrub records {[str(r) for r in records]}"
+    walk_lines = {r.col: r.line for r in records}
+    figure(dut, "record_line_sparse_map", host_records=len(lines),
+           scrub_lines="/".join(f"0x{walk_lines[col]:x}" for col in targets))
+    # Column 0: row bit 1 set and column bit 1 clear share a line bit, the row field wins
+    assert walk_lines[0] >> selects[MAP_ROW + 1] & 1, f"column 0 record line 0x{walk_lines[0]:x}"
+    # Column 1: row bit 0 clear and column bit 0 set share a line bit, the row field wins
+    assert not walk_lines[1] >> selects[MAP_ROW] & 1, f"column 1 record line 0x{walk_lines[1]:x}"
+    # Column 5: the line bit of column bit 2 is column bit 2, whatever the channel field names
+    assert walk_lines[5] >> selects[MAP_COL + 2] & 1, f"column 5 record line 0x{walk_lines[5]:x}"
+    for record in records:
+        assert record.line & ~selected == 0, f"record {record} sets a line bit that no field selects"
+    await env.finish()
+
+
+# Row-hammer and read events at the log
+
+def hot_activations(dimm, bank_id, rows, limit):
+    """Cycles of the ACTs that made a row hot: the limit-th ACT of the row
+    since it entered the table or since the RFM that released it. An RFM
+    of the bank releases only the rows that are hot by then, and the others
+    keep their ACTs."""
+    bank = bank_id[1]
+    since = dict.fromkeys(rows, 0)
+    hot = []
+    for record in dimm.commands:
+        command = record.command
+        if not record.executed:
+            continue
+        if command.cmd == Cmd.ACT and (command.bg, command.bank) == bank_id and command.row in rows:
+            since[command.row] += 1
+            if since[command.row] == limit:
+                hot.append((record.cycle, command.row))
+        elif command.cmd == Cmd.RFMAB or command.cmd == Cmd.RFMSB and command.bank == bank:
+            for row, count in since.items():
+                if count >= limit:
+                    since[row] = 0
+    return hot
+
+
+@cocotb.test()
+async def test_row_hammer_meets_read_events(dut):
+    """One host reads two rows of one bank of subchannel 0 in turn with a
+    row-hammer limit of 4, and every line of those rows holds a single-bit
+    error. Each RD is a read event, and each row that becomes hot is a
+    command event a few cycles from the read event of the RD before it.
+    Every event must give one complete record, and none may be dropped or
+    lost, because neither FIFO nor the queue fills."""
+    env, tap, log = await bring_up(dut, refresh=False)
+    await env.write(REG_ERROR_THRESHOLD, 0)
+    limit = 4
+    await env.write(REG_RH_LIMIT, limit)
+    await env.write(REG_RH_CLEAR_PERIOD, 0)
+    await env.write(REG_RH_CTRL, RH_ENABLE)
+    host = hosts_of(env)[-1]
+    bank_id, rows = hammer_rows(env, host)
+    hammered = [addr for lines in rows.values() for addr in lines]
+    for index, addr in enumerate(hammered):
+        preload_corrupt(env, addr, single_bit(index % rs.NUM_CHIPS, (3 * index) % 16, index % 4))
+
+    mark = tap.mark()
+    hammer = Hammer(env, host, rows)
+    begin = env.cycle
+    while env.cycle - begin < 4000:
+        hot = (await env.read(REG_RH_EVENTS)) & 0xFF
+        if hot >= 4 or len(hammer.sent) >= 18:
+            break
+        await env.wait_cycles(20)
+    hammer.stop()
+    await wait_quiet(env)
+
+    in_queue, lost = await log.record_status()
+    overflow = await log.event_overflow()
+    rh_events = (await env.read(REG_RH_EVENTS)) & 0xFF
+    records = await log.pop_all()
+    events = tap.events(mark, 0)
+    hot = hot_activations(env.dimms[0], bank_id, rows, limit)
+    t_cl = TIMING_RESET["T_CL"]
+    data_cycles = [access.cycle + (t_cl + 8) // 4 for access, _ in events]
+    gaps = [min(abs(cycle - act) for cycle in data_cycles) for act, _ in hot] if data_cycles else []
+    figure(dut, "row_hammer_and_read_events", reads=len(hammer.sent), read_events=len(events),
+           hot_rows=len(hot), rh_events=rh_events, records=len(records), lost=lost,
+           overflow="/".join(map(str, overflow)), gap_to_nearest_read_data="/".join(map(str, gaps)))
+
+    assert lost == 0 and overflow == [0] * env.num_subch, \
+        f"{lost} records lost and EVENT_OVERFLOW {overflow} with room in every FIFO"
+    assert len(records) == in_queue, f"{len(records)} records popped, RECORD_STATUS showed {in_queue}"
+    read_records = [r for r in records if r.kind in (KIND_CORRECTED, KIND_UNCORRECTABLE)]
+    hammer_records = [r for r in records if r.kind == KIND_ROW_HAMMER]
+    assert len(read_records) + len(hammer_records) == len(records), \
+        f"records of another kind: {[str(r) for r in records]}"
+
+    # Read events, in order
+    assert len(read_records) == len(events), f"{len(read_records)} read records for {len(events)} events"
+    readers = {dram_location(env, addr): {host} for addr in hammered}
+    candidates = [(access, {finding}, {SOURCE_HOST}, readers.get(access.location, set()))
+                  for access, finding in events]
+    problems = match_records(read_records, candidates, {0})
+    assert not problems, "\n".join(problems[:5])
+    for record in read_records:
+        addr = next(a for a in hammered if dram_location(env, a) == record.location)
+        assert record.line == addr, f"record {record}, expected line 0x{addr:x}"
+
+    # Row-hammer events
+    acts = [(r.cycle, r.command.row) for r in env.dimms[0].commands if r.executed
+            and r.command.cmd == Cmd.ACT and (r.command.bg, r.command.bank) == bank_id]
+    rfms = [(r.cycle, Cmd(r.command.cmd).name, r.command.bank) for r in env.dimms[0].commands
+            if r.executed and r.command.cmd in (Cmd.RFMAB, Cmd.RFMSB)]
+    assert len(hot) >= 2 and {row for _, row in hot} == set(rows), \
+        f"the hammered rows became hot at {hot}, too few to test the log; ACTs {acts}, RFMs {rfms}, " \
+        f"records {[str(r) for r in hammer_records]}"
+    assert len(hammer_records) == rh_events == len(hot), \
+        f"{len(hammer_records)} row-hammer records, RH_EVENTS {rh_events}, {len(hot)} ACTs made a row hot"
+    bg, bank = bank_id
+    for record in hammer_records:
+        where = env.location(record.line)
+        assert (record.sub, record.bg, record.bank, record.col) == (0, bg, bank, 0) \
+            and record.row in rows and record.source == SOURCE_COMMAND and record.host == host \
+            and (record.chip, record.codeword, record.s0, record.s1) == (0, 0, 0, 0), \
+            f"row-hammer record {record}, expected bg {bg} bank {bank} rows {sorted(rows)} host {host}"
+        assert (where.sub, where.bg, where.bank, where.row, where.col) == (0, bg, bank, record.row, 0), \
+            f"row-hammer record {record}: its line maps to {where}"
+    assert [r.row for r in hammer_records] == [row for _, row in hot], \
+        f"row-hammer records for rows {[r.row for r in hammer_records]}, hot in the order {hot}"
     await env.finish()
