@@ -185,8 +185,10 @@ async def check_records(env, problems, host, bank_id, rows):
     """Every record is a row-hammer record, those of the hammered rows name
     the hammering host, RH_EVENTS of subchannel 0 counts at least the
     records of subchannel 0, and the interrupt bit is set. A streaming row
-    may get hot too, so records of other rows are allowed."""
-    log = LogReader(env)
+    may get hot too, so records of other rows are allowed. The reader
+    checks each record's line address against its DRAM address, and under
+    the reset map that line must lead back to the hot row at column 0."""
+    log = LogReader(env, problems)
     _, lost = await log.record_status()
     records = await log.pop_all()
     events = await read_register(env, problems, REG_RH_EVENTS)
@@ -200,6 +202,10 @@ async def check_records(env, problems, host, bank_id, rows):
                        and record.col == 0 and record.chip == 0 and record.codeword == 0
                        and record.s0 == 0 and record.s1 == 0,
                        f"record {record}, expected a row-hammer record: kind 2, source 3 and zeros")
+        where = env.location(record.line)
+        problems.check((where.sub, where.bg, where.bank, where.row, where.col)
+                       == (record.sub, record.bg, record.bank, record.row, record.col),
+                       f"record {record}: its line address maps to {where}")
     for record in hammered:
         problems.check(record.host == host, f"record {record} of a hammered row, expected host {host}")
     of_sub = sum(1 for record in records if record.sub == 0)
