@@ -482,6 +482,17 @@ decode in either mode, because a chip was marked while it was in flight, the
 event may be skipped. The log's latency is not specified, so counters and
 records are read at least 120 cycles after the last RD they depend on.
 
+The log reader also reads ``RECORD_LINE_LO`` and ``RECORD_LINE_HI`` for every
+record, in every test that pops records (the alert and row-hammer tests
+included), and compares the line address with the one that the rule of the
+Interface Specification, section Error log, gives for the record's subchannel
+and DRAM address. The rule is applied under the map that was in force when
+the record entered the queue, which is the current map unless the test says
+otherwise. With the queue empty both registers must read 0. Where the map is
+one-to-one on the lines used, the tests also compare the line address with
+the line that was read, scrubbed or hammered, which does not rely on our
+inverse of the map.
+
 The walk of a test covers one row (``SCRUB_ROWS.FIRST`` equal to ``LAST``),
 so the scrub of column *k* of bank group 0, bank 0 comes *k* periods after the
 first, and a test places its lines there. Refresh is off in these tests
@@ -570,6 +581,43 @@ checks, because the specification does not say whether a waiting scrub keeps
        its line. Every log register reads its reset value. After init the walk starts again
        at column 0 of row ``FIRST``, the line is corrected and gives the
        only record.
+   * - ``test_record_line_map_change``
+     - Eight corrected reads spread over every subchannel under the reset
+       map leave their records in the queue while ``MAP_SEL`` is changed,
+       with the controller idle, to the utilization map of this plan. The
+       test first checks that the new map would give at least one of them
+       another line. Then 12 more corrected reads and a scrub of one row
+       with two corrected lines run under the new map. The waiting records
+       must give the lines that were read under the reset map, and the later
+       ones the lines of the new map.
+   * - ``test_record_line_sparse_map``
+     - The reset map changed so that row bit 0 shares the line bit of column
+       bit 0, column bit 1 shares the line bit of row bit 1, and row bit 15
+       reads as zero (with one channel, the channel field also names the
+       line bit of column bit 2). Two line bits below the granule are then
+       selected by no field. Sixteen corrected reads of lines with those bits
+       set in every combination must give records whose lines have them
+       clear. The scrub then walks a row with bit 1 set and bit 0 clear, and
+       columns 0, 1 and 5 hold corrected errors. These locations are reached
+       by no line, so the two fields of a shared bit differ there, and the
+       record must take the bit from the lower field (the row). Column 5 checks that
+       the line bit of column bit 2 comes from the column, also where the
+       one-channel build's channel field names it.
+   * - ``test_row_hammer_meets_read_events``
+     - One host reads two rows of one bank of subchannel 0 in turn with
+       ``RH_LIMIT`` at 4, and every line of those rows holds a single-bit
+       error, so each RD is a read event and each row that becomes hot is a
+       command event, close in time to the read event of the RD before it.
+       The test stops at four hot rows or 18 reads, so the queue never
+       fills. Nothing may be lost or counted in ``EVENT_OVERFLOW``. The read
+       records must match the read events in order with their lines. The
+       row-hammer records must match, in number and row order, the ACTs that
+       made a row hot as counted from the DIMM model's commands, equal
+       ``RH_EVENTS``, name the host, the bank, column 0 and zero syndromes,
+       and give a line that maps back to the hot row. The test prints the
+       distance from each hot ACT to the nearest read data. The internal latencies of
+       the two paths are not specified, so whether the two events reach the
+       log in the same cycle is not checked.
 
 The specification gives no tolerance for the hosts' bandwidth with the scrub
 on. We allow the scrub's own share of the data bus, one RD burst of two data
@@ -584,8 +632,12 @@ rate is checked.
 
 The model part has a self-test of its own,
 ``dv/tests/test_errlog_selftest.py``, run by pytest: the walk order, the map
-inverse at both builds, the classification of clean, corrected, erased,
-poisoned and two-chip bursts, the record fields and the DIMM tap.
+inverse at both builds, the record's line address under the reset and
+utilization maps of both builds, with a line bit shared by two fields, with
+unselected bits and with the channel field of a one-channel build, the
+classification of clean, corrected, erased, poisoned and two-chip bursts, the
+record fields, the reader's line check on a stub register file and the DIMM
+tap.
 
 Row-hammer tests
 ----------------
@@ -681,8 +733,9 @@ after every RFM.
        above the few ACTs that a streamed row gets. Each hammered row must
        get more than twice the limit in ACTs and never more than the limit
        between RFMs, RFMs of the bank must reach the DIMM, the hammered rows
-       must have records of kind 2 naming the host, ``RH_EVENTS`` must count
-       the records and ``IRQ_STATUS.ROW_HAMMER`` must be set. Every
+       must have records of kind 2 naming the host, every record's line
+       address must map back to its bank, row and column 0, ``RH_EVENTS``
+       must count the records and ``IRQ_STATUS.ROW_HAMMER`` must be set. Every
        streaming host must get 90% of its weighted bandwidth and a worst
        read latency under 800 cycles.
    * - ``test_raa_rfm_random_traffic``
