@@ -915,9 +915,10 @@ line address, the chip, the syndromes and the host:
 
 Software reads ``RECORD_INFO``, ``RECORD_ADDR``, ``RECORD_LINE_LO``,
 ``RECORD_LINE_HI`` and ``RECORD_SYNDROME`` and then writes ``RECORD_POP``.
-Under a map that is one-to-one on the lines used, the line address is the
-line of the read, partial write, scrub or ACT that made the record. A map
-that is changed while records wait in the queue does not change them.
+When every line bit that the lines used can set is selected by some field,
+the line address of a read, partial-write or scrub record is the line of
+that access. A row-hammer record gives the line of its row at column 0. A
+map that is changed while records wait in the queue does not change them.
 
 Command parity alerts
 ---------------------
@@ -1103,7 +1104,7 @@ their time. Everything below starts in cycle F:
 * ``STATUS.SUBCH_FAILED[S]`` and ``IRQ_STATUS.SUBCH_FAILED`` are set, and the
   error log receives one record of kind 3 (replay failure) and source 3
   (command) with the bank group and bank of the oldest unretired command,
-  chip 0 and host 0. Bank group and bank are 0 when that command names no
+  row 0, column 0, chip 0 and host 0. Bank group and bank are 0 when that command names no
   single bank (PREab, REFab, RFMab, MRW) or the window is empty.
 * No scrub of the subchannel starts, and a scrub in progress is dropped and
   counts in ``SCRUB_COUNT[S]``.
