@@ -925,3 +925,61 @@ timing or bank-state error, that ``STATUS.PHY_ERROR`` stays clear, and that
 
 With no parity error the window's change must cost nothing: the target tests
 must give the same figures as before it.
+
+Initialization tests
+~~~~~~~~~~~~~~~~~~~~
+
+These are the tests of ``dv/tests/test_init.py`` (entries ``init_default``
+and ``init_small``). They pin the cycle in which ``STATUS.INIT_DONE[S]``
+becomes set, as the Interface Specification, sections Initialization and
+Command parity alerts, gives it. The PHY ports and ``phy_mc_alert_n_i`` are
+sampled every cycle, so the cycle of each init entry and the cycle in which a
+further entry would have gone out are seen at the port. ``STATUS`` is read back
+to back, one read every two cycles, and each case runs twice after a reset with
+the reads moved by one cycle. One of the two runs therefore reads the cycle
+before the expected one and the other the expected one, and every read in
+between must agree with it. The second run also queues a read and a write to
+every subchannel before ``CTRL.INIT_START``, and no command of theirs may reach
+the PHY before the expected cycle.
+
+The specification does not say which cycle's value an APB read returns. We
+take it as the value of the setup phase, the cycle before the access phase,
+and ``test_apb_read_matches_irq`` checks this against ``mc_cpu_irq_o``, which
+can be watched every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_apb_read_matches_irq``
+     - An unexpected read burst sets ``IRQ_STATUS.PHY_ERROR``. A read of
+       ``IRQ_STATUS`` set up in the cycle before ``mc_cpu_irq_o`` rises sees
+       the bit clear, and one set up in that cycle sees it set.
+   * - ``test_init_done_few_entries``
+     - Four entries (PREab and three MRWs with their bank group and bank)
+       and ``REPLAY_WINDOW`` at 12. Each entry is in slot 0, ``WAIT`` + 1
+       cycles after the one before, and nothing is driven before the first
+       one, which comes after the ``CTRL.INIT_START`` write and at least 128
+       cycles after reset. ``INIT_DONE`` is set exactly ``REPLAY_WINDOW``
+       cycles after the last entry's wait has ended.
+   * - ``test_init_done_full_table``
+     - The same with all 32 entries, a NOP among them, and
+       ``REPLAY_WINDOW`` at 24.
+   * - ``test_init_done_empty_table``
+     - ``INIT_LENGTH`` 0. The cycle in which entry 0 would go out cannot be
+       seen, so a one-entry table started as many cycles after reset gives
+       it first. ``INIT_DONE`` is set exactly ``REPLAY_WINDOW`` cycles later,
+       and no command comes before it.
+   * - ``test_init_done_alert_released_at_window``
+     - The alert of every subchannel goes low two cycles after the last
+       entry and is high again exactly in the cycle in which the window has
+       passed, so ``INIT_DONE`` comes one cycle later. No recovery starts and
+       ``ALERT_COUNT`` reads 1.
+   * - ``test_init_done_alert_released_late``
+     - The same with the alert low 37 cycles past the window, so
+       ``INIT_DONE`` comes in the cycle after the alert is high again.
+
+A second ``CTRL.INIT_START`` after ``INIT_DONE`` is not tested, because the
+specification does not say whether it plays the table again, clears
+``INIT_DONE`` or holds traffic meanwhile.
