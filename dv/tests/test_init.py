@@ -192,9 +192,8 @@ class InitRun:
     async def run(self, first=False):
         env = self.env
         if not first:
-            await env.reset()
+            await env.reset(before_release=self.monitor.clear)
         release = env.reset_release_cycle
-        self.monitor.clear()
         await program_table(env, self.table, self.window_written)
         if self.traffic:
             await env.default_extents()
