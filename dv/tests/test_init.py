@@ -330,13 +330,13 @@ async def run_phases(make_run, first=False):
     return runs, problems
 
 
-async def init_case(dut, table, window, start_latency=None, alert_extra=None):
+async def init_case(dut, table, window, alert_extra=None):
     env = MchEnv(dut)
     monitor = PortMonitor(env)
     await env.start()
 
     def make_run(phase):
-        return InitRun(env, monitor, table, window, phase, start_latency, alert_extra,
+        return InitRun(env, monitor, table, window, phase, alert_extra=alert_extra,
                        traffic=phase == 1)
 
     runs, problems = await run_phases(make_run, first=True)
