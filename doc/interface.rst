@@ -512,7 +512,8 @@ window after the last entry has waited, ``STATUS.INIT_DONE[S]`` is set and
 traffic may flow. The section Command parity alerts gives that cycle and the
 earliest start after a reset. Requests
 accepted before then wait in their queues. A start written before init
-complete is remembered.
+complete is remembered. Once ``STATUS.INIT_DONE[S]`` is set, a further write
+of ``CTRL.INIT_START`` has no effect on subchannel S until reset.
 
 Timing
 ~~~~~~
@@ -1195,7 +1196,8 @@ driven before the reset. They are ignored and set no ``STATUS.PHY_ERROR``.
 Registers
 ---------
 
-All registers are 32 bits wide. Fields not listed read as zero and ignore
+All registers are 32 bits wide. A read returns the register's value in the
+cycle of its setup phase. Fields not listed read as zero and ignore
 writes. Writes to read-only registers are ignored. An access to an address
 not in the table is answered with ``apb_pslverr_o``, reads zero and changes
 nothing. The software header ``sw/mch_regs.h`` gives the same map.
