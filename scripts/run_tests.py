@@ -139,24 +139,32 @@ def write_costs(measured, whole_suite):
 def measured_costs(finished):
     """CPU seconds per job, and for split entries per case and per start-up.
 
-    A case's share of its run's CPU time is its share of the run's wall time,
-    as the simulator runs on one thread.
+    The start-up of a run is its CPU time outside the cases, taken as the part
+    of its wall time that no case took and capped at START_UP_CPU, because the
+    build runs on several threads and on a loaded machine can wait far longer
+    than it computes. The rest of the run's CPU time goes to its cases in
+    proportion to their wall time, as the simulator runs on one thread.
     """
     measured = {}
     start_up = {}
+    runs = []
     for job, outcome, log, wall, cpu, times in finished:
         if cpu <= 0:
             continue
         if not job.get("split") or not times or wall <= 0:
             measured[job["job"]] = cpu
             continue
-        scale = cpu / wall
-        for case, seconds in times.items():
-            measured[f"{job['name']}.{case}"] = seconds * scale
-        if set(times) == set(job["cases"]):
-            start_up.setdefault(job["name"], []).append(max(0.0, cpu - sum(times.values()) * scale))
+        outside = cpu * max(0.0, 1 - sum(times.values()) / wall)
+        start_up.setdefault(job["name"], []).append(min(outside, START_UP_CPU))
+        runs.append((job, cpu, times))
     for name, values in start_up.items():
-        measured[f"{name} (start-up)"] = sorted(values)[len(values) // 2]
+        start_up[name] = sorted(values)[len(values) // 2]
+        measured[f"{name} (start-up)"] = start_up[name]
+    for job, cpu, times in runs:
+        total = sum(times.values())
+        for case, seconds in times.items():
+            share = seconds / total if total > 0 else 1 / len(times)
+            measured[f"{job['name']}.{case}"] = max(0.0, cpu - start_up[job["name"]]) * share
     return measured
 
 
