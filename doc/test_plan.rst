@@ -749,7 +749,7 @@ the testbench is imported again. The cases of an entry marked ``split`` are
 therefore packed into runs of up to about 240 CPU seconds, by the costs
 recorded in ``dv/test_costs.tsv``. A case with no recorded cost, a longer
 one, and one listed under ``alone`` run by themselves. For example, the 32
-cases of ``top_default`` share about a dozen runs, and the runs of all
+cases of ``top_default`` share about ten runs, and the runs of all
 entries spread over the cores, longest first.
 
 Every case is still reported under its own name. A case that a crashed or
