@@ -126,9 +126,9 @@ so they are reported but do not fail `make test`.
   in the replay window, because the scheduler's hold input also closes its
   banks and so serves only recoveries. Without alerts the window holds at
   most 48 entries, but a run of alerts that each come just after a resume
-  could fill it. A
-  burst whose second half alone is missing, with no alert to replay it,
-  never completes its read, although `STATUS.PHY_ERROR` is set.
+  could fill it. A burst whose second half alone is missing, with no alert
+  to replay it, never completes its read, although `STATUS.PHY_ERROR` is
+  set.
 - Timing: `make synth` misses 400 MHz at the slow corner before placement.
   The worst slack is -138 ps, in the host arbiter's deficit update. Next come
   the read queue's forward pick (-125 ps), the PHY sequencer's replay guard
@@ -150,8 +150,6 @@ so they are reported but do not fail `make test`.
   hot, and the reads of other hosts can then wait well past 2 us (2,470
   cycles at a limit of 4). The specification gives no floor for the limit.
   A row-hammer record gives source 3 (command) also for a scrub's ACT.
-  No test makes a row-hammer event and a read event of one subchannel meet
-  at the error log.
 - Not run yet: layout (`make pnr`), equivalence of the netlists, the
   gate-level test, line and branch coverage, and the formal proofs in CI.
   `make formal` runs outside CI, and it does not pass as a whole: the
@@ -159,23 +157,28 @@ so they are reported but do not fail `make test`.
   induction does not close), and two arbiter tasks and the queue cover were
   last run before the arbiter's final timing change. `formal/README.rst`
   gives each result and the tree it was obtained on.
-- Mutants: 26 of the 30 rows of `dv/mutants.tsv` are enabled in
-  `make mutants`, each against one test case or eqy. M03 is waived. M17,
-  M31 and M32 survived every case tried, and eqy did not prove them equal
-  (on the host arbiter its partition step did not finish in 15 minutes), so
-  they stay out of CI. M38 is proved equal by eqy at the ingress's default
-  parameters, but the proof takes about 24 minutes, so it runs only with
-  `scripts/mutants.py run --all`. The eqy proofs are at each module's
-  default parameters. Four rows left the table because their lines went
-  with the FIFO's unused RAM branch and the sequencer's rework, and one
-  because its fault does not build.
+- Mutants: all 30 rows of `dv/mutants.tsv` are enabled in `make mutants`,
+  each against one test case or eqy, and M03 is waived. No test catches M17,
+  M31, M32 or M38, and eqy proves each equal. M17 and M38 are proved at the
+  module's default parameters on a cut that keeps only the signal their
+  loop assigns (M17 at a `QUEUE_DEPTH` of 32 only, where the extra pass
+  reads index 0; at a depth that is not a power of two it would read past
+  the end). M31 and M32, reset values in the host arbiter, are proved from
+  reset at two hosts and four entries, because the partition step does not
+  finish at 64 entries. Every use of the changed bits is per entry or per
+  pair and gated by those entries' valid bits, so the argument carries to
+  the full size, but the full size itself is not proved. Four rows left
+  the table because their lines went with the FIFO's unused RAM branch and
+  the sequencer's rework, and one because its fault does not build.
+- The cases of `sub_failed_default` and `sub_failed_small` force a
+  sequencer net and never release it, so each runs in a simulator run of
+  its own (`alone` in `dv/tests.yaml`). Run after them in the same run, the
+  next case trips the register file's interrupt checker.
 - No status bit tells software that the last scrub has ended, so software
   must wait a fixed time after clearing `SCRUB_CTRL.ENABLE` before a
   configuration change (Interface Specification, section Patrol scrub).
 - Under load a scrub that is due can wait well past its period (11 to 13
   scrubs in 2,500 cycles at a period of 64 with 16 hosts streaming). The
   specification sets no bound on that wait.
-- The register file holds about 634 lines of logic, a little over the
-  600-line guide for one module.
 - Linting the default build with Verilator takes about five minutes of one
   core.
