@@ -53,9 +53,9 @@ corrects any one failed x4 chip. It is written in SystemVerilog and runs on one
   written back, clean lines are left alone, and host requests to the line
   behave as if the scrub were absent.
 - Error log: per-chip corrected-error counters that mark a chip failed at a
-  threshold, an event FIFO per subchannel, and a 32-entry record queue
-  (kind, source, subchannel, DRAM address, chip, syndromes, host) read over
-  APB, with interrupt sources for records, a failed chip, PHY errors, lost
+  threshold, event FIFOs per subchannel, and a 32-entry record queue
+  (kind, source, subchannel, DRAM address, line address, chip, syndromes,
+  host) read over APB, with interrupt sources for records, a failed chip, PHY errors, lost
   refresh ticks, row-hammer events and a failed subchannel.
 - Init table played by each subchannel after the PHY reports init complete.
 - Command parity alerts: every command stays in a 64-entry replay window
@@ -161,9 +161,9 @@ so they are reported but do not fail `make test`.
   each against one test case or eqy, and M03 is waived. No test catches M17,
   M31, M32 or M38, and eqy proves each equal. M17 and M38 are proved at the
   module's default parameters on a cut that keeps only the signal their
-  loop assigns (M17 at a `QUEUE_DEPTH` of 32 only, where the extra pass
-  reads index 0; at a depth that is not a power of two it would read past
-  the end). M31 and M32, reset values in the host arbiter, are proved from
+  loop assigns. M17 is proved at a `QUEUE_DEPTH` of 32 only, where the
+  extra pass can only add a zero index to the result. At a depth that is
+  not a power of two it would read past the end of the hit vector. M31 and M32, reset values in the host arbiter, are proved from
   reset at two hosts and four entries, because the partition step does not
   finish at 64 entries. Every use of the changed bits is per entry or per
   pair and gated by those entries' valid bits, so the argument carries to
