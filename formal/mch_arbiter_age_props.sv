@@ -34,6 +34,7 @@ module mch_arbiter_age_props
     input logic [NUM_ENTRIES-1:0] entry_subch_q,
     input logic [NUM_ENTRIES-1:0] entry_write_q,
     input logic [NUM_ENTRIES-1:0][AGE_W-1:0] entry_age_left_q,
+    input logic [NUM_ENTRIES-1:0] entry_aged_q,
     input logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] entry_older,
     input logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] entry_same_host,
     input logic [SUBCH_PER_CHANNEL-1:0][1:0][FREE_W-1:0] queue_free_q,
@@ -468,6 +469,40 @@ module mch_arbiter_age_props
   end
 
 `ifdef ARBITER_AGE_BOUND
+  // No host holds more than its cap, counting the grant in flight
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_cap_held
+    for (genvar s = 0; s < SUBCH_PER_CHANNEL; s++) begin : g_subch
+      for (genvar k = 0; k < KINDS; k++) begin : g_kind
+        logic [CREDIT_W:0] cap;
+
+        assign cap = (k == 0) ? {1'b0, regs_arb_cfg_i.cap_rd[h]} : {1'b0, regs_arb_cfg_i.cap_wr[h]};
+
+        held_within_cap :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          !configured_q
+          || ({1'b0, host_held_q[h][s][k]} + (CREDIT_W + 1)'(taken_q[s][k][h]) <= cap));
+      end
+    end
+  end
+
+  // The aged flag of a waiting slot is one cycle behind its age counter, and
+  // a grant never passes an older slot of its host and subchannel
+  for (genvar slot = 0; slot < SLOTS_USED; slot++) begin : g_slot_flags
+    aged_flag_matches_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !slot_waiting[slot] || (entry_aged_q[slot] == (slot_waited_q[slot] > limit_waited + WAITED_W'(1))));
+
+    for (genvar other = 0; other < SLOTS_USED; other++) begin : g_other
+      if (other != slot) begin : g_pair
+        grant_in_group_order :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          !(slot_removed[slot] && slot_waiting[other] && slot_older_q[slot][other]
+            && (slot_host_q[other] == slot_host_q[slot])
+            && (slot_subch_q[other] == slot_subch_q[slot])));
+      end
+    end
+  end
+
   // Every slot is served within the bound, which the induction needs for the
   // slots next to the watched one
   for (genvar slot = 0; slot < SLOTS_USED; slot++) begin : g_slot_bound

@@ -111,6 +111,7 @@ module mch_host_arbiter_formal
       .entry_subch_q        (u_arbiter.entry_subch_q),
       .entry_write_q        (u_arbiter.entry_write_q),
       .entry_age_left_q     (u_arbiter.entry_age_left_q),
+      .entry_aged_q         (u_arbiter.entry_aged_q),
       .entry_older          (u_arbiter.entry_older),
       .entry_same_host      (u_arbiter.entry_same_host),
       .queue_free_q         (u_arbiter.queue_free_q),
