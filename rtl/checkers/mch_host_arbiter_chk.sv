@@ -361,6 +361,11 @@ module mch_host_arbiter_chk
     host_subch_order_a :
     assert property (@(posedge clk) disable iff (!rst_n) !order_broken[e]);
 
+    // The aged flag is registered from the age counter of the cycle before
+    aged_flag_matches_wait_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      entry_valid_q[e] && !sent[e] |-> entry_aged_q[e] == (waited_q[e] > int'(limit_q[e]) + 1));
+
     // An entry past its age limit is flagged within a fixed lag
     aged_flag_in_time_a :
     assert property (@(posedge clk) disable iff (!rst_n)
