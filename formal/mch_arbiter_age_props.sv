@@ -42,6 +42,7 @@ module mch_arbiter_age_props
     input logic [POOL_W-1:0] pool_free_q,
     input mch_release_t [SUBCH_PER_CHANNEL-1:0] release_q,
     input logic completion_release_q,
+    input logic [SUBCH_PER_CHANNEL-1:0] write_block_q,
     input logic [NUM_ENTRIES-1:0] sent,
     input logic sent_valid_q,
     input logic sent_write_q,
@@ -469,6 +470,11 @@ module mch_arbiter_age_props
   end
 
 `ifdef ARBITER_AGE_BOUND
+  // The arbiter registers the write block like the environment does, so a
+  // block never lasts two cycles
+  write_block_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) write_block_q == block_previous_q);
+
   // No host holds more than its cap, counting the grant in flight
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_cap_held
     for (genvar s = 0; s < SUBCH_PER_CHANNEL; s++) begin : g_subch

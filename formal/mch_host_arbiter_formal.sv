@@ -119,6 +119,7 @@ module mch_host_arbiter_formal
       .pool_free_q          (u_arbiter.pool_free_q),
       .release_q            (u_arbiter.release_q),
       .completion_release_q (u_arbiter.completion_release_q),
+      .write_block_q        (u_arbiter.write_block_q),
       .sent                 (u_arbiter.sent),
       .sent_valid_q         (u_arbiter.sent_valid_q),
       .sent_write_q         (u_arbiter.sent_write_q),
