@@ -43,6 +43,7 @@ module mch_host_arbiter
   localparam int NUM_ENTRIES = NUM_PORTS * INGRESS_SLOTS;
   localparam int HOST_INDEX_W = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1;
   localparam int PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam int ENTRY_INDEX_W = $clog2(NUM_ENTRIES);
   localparam int PAIRS = NUM_ENTRIES * (NUM_ENTRIES - 1) / 2;
   localparam int FREE_W = QIDX_W + 1;
   localparam int POOL_W = $clog2(NODATA_POOL + 1);
@@ -398,45 +399,71 @@ module mch_host_arbiter
   );
 
   // Grant to the ingress. The select's entry vector comes too late for a
-  // register, so we keep the entry each queue and host would take and the
-  // queue and host granted (taken_q), and rebuild the one-hot grant from
-  // those. The slot is encoded after that.
-  logic [NUM_ENTRIES-1:0] pick_q;
-  logic                   sent_valid_q;
-  logic                   sent_write_q;
-  logic [     PORT_W-1:0] sent_port;
+  // register. Each host's pick is encoded while the select still runs, and
+  // the granted host only chooses among those codes, so the ingress gets
+  // port and slot straight from registers. The one-hot grant that drops
+  // the entry is decoded from them.
+  logic [    NUM_HOSTS-1:0][ENTRY_INDEX_W-1:0] host_pick_index;
+  logic [    NUM_HOSTS-1:0]                    host_won;
+  logic [ENTRY_INDEX_W-1:0]                    grant_index;
+  logic [ENTRY_INDEX_W-1:0]                    sent_index_q;
+  logic                                        sent_valid_q;
+  logic                                        sent_write_q;
+  logic [       PORT_W-1:0]                    sent_port;
+
+  always_comb begin
+    host_pick_index = '0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if (grant_pick[e] && (entry_host_q[e] == HOST_INDEX_W'(h))) begin
+          host_pick_index[h] = host_pick_index[h] | ENTRY_INDEX_W'(e);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    grant_index = '0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      host_won[h] = 1'b0;
+      for (int s = 0; s < SUBCH_PER_CHANNEL; s++) begin
+        for (int k = 0; k < KINDS; k++) begin
+          host_won[h] = host_won[h] | grant_queue_host[s][k][h];
+        end
+      end
+      if (host_won[h]) begin
+        grant_index = grant_index | host_pick_index[h];
+      end
+    end
+  end
 
   // Loaded every cycle, so the late grant drives no enable
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick_q       <= '0;
+      sent_index_q <= '0;
       sent_valid_q <= 1'b0;
       sent_write_q <= 1'b0;
     end else begin
-      pick_q       <= grant_pick;
+      sent_index_q <= grant_index;
       sent_valid_q <= grant_valid;
       sent_write_q <= grant_write;
     end
   end
 
   for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_sent
-    assign sent[e] = pick_q[e] && taken_q[entry_subch_q[e]][entry_write_q[e]][entry_host_q[e]];
+    assign sent[e] = sent_valid_q && (sent_index_q == ENTRY_INDEX_W'(e));
   end
 
-  always_comb begin
-    sent_port = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      arb_ingress_grant_o[p].valid = |sent[p*INGRESS_SLOTS+:INGRESS_SLOTS];
-      arb_ingress_grant_o[p].slot  = '0;
-      for (int slot = 0; slot < INGRESS_SLOTS; slot++) begin
-        if (sent[p*INGRESS_SLOTS+slot]) begin
-          arb_ingress_grant_o[p].slot = arb_ingress_grant_o[p].slot | SLOT_W'(slot);
-        end
-      end
-      if (arb_ingress_grant_o[p].valid) begin
-        sent_port = sent_port | PORT_W'(p);
-      end
-    end
+  // Entry index: port above slot
+  if (NUM_PORTS > 1) begin : g_sent_port
+    assign sent_port = sent_index_q[SLOT_W+:PORT_W];
+  end else begin : g_sent_port_single
+    assign sent_port = '0;
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_grant_out
+    assign arb_ingress_grant_o[p].valid = sent_valid_q && (sent_port == PORT_W'(p));
+    assign arb_ingress_grant_o[p].slot  = sent_index_q[SLOT_W-1:0];
   end
 
   // Header read, one cycle after the grant reaches the ingress
