@@ -101,10 +101,12 @@ the scrubber, so the arbiter starts from ``QUEUE_DEPTH`` free read entries and
 ``QUEUE_DEPTH - 1`` free write entries.
 
 The select finishes late in the cycle, so its grant only goes into
-registers. The arbiter keeps the granted queue and host (one flag per pair)
-and the entry that each host would have been granted, and rebuilds the
-one-hot grant for the ingress from them in *t* + 1. The granted entry stays
-in the descriptors until the end of *t* + 1. In that cycle the select's
+registers. While the select still runs, the arbiter encodes the entry (port
+and slot) that each host would be granted, and the granted host then only
+chooses among these codes. The code is registered and drives
+``arb_ingress_grant_o`` directly, and its decode is the one-hot grant
+inside the arbiter. The granted entry stays in the descriptors until the
+end of *t* + 1. In that cycle the select's
 record of its last grant already moves the entry's order on to the next
 entry, so the select cannot take it twice. The counts of free entries, host
 caps and completion places and the select's deficits also take the grant in
