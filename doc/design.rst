@@ -72,11 +72,10 @@ same slot twice.
      - Arbiter
      - Ingress
    * - *t*
-     - select picks the entry
+     - select picks the entry, every count of the arbiter moves
      -
    * - *t* + 1
-     - ``arb_ingress_grant_o`` valid, entry dropped, counts and deficits take
-       the grant
+     - ``arb_ingress_grant_o`` valid
      - RAM read, slot freed, credit returned
    * - *t* + 2
      - header, line and mask sampled
@@ -100,22 +99,12 @@ read entry and one write entry per cycle. The write queue keeps one entry for
 the scrubber, so the arbiter starts from ``QUEUE_DEPTH`` free read entries and
 ``QUEUE_DEPTH - 1`` free write entries.
 
-The select finishes late in the cycle, so its grant only goes into
-registers. While the select still runs, the arbiter encodes the entry (port
-and slot) that each host would be granted, and the granted host then only
-chooses among these codes. The code is registered and drives
-``arb_ingress_grant_o`` directly, and its decode is the one-hot grant
-inside the arbiter. The granted entry stays in the descriptors until the
-end of *t* + 1. In that cycle the select's
-record of its last grant already moves the entry's order on to the next
-entry, so the select cannot take it twice. The counts of free entries, host
-caps and completion places and the select's deficits also take the grant in
-*t* + 1, so no adder waits for the select. Until then the flag stage adds
-the grant in flight to the counts, and the select adds it to the deficit it
-reads, so the grant counts from *t* on. A request in the pipeline towards
-its queue is therefore already counted, and the longer way to the queue only
-holds each reservation one cycle longer. A request is granted two cycles
-after its new-request event at the earliest. Stage one of the arbiter
+The select's grant drives only the arbiter's own state and the register
+towards the ingress. The arbiter's counts of free entries, host caps,
+completion places and deficits all move in the grant cycle, so a request in
+the pipeline towards its queue is already counted, and the longer way to the
+queue only holds each reservation one cycle longer. A request is granted two
+cycles after its new-request event at the earliest. Stage one of the arbiter
 registers per entry whether it heads its host and subchannel order, whether
 its queue and host cap have room, and whether it has aged. The select stage
 corrects these flags for the grant still in flight and picks one. The oldest

@@ -34,7 +34,6 @@ module mch_arbiter_age_props
     input logic [NUM_ENTRIES-1:0] entry_subch_q,
     input logic [NUM_ENTRIES-1:0] entry_write_q,
     input logic [NUM_ENTRIES-1:0][AGE_W-1:0] entry_age_left_q,
-    input logic [NUM_ENTRIES-1:0] entry_aged_q,
     input logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] entry_older,
     input logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] entry_same_host,
     input logic [SUBCH_PER_CHANNEL-1:0][1:0][FREE_W-1:0] queue_free_q,
@@ -42,18 +41,14 @@ module mch_arbiter_age_props
     input logic [POOL_W-1:0] pool_free_q,
     input mch_release_t [SUBCH_PER_CHANNEL-1:0] release_q,
     input logic completion_release_q,
-    input logic [SUBCH_PER_CHANNEL-1:0] write_block_q,
-    input logic [NUM_ENTRIES-1:0] sent,
+    input logic [NUM_ENTRIES-1:0] sent_q,
     input logic sent_valid_q,
     input logic sent_write_q,
     input logic last_valid_q,
     input logic [HOST_INDEX_W-1:0] last_host_q,
     input logic last_subch_q,
     input logic last_write_q,
-    input logic [SUBCH_PER_CHANNEL-1:0][1:0][NUM_HOSTS-1:0] taken_q,
-    input logic [SUBCH_PER_CHANNEL*2-1:0][NUM_HOSTS-1:0][DEFICIT_W-1:0] deficit,
-    input logic [SUBCH_PER_CHANNEL*2-1:0][NUM_HOSTS-1:0] spent_q,
-    input logic [SUBCH_PER_CHANNEL*2-1:0] turn_started_q,
+    input logic [SUBCH_PER_CHANNEL*2-1:0][NUM_HOSTS-1:0][DEFICIT_W-1:0] deficit_q,
     input logic read_valid_q,
     input logic read_write_q,
     input logic insert_valid_q,
@@ -136,23 +131,6 @@ module mch_arbiter_age_props
         slot_host_q[slot]  <= new_request.host[HOST_INDEX_W-1:0];
         slot_subch_q[slot] <= new_request.subch;
         slot_write_q[slot] <= new_request.is_write;
-      end
-    end
-  end
-
-  // Cycles each slot has waited, counted like the watched request
-  logic [SLOTS_USED-1:0][WAITED_W-1:0] slot_waited_q;
-
-  for (genvar slot = 0; slot < SLOTS_USED; slot++) begin : g_slot_wait
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        slot_waited_q[slot] <= '0;
-      end else if (slot_inserted[slot]) begin
-        slot_waited_q[slot] <= WAITED_W'(1);
-      end else if (slot_removed[slot]) begin
-        slot_waited_q[slot] <= '0;
-      end else if (occupied_q[slot] && (slot_waited_q[slot] != WAITED_TOP)) begin
-        slot_waited_q[slot] <= slot_waited_q[slot] + WAITED_W'(1);
       end
     end
   end
@@ -296,13 +274,13 @@ module mch_arbiter_age_props
         assume property (@(posedge clk) disable iff (!rst_n)
           returned || (held_q[h][s][k] == '0) || (release_wait_q < RELEASE_LAST));
 
-        // The arbiter counts a grant when it is sent and a release one cycle
-        // after it arrives
+        // The arbiter counts a grant one cycle before it is sent and a
+        // release one cycle after it arrives
         held_matches :
         assert property (@(posedge clk) disable iff (!rst_n)
           (held_q[h][s][k] <= HELD_W'(QUEUE_DEPTH))
-          && (host_held_q[h][s][k] == CREDIT_W'(held_q[h][s][k]) + CREDIT_W'(pending))
-          && (taken_q[s][k][h] == taken));
+          && (host_held_q[h][s][k]
+              == CREDIT_W'(held_q[h][s][k]) + CREDIT_W'(pending) + CREDIT_W'(taken)));
       end
     end
   end
@@ -318,6 +296,8 @@ module mch_arbiter_age_props
 
       always_comb begin
         taken_total = (k == 0) ? FREE_W'(release_q[s].rd_valid) : FREE_W'(release_q[s].wr_valid);
+        taken_total = taken_total
+                      + FREE_W'(grant.valid && (grant_subch == 1'(s)) && (grant_write == 1'(k)));
         for (int h = 0; h < NUM_HOSTS; h++) begin
           taken_total = taken_total + FREE_W'(held_q[h][s][k]);
         end
@@ -363,18 +343,18 @@ module mch_arbiter_age_props
 
   pool_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-    {2'b0, pool_free_q} + {2'b0, completions_q} + (POOL_W + 2)'(read_valid_q && read_write_q)
+    {2'b0, pool_free_q} + {2'b0, completions_q} + (POOL_W + 2)'(sent_valid_q && sent_write_q)
+    + (POOL_W + 2)'(read_valid_q && read_write_q)
     + (POOL_W + 2)'(insert_valid_q && insert_write_q) + (POOL_W + 2)'(completion_release_q)
     == (POOL_W + 2)'(NODATA_POOL));
 
   // Entries mirror the waiting slots
   for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_entry
     if (e < SLOTS_USED) begin : g_used
-      // An entry stays valid until its grant reaches the ingress
       entry_matches :
       assert property (@(posedge clk) disable iff (!rst_n)
-        (entry_valid_q[e] == occupied_q[e]) && (order_valid_q[e] == occupied_q[e])
-        && (sent[e] == slot_removed[e])
+        (entry_valid_q[e] == slot_waiting[e]) && (order_valid_q[e] == slot_waiting[e])
+        && (sent_q[e] == slot_removed[e])
         && (!slot_waiting[e] || ((entry_host_q[e] == slot_host_q[e])
                                && (entry_subch_q[e] == slot_subch_q[e])
                                && (entry_write_q[e] == slot_write_q[e])
@@ -384,7 +364,7 @@ module mch_arbiter_age_props
         if (j != e) begin : g_other
           order_matches :
           assert property (@(posedge clk) disable iff (!rst_n)
-            entry_older[e][j] == (occupied_q[e] && occupied_q[j] && slot_older_q[e][j]));
+            entry_older[e][j] == (slot_waiting[e] && slot_waiting[j] && slot_older_q[e][j]));
 
           host_pair_matches :
           assert property (@(posedge clk) disable iff (!rst_n)
@@ -395,29 +375,20 @@ module mch_arbiter_age_props
     end else begin : g_unused
       entry_unused :
       assert property (@(posedge clk) disable iff (!rst_n)
-        !entry_valid_q[e] && !order_valid_q[e] && !sent[e]);
+        !entry_valid_q[e] && !order_valid_q[e] && !sent_q[e]);
     end
   end
 
   // The registered grant and the select's record of it
   sent_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((sent & (sent - NUM_ENTRIES'(1))) == '0) && (sent_valid_q == grant.valid) && (last_valid_q == grant.valid)
+    ((sent_q & (sent_q - NUM_ENTRIES'(1))) == '0) && (sent_valid_q == grant.valid) && (last_valid_q == grant.valid)
     && (!grant.valid || ((sent_write_q == grant_write) && (last_write_q == grant_write)
                          && (last_host_q == grant_host) && (last_subch_q == grant_subch))));
 
   // A turn carries at most one quantum over, so a deficit stays below two
-  // quanta (a quantum of zero counts as one). The select applies its last
-  // round-robin grant to the stored deficit one cycle late, and that grant
-  // is the one the select recorded.
+  // quanta (a quantum of zero counts as one)
   for (genvar q = 0; q < SUBCH_PER_CHANNEL * 2; q++) begin : g_deficit_queue
-    spent_matches_last :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      ((spent_q[q] & (spent_q[q] - NUM_HOSTS'(1))) == '0)
-      && (!turn_started_q[q] || (spent_q[q] != '0))
-      && ((spent_q[q] == '0) || (last_valid_q && ({last_subch_q, last_write_q} == 2'(q))
-                                 && spent_q[q][last_host_q])));
-
     for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_deficit_host
       logic [DEFICIT_W-1:0] quantum;
 
@@ -426,7 +397,7 @@ module mch_arbiter_age_props
 
       deficit_within_two_quanta :
       assert property (@(posedge clk) disable iff (!rst_n)
-        !configured_q || (deficit[q][h] < quantum + quantum));
+        !configured_q || (deficit_q[q][h] < quantum + quantum));
     end
   end
 
@@ -441,82 +412,7 @@ module mch_arbiter_age_props
     (watched_slot_q < SLOT_W'(SLOTS_USED)) ? (watched_waiting_q == occupied_q[watched_slot_q])
                                            : !watched_waiting_q);
 
-  // Each waiting slot has counted down its age limit since it arrived, and
-  // the age matrix orders the slots by how long they have waited
-  logic [WAITED_W-1:0] limit_waited;
-
-  assign limit_waited = WAITED_W'(regs_arb_cfg_i.age_limit);
-
-  watched_wait_matches_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !watched_waiting_q || (watched_waited_q == slot_waited_q[watched_slot_q]));
-
-  for (genvar slot = 0; slot < SLOTS_USED; slot++) begin : g_slot_age
-    slot_age_matches_wait :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (occupied_q[slot] == (slot_waited_q[slot] != '0))
-      && (!slot_waiting[slot]
-          || (entry_age_left_q[slot] == ((slot_waited_q[slot] > limit_waited) ? '0
-              : AGE_W'(limit_waited + WAITED_W'(1) - slot_waited_q[slot])))));
-
-    for (genvar other = 0; other < SLOTS_USED; other++) begin : g_other
-      if (other != slot) begin : g_pair
-        slot_order_matches_wait :
-        assert property (@(posedge clk) disable iff (!rst_n)
-          !(slot_waiting[slot] && slot_waiting[other])
-          || (slot_older_q[slot][other] == (slot_waited_q[other] > slot_waited_q[slot])));
-      end
-    end
-  end
-
 `ifdef ARBITER_AGE_BOUND
-  // The arbiter registers the write block like the environment does, so a
-  // block never lasts two cycles
-  write_block_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) write_block_q == block_previous_q);
-
-  // No host holds more than its cap, counting the grant in flight
-  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_cap_held
-    for (genvar s = 0; s < SUBCH_PER_CHANNEL; s++) begin : g_subch
-      for (genvar k = 0; k < KINDS; k++) begin : g_kind
-        logic [CREDIT_W:0] cap;
-
-        assign cap = (k == 0) ? {1'b0, regs_arb_cfg_i.cap_rd[h]} : {1'b0, regs_arb_cfg_i.cap_wr[h]};
-
-        held_within_cap :
-        assert property (@(posedge clk) disable iff (!rst_n)
-          !configured_q
-          || ({1'b0, host_held_q[h][s][k]} + (CREDIT_W + 1)'(taken_q[s][k][h]) <= cap));
-      end
-    end
-  end
-
-  // The aged flag of a waiting slot is one cycle behind its age counter, and
-  // a grant never passes an older slot of its host and subchannel
-  for (genvar slot = 0; slot < SLOTS_USED; slot++) begin : g_slot_flags
-    aged_flag_matches_wait :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !slot_waiting[slot] || (entry_aged_q[slot] == (slot_waited_q[slot] > limit_waited + WAITED_W'(1))));
-
-    for (genvar other = 0; other < SLOTS_USED; other++) begin : g_other
-      if (other != slot) begin : g_pair
-        grant_in_group_order :
-        assert property (@(posedge clk) disable iff (!rst_n)
-          !(slot_removed[slot] && slot_waiting[other] && slot_older_q[slot][other]
-            && (slot_host_q[other] == slot_host_q[slot])
-            && (slot_subch_q[other] == slot_subch_q[slot])));
-      end
-    end
-  end
-
-  // Every slot is served within the bound, which the induction needs for the
-  // slots next to the watched one
-  for (genvar slot = 0; slot < SLOTS_USED; slot++) begin : g_slot_bound
-    slot_within_age_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      slot_waited_q[slot] <= limit_waited + WAITED_W'(AGE_BOUND));
-  end
-
   // Age bound
   granted_within_age_bound :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -27,7 +27,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/mch_phy_head.sv" -match "*window_head_cmd_i
 lint_off -rule UNUSEDSIGNAL -file "*/mch_phy_guard.sv" -match "*regs_guard_timing_i*"
 // The replay-failure record names only the bank of the oldest command.
 lint_off -rule UNUSEDSIGNAL -file "*/mch_phy_recovery.sv" -match "*window_recovery_oldest_i*"
-// The arbiter rebuilds its grant vector from the select's pick and the
-// granted queue and host, so the select's own vector is read by the bound
-// checkers only.
-lint_off -rule UNUSEDSIGNAL -file "*/mch_host_arbiter.sv" -match "*'grant'*"

@@ -19,7 +19,6 @@ module mch_arb_select
 
     // Entry descriptors
     input logic [NUM_ENTRIES-1:0]                   entry_valid_i,
-    input logic [NUM_ENTRIES-1:0]                   entry_waiting_i,
     input logic [NUM_ENTRIES-1:0][HOST_INDEX_W-1:0] entry_host_i,
     input logic [NUM_ENTRIES-1:0]                   entry_subch_i,
     input logic [NUM_ENTRIES-1:0]                   entry_write_i,
@@ -42,7 +41,6 @@ module mch_arb_select
     input logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] entry_same_host_i,
 
     output logic [        NUM_ENTRIES-1:0]                grant_o,
-    output logic [        NUM_ENTRIES-1:0]                grant_pick_o,
     output logic                                          grant_valid_o,
     output logic [SUBCH_PER_CHANNEL*2-1:0][NUM_HOSTS-1:0] grant_queue_host_o,
     output logic                                          grant_write_o
@@ -61,16 +59,20 @@ module mch_arb_select
   logic                    last_subch_q;
   logic                    last_write_q;
 
-  // Loaded every cycle, so the late grant drives no enable. Without a grant
-  // the attributes are zero and nothing reads them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_valid_q <= 1'b0;
+    end else begin
+      last_valid_q <= grant_valid_o;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       last_host_q  <= '0;
       last_subch_q <= 1'b0;
       last_write_q <= 1'b0;
-    end else begin
-      last_valid_q <= grant_valid_o;
+    end else if (grant_valid_o) begin
       last_host_q  <= grant_host;
       last_subch_q <= grant_subch;
       last_write_q <= grant_write_o;
@@ -142,7 +144,7 @@ module mch_arb_select
     end
     for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
       assign host_candidate[q][h] = |(host_oldest & queue_member[q] & host_member[h]);
-      assign host_backlog[q][h]   = |(entry_waiting_i & queue_member[q] & host_member[h]);
+      assign host_backlog[q][h]   = |(entry_valid_i & queue_member[q] & host_member[h]);
     end
     assign queue_candidate[q] = |(host_oldest & queue_member[q]);
   end
@@ -169,18 +171,12 @@ module mch_arb_select
       .grant_index_o(unused_queue_index)
   );
 
-  // Deficit round robin over hosts, per queue. The grant reaches the deficits
-  // one cycle late: the select only loads which host its queue granted and
-  // whether a turn started, and the deficit in use is the stored one with
-  // that grant applied. This keeps the select out of the deficit adders.
+  // Deficit round robin over hosts, per queue
   logic [QUEUES-1:0]                                  current_valid_q;
   logic [QUEUES-1:0][HOST_INDEX_W-1:0]                current_q;
   logic [QUEUES-1:0][   NUM_HOSTS-1:0]                current_host;
   logic [QUEUES-1:0][   NUM_HOSTS-1:0][DEFICIT_W-1:0] deficit_q;
-  logic [QUEUES-1:0][   NUM_HOSTS-1:0][DEFICIT_W-1:0] deficit;
   logic [QUEUES-1:0][   NUM_HOSTS-1:0]                deficit_left;
-  logic [QUEUES-1:0][   NUM_HOSTS-1:0]                spent_q;
-  logic [QUEUES-1:0]                                  turn_started_q;
   logic [QUEUES-1:0]                                  stay;
   logic [QUEUES-1:0]                                  round_robin_grant;
   logic [QUEUES-1:0]                                  turn_start;
@@ -191,6 +187,7 @@ module mch_arb_select
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_round_robin
     for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+      assign deficit_left[q][h] = (deficit_q[q][h] != '0);
       assign current_host[q][h] = current_valid_q[q] && (current_q[q] == HOST_INDEX_W'(h));
     end
 
@@ -222,17 +219,6 @@ module mch_arb_select
       end
     end
 
-    // Loaded every cycle, so the late grant drives no enable
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        spent_q[q]        <= '0;
-        turn_started_q[q] <= 1'b0;
-      end else begin
-        spent_q[q]        <= round_robin_grant[q] ? host_select[q] : '0;
-        turn_started_q[q] <= turn_start[q];
-      end
-    end
-
     // A turn adds the quantum to what is left from the last turn, carrying at
     // most one quantum over so that a host held back by its cap cannot build
     // up a long burst. A quantum of zero counts as one line.
@@ -245,32 +231,15 @@ module mch_arb_select
       assign carried = (deficit_q[q][h] > quantum) ? quantum : deficit_q[q][h];
       assign turn_deficit = carried + quantum - DEFICIT_W'(1);
 
-      // Whether any deficit is left, without waiting for the adders
-      always_comb begin
-        if (!spent_q[q][h]) begin
-          deficit_left[q][h] = (deficit_q[q][h] != '0);
-        end else if (turn_started_q[q]) begin
-          deficit_left[q][h] = (deficit_q[q][h] != '0) || (quantum > DEFICIT_W'(1));
-        end else begin
-          deficit_left[q][h] = (deficit_q[q][h] > DEFICIT_W'(1));
-        end
-      end
-
-      always_comb begin
-        if (!spent_q[q][h]) begin
-          deficit[q][h] = deficit_q[q][h];
-        end else if (turn_started_q[q]) begin
-          deficit[q][h] = turn_deficit;
-        end else begin
-          deficit[q][h] = deficit_q[q][h] - DEFICIT_W'(1);
-        end
-      end
-
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           deficit_q[q][h] <= '0;
-        end else if (!host_backlog[q][h] || spent_q[q][h]) begin
-          deficit_q[q][h] <= host_backlog[q][h] ? deficit[q][h] : '0;
+        end else if (!host_backlog[q][h]) begin
+          deficit_q[q][h] <= '0;
+        end else if (turn_start[q] && next_host[q][h]) begin
+          deficit_q[q][h] <= turn_deficit;
+        end else if (round_robin_grant[q] && stay[q] && current_host[q][h]) begin
+          deficit_q[q][h] <= deficit_q[q][h] - DEFICIT_W'(1);
         end
       end
     end
@@ -295,10 +264,6 @@ module mch_arb_select
                                  : (host_oldest[e] && queue_select[queue]
                                     && host_select[queue][entry_host_i[e]]);
   end
-
-  // The entry each queue and host would take. With the queue and host that
-  // won, it gives the grant vector a cycle later without this mux.
-  assign grant_pick_o  = aged_any ? aged_oldest : host_oldest;
 
   assign grant_valid_o = aged_any || any_candidate;
 

@@ -43,7 +43,6 @@ module mch_host_arbiter
   localparam int NUM_ENTRIES = NUM_PORTS * INGRESS_SLOTS;
   localparam int HOST_INDEX_W = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1;
   localparam int PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
-  localparam int ENTRY_INDEX_W = $clog2(NUM_ENTRIES);
   localparam int PAIRS = NUM_ENTRIES * (NUM_ENTRIES - 1) / 2;
   localparam int FREE_W = QIDX_W + 1;
   localparam int POOL_W = $clog2(NODATA_POOL + 1);
@@ -66,13 +65,9 @@ module mch_host_arbiter
     end
   end
 
-  // Entry descriptors. A granted entry leaves them when its grant reaches
-  // the ingress, and the select's own record of the grant keeps it out of
-  // the select until then.
+  // Entry descriptors
   logic [NUM_ENTRIES-1:0]                   grant;
-  logic [NUM_ENTRIES-1:0]                   sent;
   logic [NUM_ENTRIES-1:0]                   entry_valid_q;
-  logic [NUM_ENTRIES-1:0]                   entry_waiting;
   logic [NUM_ENTRIES-1:0][HOST_INDEX_W-1:0] entry_host_q;
   logic [NUM_ENTRIES-1:0]                   entry_subch_q;
   logic [NUM_ENTRIES-1:0]                   entry_write_q;
@@ -84,7 +79,7 @@ module mch_host_arbiter
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         entry_valid_q[e] <= 1'b0;
-      end else if (entry_insert[e] || sent[e]) begin
+      end else if (entry_insert[e] || grant[e]) begin
         entry_valid_q[e] <= entry_insert[e];
       end
     end
@@ -121,7 +116,7 @@ module mch_host_arbiter
       .clk     (clk),
       .rst_n   (rst_n),
       .insert_i(entry_insert),
-      .remove_i(sent),
+      .remove_i(grant),
       .older_o (entry_older)
   );
 
@@ -190,18 +185,6 @@ module mch_host_arbiter
     end
   end
 
-  // The counts take the grant from a register, one cycle after the select,
-  // so the late grant drives no adder. Until then the flags below add it.
-  logic [SUBCH_PER_CHANNEL-1:0][KINDS-1:0][NUM_HOSTS-1:0] taken_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      taken_q <= '0;
-    end else begin
-      taken_q <= grant_queue_host;
-    end
-  end
-
   // Free queue entries per subchannel and kind
   logic [SUBCH_PER_CHANNEL-1:0][KINDS-1:0][FREE_W-1:0] queue_free_q;
 
@@ -210,7 +193,7 @@ module mch_host_arbiter
       logic taken;
       logic returned;
 
-      assign taken = |taken_q[s][k];
+      assign taken = |grant_queue_host[s][k];
       assign returned = (k == 0) ? release_q[s].rd_valid : release_q[s].wr_valid;
 
       always_ff @(posedge clk or negedge rst_n) begin
@@ -233,7 +216,7 @@ module mch_host_arbiter
         logic taken;
         logic returned;
 
-        assign taken = taken_q[s][k][h];
+        assign taken = grant_queue_host[s][k][h];
         assign returned = (k == 0) ?
             release_q[s].rd_valid && (release_q[s].rd_host == HOST_W'(h)) :
             release_q[s].wr_valid && (release_q[s].wr_host == HOST_W'(h));
@@ -257,7 +240,7 @@ module mch_host_arbiter
   always_comb begin
     pool_taken = 1'b0;
     for (int s = 0; s < SUBCH_PER_CHANNEL; s++) begin
-      pool_taken = pool_taken | (|taken_q[s][1]);
+      pool_taken = pool_taken | (|grant_queue_host[s][1]);
     end
   end
 
@@ -269,7 +252,7 @@ module mch_host_arbiter
     end
   end
 
-  // Room for one and for two more grants, counting the grant in the register
+  // Room for one and for two more grants
   logic [SUBCH_PER_CHANNEL-1:0][            KINDS-1:0]            queue_one;
   logic [SUBCH_PER_CHANNEL-1:0][            KINDS-1:0]            queue_two;
   logic [        NUM_HOSTS-1:0][SUBCH_PER_CHANNEL-1:0][KINDS-1:0] cap_one;
@@ -277,13 +260,8 @@ module mch_host_arbiter
 
   for (genvar s = 0; s < SUBCH_PER_CHANNEL; s++) begin : g_queue_room
     for (genvar k = 0; k < KINDS; k++) begin : g_kind
-      logic in_flight;
-
-      assign in_flight = |taken_q[s][k];
-      assign queue_one[s][k] = in_flight ? (queue_free_q[s][k] > FREE_W'(1))
-                                         : (queue_free_q[s][k] != '0);
-      assign queue_two[s][k] = in_flight ? (queue_free_q[s][k] > FREE_W'(2))
-                                         : (queue_free_q[s][k] > FREE_W'(1));
+      assign queue_one[s][k] = (queue_free_q[s][k] != '0);
+      assign queue_two[s][k] = (queue_free_q[s][k] > FREE_W'(1));
     end
   end
 
@@ -294,7 +272,7 @@ module mch_host_arbiter
         logic [CREDIT_W:0] held;
 
         assign cap = (k == 0) ? {1'b0, regs_arb_cfg_i.cap_rd[h]} : {1'b0, regs_arb_cfg_i.cap_wr[h]};
-        assign held = {1'b0, host_held_q[h][s][k]} + (CREDIT_W + 1)'(taken_q[s][k][h]);
+        assign held = {1'b0, host_held_q[h][s][k]};
         assign cap_one[h][s][k] = (held < cap);
         assign cap_two[h][s][k] = (held + (CREDIT_W + 1)'(1) < cap);
       end
@@ -313,22 +291,19 @@ module mch_host_arbiter
   logic                                    pool_two_q;
 
   // An entry is second in its order when every older entry of its host and
-  // subchannel is the first one, since each order has a single first entry.
-  // The entry of the grant on its way to the ingress no longer counts.
+  // subchannel is the first one, since each order has a single first entry
   logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] group_older;
   logic [NUM_ENTRIES-1:0]                  entry_first;
   logic [NUM_ENTRIES-1:0]                  entry_second;
 
-  assign entry_waiting = entry_valid_q & ~sent;
-
   for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_order
     for (genvar j = 0; j < NUM_ENTRIES; j++) begin : g_group
-      assign group_older[e][j] = entry_older[e][j] && entry_waiting[j] && entry_same_host[e][j]
+      assign group_older[e][j] = entry_older[e][j] && entry_same_host[e][j]
                                  && (entry_subch_q[j] == entry_subch_q[e]);
     end
 
-    assign entry_first[e] = entry_waiting[e] && !(|group_older[e]);
-    assign entry_second[e] = entry_waiting[e] && (|group_older[e])
+    assign entry_first[e] = entry_valid_q[e] && !(|group_older[e]);
+    assign entry_second[e] = entry_valid_q[e] && (|group_older[e])
                              && !(|(group_older[e] & ~entry_first));
   end
 
@@ -349,7 +324,7 @@ module mch_host_arbiter
         entry_queue_two_q[e] <= queue_two[entry_subch_q[e]][entry_write_q[e]];
         entry_cap_one_q[e]   <= cap_one[entry_host_q[e]][entry_subch_q[e]][entry_write_q[e]];
         entry_cap_two_q[e]   <= cap_two[entry_host_q[e]][entry_subch_q[e]][entry_write_q[e]];
-        entry_aged_q[e]      <= entry_waiting[e] && (entry_age_left_q[e] == '0);
+        entry_aged_q[e]      <= entry_valid_q[e] && (entry_age_left_q[e] == '0);
       end
     end
   end
@@ -359,14 +334,12 @@ module mch_host_arbiter
       pool_one_q <= 1'b0;
       pool_two_q <= 1'b0;
     end else begin
-      pool_one_q <= pool_taken ? (pool_free_q > POOL_W'(1)) : (pool_free_q != '0);
-      pool_two_q <= pool_taken ? (pool_free_q > POOL_W'(2)) : (pool_free_q > POOL_W'(1));
+      pool_one_q <= (pool_free_q != '0);
+      pool_two_q <= (pool_free_q > POOL_W'(1));
     end
   end
 
   // Select
-  logic [NUM_ENTRIES-1:0] grant_pick;
-
   mch_arb_select #(
       .NUM_HOSTS  (NUM_HOSTS),
       .NUM_ENTRIES(NUM_ENTRIES)
@@ -375,7 +348,6 @@ module mch_host_arbiter
       .rst_n             (rst_n),
       .regs_quantum_i    (regs_arb_cfg_i.quantum[NUM_HOSTS-1:0]),
       .entry_valid_i     (entry_valid_q),
-      .entry_waiting_i   (entry_waiting),
       .entry_host_i      (entry_host_q),
       .entry_subch_i     (entry_subch_q),
       .entry_write_i     (entry_write_q),
@@ -392,78 +364,45 @@ module mch_host_arbiter
       .entry_older_i     (entry_older),
       .entry_same_host_i (entry_same_host),
       .grant_o           (grant),
-      .grant_pick_o      (grant_pick),
       .grant_valid_o     (grant_valid),
       .grant_queue_host_o(grant_queue_host),
       .grant_write_o     (grant_write)
   );
 
-  // Grant to the ingress. The select's entry vector comes too late for a
-  // register. Each host's pick is encoded while the select still runs, and
-  // the granted host only chooses among those codes, so the ingress gets
-  // port and slot straight from registers. The one-hot grant that drops
-  // the entry is decoded from them.
-  logic [    NUM_HOSTS-1:0][ENTRY_INDEX_W-1:0] host_pick_index;
-  logic [    NUM_HOSTS-1:0]                    host_won;
-  logic [ENTRY_INDEX_W-1:0]                    grant_index;
-  logic [ENTRY_INDEX_W-1:0]                    sent_index_q;
-  logic                                        sent_valid_q;
-  logic                                        sent_write_q;
-  logic [       PORT_W-1:0]                    sent_port;
-
-  always_comb begin
-    host_pick_index = '0;
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      for (int e = 0; e < NUM_ENTRIES; e++) begin
-        if (grant_pick[e] && (entry_host_q[e] == HOST_INDEX_W'(h))) begin
-          host_pick_index[h] = host_pick_index[h] | ENTRY_INDEX_W'(e);
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    grant_index = '0;
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      host_won[h] = 1'b0;
-      for (int s = 0; s < SUBCH_PER_CHANNEL; s++) begin
-        for (int k = 0; k < KINDS; k++) begin
-          host_won[h] = host_won[h] | grant_queue_host[s][k][h];
-        end
-      end
-      if (host_won[h]) begin
-        grant_index = grant_index | host_pick_index[h];
-      end
-    end
-  end
+  // Grant to the ingress, registered because the select takes most of the
+  // cycle. The slot is encoded after the register.
+  logic [NUM_ENTRIES-1:0] sent_q;
+  logic                   sent_valid_q;
+  logic                   sent_write_q;
+  logic [     PORT_W-1:0] sent_port;
 
   // Loaded every cycle, so the late grant drives no enable
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sent_index_q <= '0;
+      sent_q       <= '0;
       sent_valid_q <= 1'b0;
       sent_write_q <= 1'b0;
     end else begin
-      sent_index_q <= grant_index;
+      sent_q       <= grant;
       sent_valid_q <= grant_valid;
       sent_write_q <= grant_write;
     end
   end
 
-  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_sent
-    assign sent[e] = sent_valid_q && (sent_index_q == ENTRY_INDEX_W'(e));
-  end
-
-  // Entry index: port above slot
-  if (NUM_PORTS > 1) begin : g_sent_port
-    assign sent_port = sent_index_q[SLOT_W+:PORT_W];
-  end else begin : g_sent_port_single
-    assign sent_port = '0;
-  end
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_grant_out
-    assign arb_ingress_grant_o[p].valid = sent_valid_q && (sent_port == PORT_W'(p));
-    assign arb_ingress_grant_o[p].slot  = sent_index_q[SLOT_W-1:0];
+  always_comb begin
+    sent_port = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      arb_ingress_grant_o[p].valid = |sent_q[p*INGRESS_SLOTS+:INGRESS_SLOTS];
+      arb_ingress_grant_o[p].slot  = '0;
+      for (int slot = 0; slot < INGRESS_SLOTS; slot++) begin
+        if (sent_q[p*INGRESS_SLOTS+slot]) begin
+          arb_ingress_grant_o[p].slot = arb_ingress_grant_o[p].slot | SLOT_W'(slot);
+        end
+      end
+      if (arb_ingress_grant_o[p].valid) begin
+        sent_port = sent_port | PORT_W'(p);
+      end
+    end
   end
 
   // Header read, one cycle after the grant reaches the ingress

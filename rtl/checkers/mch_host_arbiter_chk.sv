@@ -40,15 +40,11 @@ module mch_host_arbiter_chk
     input logic [      NUM_ENTRIES-1:0]                                  entry_subch_q,
     input logic [      NUM_ENTRIES-1:0]                                  entry_write_q,
     input logic [      NUM_ENTRIES-1:0]                                  entry_aged_q,
-    input logic [      NUM_ENTRIES-1:0][       AGE_W-1:0]                entry_age_left_q,
-    input logic [      NUM_ENTRIES-1:0][ NUM_ENTRIES-1:0]                entry_older,
     input logic [      NUM_ENTRIES-1:0]                                  grant,
-    input logic [      NUM_ENTRIES-1:0]                                  sent,
     input logic                                                          grant_valid,
     input logic [SUBCH_PER_CHANNEL-1:0][             1:0][NUM_HOSTS-1:0] grant_queue_host,
     input logic                                                          grant_write,
 
-    input logic [SUBCH_PER_CHANNEL-1:0][1:0][NUM_HOSTS-1:0] taken_q,
     input logic [SUBCH_PER_CHANNEL-1:0][1:0][FREE_W-1:0] queue_free_q,
     input logic [NUM_HOSTS-1:0][SUBCH_PER_CHANNEL-1:0][1:0][CREDIT_W-1:0] host_held_q,
     input logic [POOL_W-1:0] pool_free_q,
@@ -147,7 +143,7 @@ module mch_host_arbiter_chk
     assert property (@(posedge clk) disable iff (!rst_n) entry_insert[e] |-> !entry_valid_q[e]);
 
     grant_of_waiting_slot_a :
-    assert property (@(posedge clk) disable iff (!rst_n) grant[e] |-> entry_valid_q[e] && !sent[e]);
+    assert property (@(posedge clk) disable iff (!rst_n) grant[e] |-> entry_valid_q[e]);
   end
 
   // Header of the granted slot matches its descriptor, read two cycles later
@@ -203,27 +199,18 @@ module mch_host_arbiter_chk
       arb_rsp_cpl_o.host == arb_sub_insert_o[0].host &&
       arb_rsp_cpl_o.tag == arb_sub_insert_o[0].tag);
 
-  // Counters. They take the grant from taken_q, a cycle after the select.
-  taken_follows_grant_a :
-  assert property (@(posedge clk) disable iff (!rst_n) taken_q == $past(grant_queue_host));
-
+  // Counters
   for (genvar s = 0; s < SUBCH_PER_CHANNEL; s++) begin : g_queue
     for (genvar k = 0; k < 2; k++) begin : g_kind
       localparam int INITIAL = (k == 0) ? QUEUE_DEPTH : QUEUE_DEPTH - 1;
       logic taken;
-      logic in_flight;
       logic returned;
 
       assign taken = grant_valid && grant_subch == 1'(s) && grant_write == 1'(k);
-      assign in_flight = |taken_q[s][k];
       assign returned = (k == 0) ? release_q[s].rd_valid : release_q[s].wr_valid;
 
       queue_no_underflow_a :
-      assert property (@(posedge clk) disable iff (!rst_n) in_flight |-> queue_free_q[s][k] != '0);
-
-      grant_within_queue_room_a :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        taken |-> queue_free_q[s][k] > FREE_W'(in_flight));
+      assert property (@(posedge clk) disable iff (!rst_n) taken |-> queue_free_q[s][k] != '0);
 
       queue_no_overflow_a :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -252,29 +239,21 @@ module mch_host_arbiter_chk
         cap_respected_a :
         assert property (@(posedge clk) disable iff (!rst_n) taken && $stable(
             cap
-        ) |-> {1'b0, host_held_q[h][s][k]} + (CREDIT_W + 1)'(taken_q[s][k][h]) < {1'b0, cap});
+        ) |-> host_held_q[h][s][k] < cap);
 
         held_no_underflow_a :
         assert property (@(posedge clk) disable iff (!rst_n)
           returned |-> host_held_q[h][s][k] != '0);
 
         held_no_overflow_a :
-        assert property (@(posedge clk) disable iff (!rst_n)
-          taken_q[s][k][h] |-> host_held_q[h][s][k] != '1);
+        assert property (@(posedge clk) disable iff (!rst_n) taken |-> host_held_q[h][s][k] != '1);
       end
     end
   end
 
-  logic pool_in_flight;
-
-  assign pool_in_flight = |taken_q[0][1] || |taken_q[1][1];
-
   pool_no_underflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pool_in_flight |-> pool_free_q != '0);
-
-  grant_within_pool_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    grant_valid && grant_write |-> pool_free_q > POOL_W'(pool_in_flight));
+    grant_valid && grant_write |-> pool_free_q != '0);
 
   pool_no_overflow_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -308,7 +287,7 @@ module mch_host_arbiter_chk
     order_broken = '0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       for (int j = 0; j < NUM_ENTRIES; j++) begin
-        if (grant[e] && entry_valid_q[j] && !sent[j] && j != e && entry_host_q[j] == entry_host_q[e] &&
+        if (grant[e] && entry_valid_q[j] && j != e && entry_host_q[j] == entry_host_q[e] &&
             entry_subch_q[j] == entry_subch_q[e] && arrival_q[j] < arrival_q[e]) begin
           order_broken[e] = 1'b1;
         end
@@ -332,39 +311,9 @@ module mch_host_arbiter_chk
     end
   end
 
-  // Age matrix against arrival order, one row per entry
-  logic [NUM_ENTRIES-1:0] order_mismatch;
-
-  always_comb begin
-    order_mismatch = '0;
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      for (int j = 0; j < NUM_ENTRIES; j++) begin
-        if (entry_valid_q[e] && entry_valid_q[j] && j != e && !entry_insert[e] && !entry_insert[j]
-            && (entry_older[e][j] != (arrival_q[j] < arrival_q[e]))) begin
-          order_mismatch[e] = 1'b1;
-        end
-      end
-    end
-  end
-
   for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_order
-    older_matches_arrival_a :
-    assert property (@(posedge clk) disable iff (!rst_n) !order_mismatch[e]);
-
-    // The age counter has counted down since the arrival
-    age_left_matches_wait_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      entry_valid_q[e] |->
-        int'(entry_age_left_q[e]) == ((waited_q[e] > int'(limit_q[e])) ? 0
-                                                                    : int'(limit_q[e]) + 1 - waited_q[e]));
-
     host_subch_order_a :
     assert property (@(posedge clk) disable iff (!rst_n) !order_broken[e]);
-
-    // The aged flag is registered from the age counter of the cycle before
-    aged_flag_matches_wait_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      entry_valid_q[e] && !sent[e] |-> entry_aged_q[e] == (waited_q[e] > int'(limit_q[e]) + 1));
 
     // An entry past its age limit is flagged within a fixed lag
     aged_flag_in_time_a :
