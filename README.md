@@ -154,12 +154,14 @@ so they are reported but do not fail `make test`.
   gate-level test, line and branch coverage, and the formal proofs in CI.
   `make formal` runs outside CI, and it does not pass as a whole. The
   refresh and queue proofs pass with the failed-subchannel inputs free, but
-  the host arbiter's age bound of `ARB_AGE_LIMIT` + 12 cycles fails: a
-  bounded check finds a run from reset in which a request waits 13 cycles
-  past the limit behind writes that queue for the one write entry of the
-  proof's smallest queue. A correct bound has not been derived and proved,
-  and the arbiter's single-grant proof did not finish in 32 minutes.
-  `formal/README.rst` gives each result and the tree it was obtained on.
+  the host arbiter's age bound of `ARB_AGE_LIMIT` + 12 cycles is undecided
+  (no counterexample within 19 cycles, the induction does not close). On an
+  arbiter that was tried and not kept, which made the same grants, a
+  bounded check found a request that waits 13 cycles past the limit behind
+  writes queued for the one write entry of the proof's smallest queue, so
+  the bound is likely wrong. A correct bound has not been derived and
+  proved. `formal/README.rst` gives each result and the tree it was
+  obtained on.
 - Mutants: all 30 rows of `dv/mutants.tsv` are enabled in `make mutants`,
   each against one test case or eqy, and M03 is waived. No test catches M17,
   M31, M32 or M38, and eqy proves each equal. M17 and M38 are proved at the
