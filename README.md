@@ -109,7 +109,7 @@ Figures from the default build (16 hosts, two channels, depth 32, tracker
 | One host hammering one row (limit 8) while the others stream | every other host at least 90% of its weighted bandwidth, worst read under 2 us | 97.7%, 279 cycles, at most 8 ACTs to the row between RFMs | `make test`, `rowhammer_default.test_one_host_hammers_one_row` |
 | Hammering with full refresh debt and a read burst from all hosts | worst read under 2 us | 270 cycles | `make test`, `rowhammer_default.test_hammer_with_full_refresh_debt` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
-| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | worst slack -138 ps (missed), in the host arbiter's deficit update | `make synth` |
+| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | worst slack -206 ps (missed), in the host arbiter's deficit update | `make synth` |
 
 The figures come from `make test` at seed 1 and `make synth`, both on this
 tree. The RAM wrapper builds the ingress copies
@@ -130,19 +130,19 @@ so they are reported but do not fail `make test`.
   to replay it, never completes its read, although `STATUS.PHY_ERROR` is
   set.
 - Timing: `make synth` misses 400 MHz at the slow corner before placement.
-  The worst slack is -138 ps, in the host arbiter's deficit update. Next come
-  the read queue's forward pick (-125 ps), the PHY sequencer's replay guard
-  (-116 ps), the read return's slot registers (-104 ps), the PHY sequencer's
-  write launch (-88 ps) and the row-hammer tracker's write-back registers
-  (-78 ps). The scheduler's stage 2 and 3 registers, which led the list at
-  -319 ps, now meet the clock. Its only failing paths are four stage 1
-  lookups of aged row conflicts, from the queue addresses (-11 ps at worst).
-  The guard and the tracker came with alert recovery and row-hammer tracking
-  and have had timing work only in a synthesis of their own units.
-  Registering the grant ahead of the ingress RAM, mapping the ingress copies
-  and write buffers to the PDK's macros and registering the read queue's
-  allocation pick took the earlier worst path (-306 ps, grant to ingress RAM)
-  off the list.
+  The worst slack is -206 ps, in the host arbiter's deficit update, from the
+  entries' subchannel fields. The arbiter's entry flags (-137 ps), free
+  counts (-115 ps and -107 ps) and registered grant (-86 ps) follow. Every
+  other path of the 400 worst end points is within 31 ps of the clock: the
+  ingress credits from the registered grant (-31 ps), the read return's
+  response RAM and owner pick (-29 ps and -23 ps), the scheduler's stage 1
+  lookups of aged row conflicts (-16 ps) and the write queue's merge request
+  (-10 ps). A fourth attempt at the arbiter, which applied its grant to the
+  counts a cycle late, moved the failing paths into the entries and the
+  ingress credits and was not kept. Earlier work removed the scheduler's
+  third stage (-319 ps), the sequencer's replay guard (-225 ps), the
+  tracker's write-back (-196 ps) and the grant to the ingress RAM (-306 ps)
+  from the list.
 - Failed subchannel: the bound of `QUEUE_DEPTH` + 16 cycles for freeing
   the write entries after a failure is measured in two test cases, not
   proven for the worst case.
