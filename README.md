@@ -137,9 +137,9 @@ so they are reported but do not fail `make test`.
   ingress credits from the registered grant (-31 ps), the read return's
   response RAM and owner pick (-29 ps and -23 ps), the scheduler's stage 1
   lookups of aged row conflicts (-16 ps) and the write queue's merge request
-  (-10 ps). A version of the arbiter that applied its grant to the
-  counts a cycle late, moved the failing paths into the entries and the
-  ingress credits and was not kept. Earlier work removed the scheduler's
+  (-10 ps). A version of the arbiter that applied its grant to the counts
+  a cycle late moved the failing paths into the entries and the ingress
+  credits, and was not kept. Earlier work removed the scheduler's
   third stage (-319 ps), the sequencer's replay guard (-225 ps), the
   tracker's write-back (-196 ps) and the grant to the ingress RAM (-306 ps)
   from the list.
