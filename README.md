@@ -187,3 +187,9 @@ so they are reported but do not fail `make test`.
   specification sets no bound on that wait.
 - Linting the default build with Verilator takes about five minutes of one
   core.
+- `.ci/run` takes 64 minutes on two cores (`taskset -c 0,1`, empty `HOME`,
+  fresh clone), not well inside an hour: lint, elab and mutants 1,087 s,
+  of which the two eqy proofs of the host arbiter's mutants take about 7
+  minutes each, then `make test` 2,750 s for 56 simulator runs and 5,488
+  CPU s. Most of the test time is the cases' own Python work, and the two
+  scrub-rate cases alone cost about 1,200 CPU s.
