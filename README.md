@@ -192,4 +192,4 @@ so they are reported but do not fail `make test`.
   of which the two eqy proofs of the host arbiter's mutants take about 7
   minutes each, then `make test` 2,750 s for 56 simulator runs and 5,488
   CPU s. Most of the test time is the cases' own Python work, and the two
-  scrub-rate cases alone cost about 1,200 CPU s.
+  scrub-rate cases of the default build alone cost about 970 CPU s.
