@@ -891,7 +891,8 @@ line address, the chip, the syndromes and the host:
    * - Field
      - Meaning
    * - ``KIND``
-     - 0 corrected, 1 uncorrectable, 2 row hammer, 3 replay failure
+     - 0 corrected, 1 uncorrectable, 2 row hammer, 3 replay failure, 4 PHY
+       data error (see Lost read beats)
    * - ``SOURCE``
      - 0 host read, 1 old line of a partial write, 2 scrub, 3 command
    * - ``CHIP``
@@ -1224,7 +1225,8 @@ nothing. The software header ``sw/mch_regs.h`` gives the same map.
      - bits 3:0 ``INIT_DONE`` per subchannel, bit 8 ``IDLE``, bits 15:12
        ``PHY_ERROR`` per subchannel (sticky until reset), bits 19:16
        ``SUBCH_FAILED`` per subchannel (sticky until reset, see Command
-       parity alerts)
+       parity alerts), bits 23:20 ``SCRUB_BUSY`` per subchannel (see Patrol
+       scrub)
    * - 0x000C
      - ``IRQ_STATUS``
      - W1C
@@ -1356,6 +1358,11 @@ nothing. The software header ``sw/mch_regs.h`` gives the same map.
      - 8 bits per subchannel, subchannel S in bits 8S+7:8S, cycles in which
        ``phy_mc_alert_n_i[S]`` is low after being high or in reset the cycle
        before, saturating at 255 (0)
+   * - 0x00C8
+     - ``READ_MARGIN``
+     - RW
+     - bits 7:0, cycles after the expected last beat of a RD after which it
+       retires without its line, see Lost read beats (4)
    * - 0x00D0
      - ``RH_CTRL``
      - RW

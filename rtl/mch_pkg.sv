@@ -220,6 +220,7 @@ package mch_pkg;
     logic              scrub_done;  // one-cycle pulse per scrub that ended
     logic              phy_error;
     logic              rh_hot;  // one-cycle pulse per row that became hot
+    logic              scrub_busy;  // reserved scrub entry occupied
   } mch_sub_status_t;
 
   // Patrol scrub
@@ -245,7 +246,8 @@ package mch_pkg;
     EVT_CORRECTED     = 3'd0,
     EVT_UNCORRECTABLE = 3'd1,
     EVT_ROW_HAMMER    = 3'd2,
-    EVT_REPLAY_FAIL   = 3'd3
+    EVT_REPLAY_FAIL   = 3'd3,
+    EVT_PHY_DATA      = 3'd4
   } mch_event_kind_e;
 
   typedef enum logic [1:0] {
@@ -304,6 +306,7 @@ package mch_pkg;
   // Alert recovery
   localparam int RETRY_LIMIT_W = 4;
   localparam int ALERT_COUNT_W = 8;
+  localparam int READ_MARGIN_W = 8;
 
   // ACT driven on the DFI, placed or replayed
   typedef struct packed {

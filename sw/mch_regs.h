@@ -35,6 +35,8 @@
 #define MCH_STATUS_PHY_ERROR_MASK 0x0000F000u
 #define MCH_STATUS_SUBCH_FAILED_SHIFT 16u
 #define MCH_STATUS_SUBCH_FAILED_MASK 0x000F0000u
+#define MCH_STATUS_SCRUB_BUSY_SHIFT 20u
+#define MCH_STATUS_SCRUB_BUSY_MASK 0x00F00000u
 
 /* Interrupt, IRQ_STATUS is write-one-to-clear. The same bits enable each
  * source in IRQ_ENABLE. */
@@ -139,6 +141,7 @@
 #define MCH_RECORD_KIND_UNCORRECTABLE 1u
 #define MCH_RECORD_KIND_ROW_HAMMER 2u
 #define MCH_RECORD_KIND_REPLAY_FAILURE 3u
+#define MCH_RECORD_KIND_PHY_DATA 4u
 #define MCH_RECORD_SOURCE_HOST_READ 0u
 #define MCH_RECORD_SOURCE_MERGE 1u
 #define MCH_RECORD_SOURCE_SCRUB 2u
@@ -254,6 +257,10 @@
 #define MCH_ALERT_COUNT_RESET 0x00000000u
 #define MCH_ALERT_COUNT_SHIFT(s) (8u * (s))
 #define MCH_ALERT_COUNT_MASK(s) (0xFFu << MCH_ALERT_COUNT_SHIFT(s))
+
+#define MCH_READ_MARGIN 0x00C8u
+#define MCH_READ_MARGIN_RESET 0x00000004u
+#define MCH_READ_MARGIN_MASK 0x000000FFu
 
 /* Corrected errors per subchannel and chip, saturating. A write of any value
  * clears the count. */
