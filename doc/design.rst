@@ -1093,12 +1093,32 @@ Patrol scrubber
 ``mch_scrubber`` walks the rows from ``row_first`` to ``row_last`` of
 ``regs_sub_scrub_i`` with the column fastest, then the bank group, the bank
 and the row, and wraps to ``row_first``. With ``enable`` set and the
-sequencer's init done, it offers the next address on the write queue's scrub
-port once the period counter has run out and the previous scrub has ended. The
-counter is loaded with ``period`` - 1 when an insert is accepted, so starts are
-``period`` cycles apart unless a scrub runs longer. The queue accepts an insert
-only in a cycle without a host insert, so the offer may wait a few cycles. The
-walk moves on at every accepted insert, also when the scrub is dropped.
+sequencer's init done, the period counter ticks every ``period`` cycles. It
+reloads at its own tick and not at an insert, so a late start does not move
+the ticks after it. A two-bit count holds the scrubs that are due and have
+not ended, the one in the queue included. A tick raises it, the queue's done
+lowers it, and a tick that finds it at 2 is skipped. The scrubber offers the
+next address on the write queue's scrub port whenever the count is not zero
+and no scrub is in the queue. The queue accepts an insert only in a cycle
+without a host insert, so the offer may wait a few cycles. The walk moves on
+at every accepted insert, also when the scrub is dropped. Clearing
+``enable`` drops the count to what is in the queue.
+
+A count of 2 means the oldest scrub has seen the next tick, so it has waited a
+full period, and we call it late. The count only falls at a done, so a scrub
+stays late until it ends. The write queue then marks the scrub entry's WR and
+merge RD candidates aged, and the scheduler treats them like any aged entry,
+ahead of every entry that is not aged and across a read or write drain. A
+late scrub that is not yet in the queue also raises ``sub_arb_wr_block_o``
+(ORed with the write path's block), so host write inserts stop four cycles
+later and the compare port comes free as soon as no host read is inserted.
+Everything involved is a flop or one gate after one, so the timing is not
+touched.
+
+For example, at ``period`` 64 a scrub that falls due at cycle 1,000 and cannot
+get ahead of the host traffic is late at 1,064. If it ends at 1,100, the scrub
+that fell due at 1,064 is offered at once and is late at 1,128, so under a
+steady load scrubs end one per period, about one period behind their ticks.
 
 A scrub is a partial write with an empty mask in the last write entry. Its RD
 takes a return slot of kind ``RET_SCRUB``, and when the slot is consumed the
@@ -1124,6 +1144,11 @@ steps after that depend on the line:
 The queue pulses ``queue_scrub_done_valid_o`` when a scrub is dropped, freed
 after its result, or after its WR retires, and this pulse is the subchannel's
 ``scrub_done`` status. The scrubber holds no second scrub until then.
+``queue_scrub_busy_o`` is the scrub entry's valid bit, so it covers every way
+the entry is released (write-back retired, no write-back, cancelled, flushed
+after a failure) and stays set through a replayed write-back WR. It is the
+subchannel's ``scrub_busy`` status and clears one cycle before the done pulse,
+so ``SCRUB_COUNT`` has counted the scrub one cycle after the bit clears.
 
 
 Write path

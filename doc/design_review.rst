@@ -454,3 +454,14 @@ the test or run that covers it, or says that none does yet.
        from its list of unbuilt parts before their RTL existed.
      - The RTL and the documents landed together.
      - ``rowhammer_default`` and ``rowhammer_small``
+   * - C-5
+     - medium
+     - A scrub status bit that was set from the scrub's RD to its write-back
+       decision stayed set for ever when a host write cancelled the scrub or
+       the subchannel failed, and read clear while a replayed write-back WR
+       was still in the replay window.
+     - ``STATUS.SCRUB_BUSY`` follows the occupancy of the reserved scrub
+       entry, from placement to release, which covers a retired write-back,
+       no write-back, a cancel and the flush of a failed subchannel.
+     - The write queue checker's scrub busy assertions in every top-level
+       run. No top-level test of each ending has run yet

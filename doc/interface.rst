@@ -811,16 +811,32 @@ column fastest, then the bank group, then the bank, then the row, from row
 ``SCRUB_ROWS`` is changed while the walk is in a row outside the new range,
 the walk finishes that row and then goes on at ``FIRST``.
 Clearing ``ENABLE`` stops the walk where it is, and setting it again goes on
-from there. The period is counted from the start of one scrub to the start of
-the next, and a scrub that is due while the previous one has not finished
-waits for it. Whether the first scrub after ``ENABLE`` is set starts at once
-or one period later is free. With the reset values a subchannel's whole DRAM
-is covered. A scrub is not a request, and ``STATUS.IDLE`` does not wait for
-it. Before it changes a register that may only be written while the
-controller is idle, software must therefore also clear ``SCRUB_CTRL.ENABLE``
-and give the scrub in progress time to end. No status bit shows that end, so
-software waits for as long as the Scheduling section allows for one RD and
-then one WR of the subchannel to be sent.
+from there.
+
+A scrub falls due every ``SCRUB_PERIOD`` cycles while ``ENABLE`` and
+``STATUS.INIT_DONE[S]`` are set. The period runs from one due point to the
+next and not from the start of a scrub, so a scrub that starts late does not
+delay the ones after it. A scrub starts when it falls due, or when the
+previous scrub ends if that is later. Whether the first scrub after
+``ENABLE`` is set falls due at once or one period later is free. At most two
+scrubs are due at a time, the one in progress and one waiting, and a scrub
+that would fall due beyond that is skipped. This happens only when the period
+is shorter than a scrub takes. Clearing ``ENABLE`` drops a scrub that is due
+but has not started, and a scrub in progress runs to its end. With the reset
+values a subchannel's whole DRAM is covered.
+
+``STATUS.SCRUB_BUSY[S]`` is set while the write entry reserved for scrubs
+holds a line. It is set in the cycle after a line is placed in the entry and
+cleared in the cycle after the entry is released. The entry is released when
+the write-back WR has retired, when the scrub ends without a write-back, when
+a host write cancels the scrub, or when a failed subchannel flushes it. A
+write-back WR that is replayed after an alert keeps the bit set until it
+retires. A scrub that is dropped at its placement never sets the bit.
+``SCRUB_COUNT[S]`` has counted a scrub one cycle after its bit clears. A scrub
+is not a request, and ``STATUS.IDLE`` does not wait for it. Before it changes
+a register that may only be written while the controller is idle, software
+must therefore also clear ``SCRUB_CTRL.ENABLE`` and then wait until
+``STATUS.SCRUB_BUSY`` reads zero.
 
 A scrub reads its line through the decoder like a host read:
 
@@ -848,6 +864,18 @@ back, clean, dropped or cancelled, adds one to ``SCRUB_COUNT[S]``.
 A scrub takes the write entry reserved for it, so it never takes an entry
 from a host. Its RD and WR compete with host commands like any other write
 entry, and refresh and RFM are never held back by them.
+
+A scrub that has not ended when the next one falls due is late, because it
+has waited one full period. From then until it ends it goes ahead of host
+requests as an aged request does (see Scheduling), and this holds for its
+RD, its write-back WR and the ACT and PRE that they need. While a late scrub
+waits to be placed in its entry, host writes to the subchannel are held back
+from the fourth cycle on. The placement still needs a cycle in which no host
+request enters the subchannel's queues, and host reads are not held back for
+it. For example, at a period of 64 with every host streaming, each scrub that
+cannot start on time becomes late 64 cycles after it fell due, and as long as
+a late scrub ends within one period the subchannel completes one scrub every
+64 cycles on average.
 
 Error log
 ---------

@@ -35,6 +35,8 @@ module mch_queues
     input  logic           scrub_queue_result_valid_i,
     input  logic           scrub_queue_result_write_back_i,
     output logic           queue_scrub_done_valid_o,
+    input  logic           scrub_queue_late_i,
+    output logic           queue_scrub_busy_o,
 
     output mch_wbuf_idx_t               queue_wrp_alloc_o,
     output mch_ret_alloc_t              queue_rdp_ret_alloc_o,
@@ -145,6 +147,8 @@ module mch_queues
       .scrub_queue_result_write_back_i(scrub_queue_result_write_back_i),
       .queue_scrub_done_valid_o       (queue_scrub_done_valid_o),
       .queue_scrub_done_cancelled_o   (scrub_done_cancelled),
+      .scrub_queue_late_i             (scrub_queue_late_i),
+      .queue_scrub_busy_o             (queue_scrub_busy_o),
       .wq_rq_compare_addr_o           (wq_rq_compare_addr),
       .wq_rq_hit_o                    (wq_rq_hit),
       .wq_rq_hit_index_o              (wq_rq_hit_index),

@@ -566,6 +566,7 @@ module mch_regs
           read_value[sub]    = sub_regs_status_i[sub].init_done;
           read_value[12+sub] = sub_regs_status_i[sub].phy_error;
           read_value[16+sub] = sub_regs_failed_i[sub];
+          read_value[20+sub] = sub_regs_status_i[sub].scrub_busy;
         end
         read_value[8] = (&sub_idle) && ingress_empty;
       end

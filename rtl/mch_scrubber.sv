@@ -1,9 +1,10 @@
-// Patrol scrubber of one subchannel. Every scrub period it puts the next line
-// of its walk into the write queue's scrub entry, as a partial write with an
-// empty mask, and waits for that scrub to end before the next one may start.
-// The read path reports whether the line came back corrected. A corrected line
-// goes through the merge unit into the scrub entry's buffer line, and only then
-// is the queue told to write it back. Any other line ends the scrub unwritten.
+// Patrol scrubber of one subchannel. A scrub falls due every period, and we
+// put the next line of the walk into the write queue's scrub entry, as a
+// partial write with an empty mask, once it is due and the previous scrub has
+// ended. A scrub still waiting when the next one falls due is late and is
+// treated as aged, so the period holds under host load. A corrected line goes
+// through the merge unit into the scrub entry's buffer line before the queue
+// is told to write it back. Any other line ends the scrub unwritten.
 module mch_scrubber
   import mch_pkg::*;
 #(
@@ -23,6 +24,10 @@ module mch_scrubber
     output logic           scrub_queue_result_valid_o,
     output logic           scrub_queue_result_write_back_o,
     input  logic           queue_scrub_done_valid_i,
+    output logic           scrub_queue_late_o,
+
+    // Arbiter
+    output logic scrub_arb_wr_block_o,
 
     // Read and write paths
     input logic            rdp_scrub_result_valid_i,
@@ -38,6 +43,11 @@ module mch_scrubber
   logic                      busy_q;
   logic                      write_back_wait_q;
   logic [SCRUB_PERIOD_W-1:0] period_count_q;
+  logic [               1:0] due_count_q;
+  logic [               1:0] due_count_next;
+  logic                      running;
+  logic                      tick;
+  logic                      late;
   logic                      walk_started_q;
   logic [         COL_W-1:0] col_q;
   logic [          BG_W-1:0] bg_q;
@@ -50,27 +60,64 @@ module mch_scrubber
   logic                      result_write_back_q;
   logic                      unused_merge_fields;
 
-  // Insert
-  assign scrub_queue_insert_valid_o = regs_scrub_cfg_i.enable && phy_scrub_init_done_i && !busy_q
-      && !phy_scrub_failed_i && (period_count_q == '0);
-  assign insert_accept = scrub_queue_insert_valid_o && queue_scrub_insert_ready_i;
+  // Period ticks
+  assign running = regs_scrub_cfg_i.enable && phy_scrub_init_done_i && !phy_scrub_failed_i;
+  assign tick = running && (period_count_q == '0);
 
-  // The walk starts at the first row, which is a register, so the row flops
-  // only take over after the first scrub.
-  assign row = walk_started_q ? row_q : regs_scrub_cfg_i.row_first;
-  assign scrub_queue_insert_addr_o = '{bg: bg_q, bank: bank_q, row: row, col: col_q};
-
-  // Period from one start to the next, 0 taken as 1
+  // The counter runs from tick to tick, not from one start to the next, so a
+  // scrub that started late does not push back the ones after it. A period of
+  // 0 is taken as 1.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       period_count_q <= '0;
-    end else if (insert_accept) begin
+    end else if (tick) begin
       period_count_q <= (regs_scrub_cfg_i.period == '0) ? '0 :
           regs_scrub_cfg_i.period - SCRUB_PERIOD_W'(1);
     end else if (period_count_q != '0) begin
       period_count_q <= period_count_q - SCRUB_PERIOD_W'(1);
     end
   end
+
+  // Scrubs due and not yet ended, the one in progress included. A tick that
+  // finds two due is skipped. Clearing the enable drops a scrub that is due
+  // but not placed, and a scrub in progress keeps its count until it ends.
+  always_comb begin
+    due_count_next = due_count_q;
+    if (!running) begin
+      if (!busy_q) begin
+        due_count_next = '0;
+      end else if (queue_scrub_done_valid_i) begin
+        due_count_next = due_count_q - 2'd1;
+      end
+    end else if (tick && !queue_scrub_done_valid_i && (due_count_q != 2'd2)) begin
+      due_count_next = due_count_q + 2'd1;
+    end else if (!tick && queue_scrub_done_valid_i) begin
+      due_count_next = due_count_q - 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_count_q <= '0;
+    end else if (due_count_next != due_count_q) begin
+      due_count_q <= due_count_next;
+    end
+  end
+
+  // The oldest scrub has seen the next one fall due, so it has waited a full
+  // period. It stays late until it ends.
+  assign late = (due_count_q == 2'd2);
+  assign scrub_queue_late_o = late;
+  assign scrub_arb_wr_block_o = late && !busy_q;
+
+  // Insert
+  assign scrub_queue_insert_valid_o = running && !busy_q && (due_count_q != '0);
+  assign insert_accept = scrub_queue_insert_valid_o && queue_scrub_insert_ready_i;
+
+  // The walk starts at the first row, which is a register, so the row flops
+  // only take over after the first scrub.
+  assign row = walk_started_q ? row_q : regs_scrub_cfg_i.row_first;
+  assign scrub_queue_insert_addr_o = '{bg: bg_q, bank: bank_q, row: row, col: col_q};
 
   // Walk, column fastest, then bank group, bank and row
   always_ff @(posedge clk or negedge rst_n) begin

@@ -134,6 +134,10 @@ module mch_subchannel
   logic                                               scrub_queue_result_valid;
   logic                                               scrub_queue_result_write_back;
   logic                                               queue_scrub_done_valid;
+  logic                                               scrub_queue_late;
+  logic                                               queue_scrub_busy;
+  logic                                               scrub_arb_wr_block;
+  logic                                               wrp_arb_wr_block;
   logic                                               rdp_scrub_result_valid;
   logic                                               rdp_scrub_result_corrected;
   logic                                               scrub_regs_done;
@@ -164,6 +168,8 @@ module mch_subchannel
       .scrub_queue_result_valid_i     (scrub_queue_result_valid),
       .scrub_queue_result_write_back_i(scrub_queue_result_write_back),
       .queue_scrub_done_valid_o       (queue_scrub_done_valid),
+      .scrub_queue_late_i             (scrub_queue_late),
+      .queue_scrub_busy_o             (queue_scrub_busy),
       .queue_wrp_alloc_o              (queue_wrp_alloc),
       .queue_rdp_ret_alloc_o          (queue_rdp_ret_alloc),
       .queue_rdp_fwd_req_o            (queue_rdp_fwd_req),
@@ -192,6 +198,8 @@ module mch_subchannel
       .scrub_queue_result_valid_o     (scrub_queue_result_valid),
       .scrub_queue_result_write_back_o(scrub_queue_result_write_back),
       .queue_scrub_done_valid_i       (queue_scrub_done_valid),
+      .scrub_queue_late_o             (scrub_queue_late),
+      .scrub_arb_wr_block_o           (scrub_arb_wr_block),
       .rdp_scrub_result_valid_i       (rdp_scrub_result_valid),
       .rdp_scrub_result_corrected_i   (rdp_scrub_result_corrected),
       .wrp_scrub_merge_done_i         (wrp_queue_merge_done),
@@ -312,7 +320,7 @@ module mch_subchannel
       .wrp_rdp_fwd_rd_ready_o (wrp_rdp_fwd_rd_ready),
       .wrp_rdp_fwd_line_o     (wrp_rdp_fwd_line),
       .wrp_phy_burst_o        (wrp_phy_burst),
-      .wrp_arb_wr_block_o     (sub_arb_wr_block_o)
+      .wrp_arb_wr_block_o     (wrp_arb_wr_block)
   );
 
   mch_read_path u_read_path (
@@ -349,6 +357,9 @@ module mch_subchannel
   assign sub_regs_failed_o = phy_sub_failed;
   assign sub_regs_alert_o  = phy_regs_alert;
 
+  // A late scrub bars host writes until it has its entry
+  assign sub_arb_wr_block_o = wrp_arb_wr_block || scrub_arb_wr_block;
+
   // Command events go to the error log on two ports of their own
   assign sub_log_replay_event_o = phy_log_event;
   assign sub_log_rh_event_o     = rh_log_event;
@@ -360,7 +371,8 @@ module mch_subchannel
           refresh_lost: ref_regs_lost,
           scrub_done: scrub_regs_done,
           phy_error: phy_error,
-          rh_hot: rh_regs_hot
+          rh_hot: rh_regs_hot,
+          scrub_busy: queue_scrub_busy
       };
 
 endmodule

@@ -31,6 +31,8 @@ module mch_write_queue
     input  logic           scrub_queue_result_write_back_i,
     output logic           queue_scrub_done_valid_o,
     output logic           queue_scrub_done_cancelled_o,
+    input  logic           scrub_queue_late_i,
+    output logic           queue_scrub_busy_o,
 
     // Read queue
     output mch_dram_addr_t                   wq_rq_compare_addr_o,
@@ -94,6 +96,7 @@ module mch_write_queue
   logic                             scrub_cancelled_q;
 
   logic           [QUEUE_DEPTH-1:0] valid;
+  logic           [QUEUE_DEPTH-1:0] aged;
   logic           [QUEUE_DEPTH-1:0] blocking;
   logic           [QUEUE_DEPTH-1:0] host_free;
   logic           [QUEUE_DEPTH-1:0] alloc_onehot;
@@ -333,6 +336,7 @@ module mch_write_queue
 
   assign queue_scrub_done_valid_o = scrub_done_valid_q;
   assign queue_scrub_done_cancelled_o = scrub_done_cancelled_q;
+  assign queue_scrub_busy_o = valid[SCRUB];
 
   assign remove_onehot = release_grant | (scrub_free ? QUEUE_DEPTH'(1) << SCRUB : '0);
 
@@ -545,15 +549,18 @@ module mch_write_queue
       end
     end
 
+    // A late scrub counts as aged from its placement to its release
+    assign aged[k] = valid[k] && ((age_q[k] == '0) || ((k == SCRUB) && scrub_queue_late_i));
+
     assign queue_sched_wr_cand_o[k] = '{
             ready: wr_ready_q[k] && !phy_queue_failed_i,
-            aged: valid[k] && (age_q[k] == '0),
+            aged: aged[k],
             host: (k == SCRUB) ? '0 : host_q[k],
             dram: addr_q[k]
         };
     assign queue_sched_mrd_cand_o[k] = '{
             ready: mrd_ready_q[k] && !phy_queue_failed_i,
-            aged: valid[k] && (age_q[k] == '0),
+            aged: aged[k],
             host: (k == SCRUB) ? '0 : host_q[k],
             dram: addr_q[k]
         };

@@ -14,20 +14,24 @@ module mch_scrubber_chk
     input logic           scrub_queue_result_valid_o,
     input logic           scrub_queue_result_write_back_o,
     input logic           queue_scrub_done_valid_i,
+    input logic           scrub_queue_late_o,
+    input logic           scrub_arb_wr_block_o,
     input logic           rdp_scrub_result_valid_i,
     input logic           written,
     input logic           insert_accept,
 
     input logic                      busy_q,
     input logic                      write_back_wait_q,
-    input logic [SCRUB_PERIOD_W-1:0] period_count_q
+    input logic [SCRUB_PERIOD_W-1:0] period_count_q,
+    input logic [               1:0] due_count_q,
+    input logic                      tick
 );
 
   // Insert
   insert_only_when_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     scrub_queue_insert_valid_o
-    |-> !busy_q && regs_scrub_cfg_i.enable && phy_scrub_init_done_i && (period_count_q == '0));
+    |-> !busy_q && regs_scrub_cfg_i.enable && phy_scrub_init_done_i && (due_count_q != '0));
 
   insert_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -78,6 +82,33 @@ module mch_scrubber_chk
   one_result_per_scrub_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     scrub_queue_result_valid_o |-> !result_seen_q);
+
+  // Due count and lateness
+  due_count_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) due_count_q <= 2'd2);
+
+  due_while_busy_a :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> due_count_q != '0);
+
+  tick_counted_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tick && !queue_scrub_done_valid_i && (due_count_q != 2'd2) |=> due_count_q == $past(
+      due_count_q
+  ) + 2'd1);
+
+  late_until_end_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scrub_queue_late_o && busy_q && !queue_scrub_done_valid_i |=> scrub_queue_late_o);
+
+  block_only_before_placement_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scrub_arb_wr_block_o |-> scrub_queue_late_o && !busy_q);
+
+  period_reload_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tick && (regs_scrub_cfg_i.period > 1) |=> period_count_q == $past(
+      regs_scrub_cfg_i.period
+  ) - 1);
 
   busy_from_accept_a :
   assert property (@(posedge clk) disable iff (!rst_n) insert_accept |=> busy_q);

@@ -46,7 +46,12 @@ module mch_write_queue_chk
     input logic queue_scrub_done_valid_o,
     input logic scrub_queue_result_valid_i,
     input logic scrub_drop,
+    input logic scrub_alloc,
     input logic scrub_free,
+    input logic scrub_queue_late_i,
+    input logic queue_scrub_busy_o,
+    input mch_sched_cand_t [QUEUE_DEPTH-1:0] queue_sched_wr_cand_o,
+    input mch_sched_cand_t [QUEUE_DEPTH-1:0] queue_sched_mrd_cand_o,
     input logic host_write,
     input logic counts_on_tail,
     input logic [QUEUE_DEPTH-1:0] tail_hit,
@@ -278,6 +283,27 @@ module mch_write_queue_chk
   assert property (@(posedge clk) disable iff (!rst_n) queue_scrub_done_valid_o == $past(
       scrub_drop || scrub_free
   ));
+
+  // Scrub busy from placement to release
+  scrub_busy_after_alloc_a :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_alloc |=> queue_scrub_busy_o);
+
+  scrub_busy_until_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_scrub_busy_o && !scrub_free |=> queue_scrub_busy_o);
+
+  scrub_idle_until_alloc_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !queue_scrub_busy_o && !scrub_alloc |=> !queue_scrub_busy_o);
+
+  scrub_busy_clear_at_done_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_scrub_done_valid_o |-> !queue_scrub_busy_o);
+
+  scrub_late_aged_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_scrub_busy_o && scrub_queue_late_i
+    |-> queue_sched_wr_cand_o[SCRUB].aged && queue_sched_mrd_cand_o[SCRUB].aged);
 
   scrub_never_tail_a :
   assert property (@(posedge clk) disable iff (!rst_n) !tail_q[SCRUB]);
