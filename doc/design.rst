@@ -1216,13 +1216,14 @@ subchannel as an ``mch_record_t``, into that subchannel's event FIFO
 means that a corrected line is counted even when its event is dropped.
 
 Command events carry no data and come on two more inputs per subchannel:
-``sub_log_replay_event_i`` from the sequencer (the replay-failure record,
-once per reset) and ``sub_log_rh_event_i`` from the row-hammer tracker. Both
-are registered the same way and pushed into the subchannel's command FIFO,
-which has two entries and a push port for each input. When both events come
-in one cycle the replay failure takes the first free entry, so with one entry
-free the row-hammer event is the one dropped. As in ``mch_fifo``, room is
-counted before the pop of the same cycle. The subchannel has no FIFO of its
+``sub_log_replay_event_i`` from the sequencer (the replay failure, once per
+reset, and PHY data errors) and ``sub_log_rh_event_i`` from the row-hammer
+tracker. Both are registered the same way, and every event of the three inputs
+becomes a record through one function. The command FIFO is an ``mch_fifo`` of
+two entries with two push ports. The sequencer's event is on port 0 and takes
+the first free entry when both come in one cycle, so with one entry free the
+row-hammer event is the one dropped. Room is counted before the pop of the
+same cycle. The subchannel has no FIFO of its
 own for these events. A read event and a command event of one subchannel in
 the same cycle are both kept, and command events never reach the chip
 counters.

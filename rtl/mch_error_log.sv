@@ -41,8 +41,7 @@ module mch_error_log
   localparam int ENTRY_W = $bits(mch_record_entry_t);
   localparam int EVENT_COUNT_W = $clog2(EVENT_FIFO_DEPTH + 1);
   localparam int CMD_FIFO_DEPTH = 2;
-  localparam int CMD_COUNT_W = $clog2(CMD_FIFO_DEPTH + 1);
-  localparam int CMD_PTR_W = $clog2(CMD_FIFO_DEPTH);
+  localparam int CMD_FIFO_COUNT_W = $clog2(CMD_FIFO_DEPTH + 1);
   localparam int NUM_FIFOS = 2 * NUM_SUBCH;
   localparam int FIFO_INDEX_W = $clog2(NUM_FIFOS);
   localparam int FIELD_INDEX_W = $clog2(MAP_FIELDS);
@@ -133,9 +132,21 @@ module mch_error_log
     end
   end
 
+  // Record of an event, tagged with its subchannel
+  function automatic mch_record_t record_of(mch_event_t source_event, int sub);
+    mch_record_t record;
+    record.kind     = source_event.kind;
+    record.src      = source_event.src;
+    record.subch    = SUBCH_IDX_W'(sub);
+    record.dram     = source_event.dram;
+    record.chip     = source_event.chip;
+    record.syndrome = source_event.syndrome;
+    record.host     = source_event.host;
+    return record;
+  endfunction
+
   // Event FIFOs. The read event FIFOs take drain indices 0 to NUM_SUBCH - 1
   // and the command event FIFOs the indices above.
-  mch_record_t [NUM_SUBCH-1:0]                    event_record;
   mch_record_t [NUM_FIFOS-1:0]                    event_head;
   logic        [NUM_SUBCH-1:0]                    event_ready;
   logic        [NUM_FIFOS-1:0]                    event_pending;
@@ -144,16 +155,6 @@ module mch_error_log
   logic        [NUM_SUBCH-1:0]                    event_dropped;
 
   for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_event_fifo
-    assign event_record[sub] = '{
-            kind: event_q[sub].kind,
-            src: event_q[sub].src,
-            subch: SUBCH_IDX_W'(sub),
-            dram: event_q[sub].dram,
-            chip: event_q[sub].chip,
-            syndrome: event_q[sub].syndrome,
-            host: event_q[sub].host
-        };
-
     mch_fifo #(
         .WIDTH(RECORD_W),
         .DEPTH(EVENT_FIFO_DEPTH)
@@ -161,7 +162,7 @@ module mch_error_log
         .clk         (clk),
         .rst_n       (rst_n),
         .push_valid_i(event_q[sub].valid),
-        .push_data_i (event_record[sub]),
+        .push_data_i (record_of(event_q[sub], sub)),
         .push_ready_o(event_ready[sub]),
         .pop_valid_o (event_pending[sub]),
         .pop_data_o  (event_head[sub]),
@@ -172,103 +173,39 @@ module mch_error_log
     assign event_dropped[sub] = event_q[sub].valid && !event_ready[sub];
   end
 
-  // Command event FIFOs, two entries with two push ports. The replay failure
-  // takes the first free entry when both events come in one cycle, so the
-  // row-hammer event is the one dropped at a single free entry. Room is
-  // counted before the pop of the same cycle, as in mch_fifo, and the write
-  // slots come from the write pointer alone, so the drain pick does not reach
-  // the entry flops.
-  mch_record_t [NUM_SUBCH-1:0]                     replay_record;
-  mch_record_t [NUM_SUBCH-1:0]                     rh_record;
-  mch_record_t [NUM_SUBCH-1:0][CMD_FIFO_DEPTH-1:0] cmd_entry_q;
-  logic        [NUM_SUBCH-1:0][   CMD_COUNT_W-1:0] cmd_count_q;
-  logic        [NUM_SUBCH-1:0][     CMD_PTR_W-1:0] cmd_write_q;
-  logic        [NUM_SUBCH-1:0][     CMD_PTR_W-1:0] cmd_read_q;
-  logic        [NUM_SUBCH-1:0][     CMD_PTR_W-1:0] replay_slot;
-  logic        [NUM_SUBCH-1:0][     CMD_PTR_W-1:0] rh_slot;
-  logic        [NUM_SUBCH-1:0]                     cmd_pop;
-  logic        [NUM_SUBCH-1:0]                     replay_accept;
-  logic        [NUM_SUBCH-1:0]                     rh_accept;
-  logic        [NUM_SUBCH-1:0]                     replay_dropped;
-  logic        [NUM_SUBCH-1:0]                     rh_dropped;
+  // Command event FIFOs. The replay failure is on the first push port, so with
+  // one entry free the row-hammer event of the same cycle is the one dropped.
+  logic        [NUM_SUBCH-1:0][                 1:0] cmd_push_valid;
+  mch_record_t [NUM_SUBCH-1:0][                 1:0] cmd_push_record;
+  logic        [NUM_SUBCH-1:0][                 1:0] cmd_push_ready;
+  logic        [NUM_SUBCH-1:0][CMD_FIFO_COUNT_W-1:0] unused_cmd_count;
+  logic        [NUM_SUBCH-1:0]                       replay_dropped;
+  logic        [NUM_SUBCH-1:0]                       rh_dropped;
 
   for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_cmd_fifo
-    assign replay_record[sub] = '{
-            kind: replay_event_q[sub].kind,
-            src: replay_event_q[sub].src,
-            subch: SUBCH_IDX_W'(sub),
-            dram: replay_event_q[sub].dram,
-            chip: replay_event_q[sub].chip,
-            syndrome: replay_event_q[sub].syndrome,
-            host: replay_event_q[sub].host
-        };
+    assign cmd_push_valid[sub] = {rh_event_q[sub].valid, replay_event_q[sub].valid};
+    assign cmd_push_record[sub] = {
+      record_of(rh_event_q[sub], sub), record_of(replay_event_q[sub], sub)
+    };
 
-    assign rh_record[sub] = '{
-            kind: rh_event_q[sub].kind,
-            src: rh_event_q[sub].src,
-            subch: SUBCH_IDX_W'(sub),
-            dram: rh_event_q[sub].dram,
-            chip: rh_event_q[sub].chip,
-            syndrome: rh_event_q[sub].syndrome,
-            host: rh_event_q[sub].host
-        };
+    mch_fifo #(
+        .WIDTH     (RECORD_W),
+        .DEPTH     (CMD_FIFO_DEPTH),
+        .PUSH_PORTS(2)
+    ) u_cmd_fifo (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .push_valid_i(cmd_push_valid[sub]),
+        .push_data_i (cmd_push_record[sub]),
+        .push_ready_o(cmd_push_ready[sub]),
+        .pop_valid_o (event_pending[NUM_SUBCH+sub]),
+        .pop_data_o  (event_head[NUM_SUBCH+sub]),
+        .pop_ready_i (drain_grant[NUM_SUBCH+sub]),
+        .count_o     (unused_cmd_count[sub])
+    );
 
-    assign cmd_pop[sub] = drain_grant[NUM_SUBCH+sub];
-    assign replay_accept[sub] = replay_event_q[sub].valid
-                                && (cmd_count_q[sub] < CMD_COUNT_W'(CMD_FIFO_DEPTH));
-    assign rh_accept[sub] = rh_event_q[sub].valid
-                            && ((CMD_COUNT_W + 1)'(cmd_count_q[sub])
-                                + (CMD_COUNT_W + 1)'(replay_accept[sub])
-                                < (CMD_COUNT_W + 1)'(CMD_FIFO_DEPTH));
-    assign replay_slot[sub] = cmd_write_q[sub];
-    assign rh_slot[sub] = cmd_write_q[sub] + CMD_PTR_W'(replay_accept[sub]);
-    assign replay_dropped[sub] = replay_event_q[sub].valid && !replay_accept[sub];
-    assign rh_dropped[sub] = rh_event_q[sub].valid && !rh_accept[sub];
-
-    // Pointers wrap by overflow, the depth being a power of two
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        cmd_count_q[sub] <= '0;
-      end else if (cmd_pop[sub] || replay_accept[sub] || rh_accept[sub]) begin
-        cmd_count_q[sub] <= cmd_count_q[sub] - CMD_COUNT_W'(cmd_pop[sub])
-                            + CMD_COUNT_W'(replay_accept[sub]) + CMD_COUNT_W'(rh_accept[sub]);
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        cmd_write_q[sub] <= '0;
-      end else if (replay_accept[sub] || rh_accept[sub]) begin
-        cmd_write_q[sub] <= rh_slot[sub] + CMD_PTR_W'(rh_accept[sub]);
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        cmd_read_q[sub] <= '0;
-      end else if (cmd_pop[sub]) begin
-        cmd_read_q[sub] <= cmd_read_q[sub] + CMD_PTR_W'(1);
-      end
-    end
-
-    for (genvar slot = 0; slot < CMD_FIFO_DEPTH; slot++) begin : g_slot
-      logic replay_write;
-      logic rh_write;
-
-      assign replay_write = replay_accept[sub] && (replay_slot[sub] == CMD_PTR_W'(slot));
-      assign rh_write     = rh_accept[sub] && (rh_slot[sub] == CMD_PTR_W'(slot));
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          cmd_entry_q[sub][slot] <= '0;
-        end else if (replay_write || rh_write) begin
-          cmd_entry_q[sub][slot] <= replay_write ? replay_record[sub] : rh_record[sub];
-        end
-      end
-    end
-
-    assign event_pending[NUM_SUBCH+sub] = (cmd_count_q[sub] != '0);
-    assign event_head[NUM_SUBCH+sub] = cmd_entry_q[sub][cmd_read_q[sub]];
+    assign replay_dropped[sub] = replay_event_q[sub].valid && !cmd_push_ready[sub][0];
+    assign rh_dropped[sub]     = rh_event_q[sub].valid && !cmd_push_ready[sub][1];
   end
 
   // Drops of all three pushes of a subchannel count in its overflow count

@@ -1,38 +1,59 @@
-// First-word fall-through FIFO in flops
+// First-word fall-through FIFO in flops, with one or more push ports
 module mch_fifo #(
-    parameter  int WIDTH   = 32,
-    parameter  int DEPTH   = 4,
-    localparam int COUNT_W = $clog2(DEPTH + 1)
+    parameter  int WIDTH      = 32,
+    parameter  int DEPTH      = 4,
+    parameter  int PUSH_PORTS = 1,
+    localparam int COUNT_W    = $clog2(DEPTH + 1)
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               push_valid_i,
-    input  logic [  WIDTH-1:0] push_data_i,
-    output logic               push_ready_o,
-    output logic               pop_valid_o,
-    output logic [  WIDTH-1:0] pop_data_o,
-    input  logic               pop_ready_i,
-    output logic [COUNT_W-1:0] count_o
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic [PUSH_PORTS-1:0]            push_valid_i,
+    input  logic [PUSH_PORTS-1:0][WIDTH-1:0] push_data_i,
+    output logic [PUSH_PORTS-1:0]            push_ready_o,
+    output logic                             pop_valid_o,
+    output logic [     WIDTH-1:0]            pop_data_o,
+    input  logic                             pop_ready_i,
+    output logic [   COUNT_W-1:0]            count_o
 );
 
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int SUM_W = COUNT_W + 1;
   localparam int FLOP_LIMIT_BITS = 4096;
   localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
 
-  logic               push_fire;
-  logic               pop_fire;
-  logic [COUNT_W-1:0] count_q;
+  logic [PUSH_PORTS-1:0]             push_fire;
+  logic [  PUSH_PORTS:0][ SUM_W-1:0] filled;
+  logic [PUSH_PORTS-1:0][ADDR_W-1:0] push_slot;
+  logic [  PUSH_PORTS:0][ADDR_W-1:0] slot_chain;
+  logic                              pop_fire;
+  logic [   COUNT_W-1:0]             count_q;
+  logic [     WIDTH-1:0]             entry_q         [DEPTH];
+  logic [    ADDR_W-1:0]             write_pointer_q;
+  logic [    ADDR_W-1:0]             read_pointer_q;
 
-  assign push_ready_o = (count_q != COUNT_W'(DEPTH));
-  assign push_fire    = push_valid_i && push_ready_o;
-  assign pop_fire     = pop_valid_o && pop_ready_i;
-  assign count_o      = count_q;
+  // Push ports in order. Port p takes the entry after those of the lower
+  // ports that push in the same cycle, so a higher port is the one refused
+  // when room runs out. Room is counted before the pop of the same cycle.
+  assign filled[0] = SUM_W'(count_q);
+  assign slot_chain[0] = write_pointer_q;
+
+  for (genvar port = 0; port < PUSH_PORTS; port++) begin : g_port
+    assign push_ready_o[port] = (filled[port] < SUM_W'(DEPTH));
+    assign push_fire[port] = push_valid_i[port] && push_ready_o[port];
+    assign filled[port+1] = filled[port] + SUM_W'(push_fire[port]);
+    assign push_slot[port] = slot_chain[port];
+    assign slot_chain[port+1] = !push_fire[port] ? slot_chain[port] :
+        (slot_chain[port] == LAST_ADDR) ? '0 : slot_chain[port] + ADDR_W'(1);
+  end
+
+  assign pop_fire = pop_valid_o && pop_ready_i;
+  assign count_o  = count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
-    end else if (push_fire != pop_fire) begin
-      count_q <= push_fire ? count_q + COUNT_W'(1) : count_q - COUNT_W'(1);
+    end else if ((push_fire != '0) || pop_fire) begin
+      count_q <= COUNT_W'(filled[PUSH_PORTS] - SUM_W'(pop_fire));
     end
   end
 
@@ -41,24 +62,22 @@ module mch_fifo #(
     $error("mch_fifo holds at most FLOP_LIMIT_BITS bits in flops");
   end
 
-  logic [WIDTH-1:0] entry_q[DEPTH];
-  logic [ADDR_W-1:0] write_pointer_q;
-  logic [ADDR_W-1:0] read_pointer_q;
-
   assign pop_valid_o = (count_q != '0);
   assign pop_data_o  = entry_q[read_pointer_q];
 
   always_ff @(posedge clk) begin
-    if (push_fire) begin
-      entry_q[write_pointer_q] <= push_data_i;
+    for (int port = 0; port < PUSH_PORTS; port++) begin
+      if (push_fire[port]) begin
+        entry_q[push_slot[port]] <= push_data_i[port];
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_pointer_q <= '0;
-    end else if (push_fire) begin
-      write_pointer_q <= (write_pointer_q == LAST_ADDR) ? '0 : write_pointer_q + ADDR_W'(1);
+    end else if (push_fire != '0) begin
+      write_pointer_q <= slot_chain[PUSH_PORTS];
     end
   end
 

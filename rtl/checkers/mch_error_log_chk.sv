@@ -4,8 +4,7 @@ module mch_error_log_chk
 #(
     parameter  int NUM_CHANNELS = 2,
     localparam int NUM_SUBCH    = NUM_CHANNELS * SUBCH_PER_CHANNEL,
-    localparam int NUM_FIFOS    = 2 * NUM_SUBCH,
-    localparam int CMD_COUNT_W  = 2
+    localparam int NUM_FIFOS    = 2 * NUM_SUBCH
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,44 +29,35 @@ module mch_error_log_chk
     input logic log_regs_record_added_o,
 
     // Internal
-    input mch_event_t  [NUM_SUBCH-1:0]                  event_q,
-    input mch_event_t  [NUM_SUBCH-1:0]                  replay_event_q,
-    input mch_event_t  [NUM_SUBCH-1:0]                  rh_event_q,
-    input logic        [NUM_SUBCH-1:0][  NUM_CHIPS-1:0] count_hit,
-    input logic        [NUM_SUBCH-1:0][  NUM_CHIPS-1:0] count_hit_q,
-    input logic        [NUM_SUBCH-1:0]                  event_ready,
-    input logic        [NUM_SUBCH-1:0]                  event_dropped,
-    input mch_record_t [NUM_SUBCH-1:0]                  replay_record,
-    input mch_record_t [NUM_SUBCH-1:0]                  rh_record,
-    input mch_record_t [NUM_SUBCH-1:0][            1:0] cmd_entry_q,
-    input logic        [NUM_SUBCH-1:0][CMD_COUNT_W-1:0] cmd_count_q,
-    input logic        [NUM_SUBCH-1:0]                  cmd_write_q,
-    input logic        [NUM_SUBCH-1:0]                  cmd_read_q,
-    input logic        [NUM_SUBCH-1:0]                  replay_slot,
-    input logic        [NUM_SUBCH-1:0]                  rh_slot,
-    input logic        [NUM_SUBCH-1:0]                  cmd_pop,
-    input logic        [NUM_SUBCH-1:0]                  replay_accept,
-    input logic        [NUM_SUBCH-1:0]                  rh_accept,
-    input logic        [NUM_SUBCH-1:0]                  replay_dropped,
-    input logic        [NUM_SUBCH-1:0]                  rh_dropped,
-    input logic        [NUM_FIFOS-1:0]                  event_pending,
-    input mch_record_t [NUM_FIFOS-1:0]                  event_head,
-    input logic        [NUM_FIFOS-1:0]                  drain_grant,
-    input logic                                         drain_valid,
-    input mch_record_t                                  drain_record,
-    input logic                                         drain_valid_q,
-    input mch_record_t                                  drain_record_q,
-    input logic                                         map_stale_q,
-    input logic                                         line_hold,
-    input logic                                         record_push,
-    input logic        [   ADDR_W-1:0]                  record_line,
-    input logic                                         record_ready
+    input mch_event_t  [NUM_SUBCH-1:0]                event_q,
+    input mch_event_t  [NUM_SUBCH-1:0]                replay_event_q,
+    input mch_event_t  [NUM_SUBCH-1:0]                rh_event_q,
+    input logic        [NUM_SUBCH-1:0][NUM_CHIPS-1:0] count_hit,
+    input logic        [NUM_SUBCH-1:0][NUM_CHIPS-1:0] count_hit_q,
+    input logic        [NUM_SUBCH-1:0]                event_ready,
+    input logic        [NUM_SUBCH-1:0]                event_dropped,
+    input logic        [NUM_SUBCH-1:0][          1:0] cmd_push_valid,
+    input mch_record_t [NUM_SUBCH-1:0][          1:0] cmd_push_record,
+    input logic        [NUM_SUBCH-1:0][          1:0] cmd_push_ready,
+    input logic        [NUM_SUBCH-1:0]                replay_dropped,
+    input logic        [NUM_SUBCH-1:0]                rh_dropped,
+    input logic        [NUM_FIFOS-1:0]                event_pending,
+    input mch_record_t [NUM_FIFOS-1:0]                event_head,
+    input logic        [NUM_FIFOS-1:0]                drain_grant,
+    input logic                                       drain_valid,
+    input mch_record_t                                drain_record,
+    input logic                                       drain_valid_q,
+    input mch_record_t                                drain_record_q,
+    input logic                                       map_stale_q,
+    input logic                                       line_hold,
+    input logic                                       record_push,
+    input logic        [   ADDR_W-1:0]                record_line,
+    input logic                                       record_ready
 );
 
   localparam logic [CHIP_COUNT_W-1:0] COUNT_MAX = '1;
   localparam logic [OVERFLOW_W-1:0] OVERFLOW_MAX = '1;
   localparam logic [LOST_COUNT_W-1:0] LOST_MAX = '1;
-  localparam int CMD_FIFO_DEPTH = 2;
 
   // Line address of a record, straight from the rule: bit i comes from the
   // lowest field that selects i
@@ -118,74 +108,46 @@ module mch_error_log_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       event_dropped[sub] == (event_q[sub].valid && !event_ready[sub]));
 
-    // Command FIFO, two entries, two pushes with the replay failure first
-    cmd_count_bound_a :
-    assert property (@(posedge clk) disable iff (!rst_n) int'(cmd_count_q[sub]) <= CMD_FIFO_DEPTH);
-
-    cmd_pending_a :
+    // Command FIFO pushes, the replay failure on the first port. The FIFO's
+    // own checker covers its count, port order and data order.
+    cmd_push_ports_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      event_pending[NUM_SUBCH+sub] == (cmd_count_q[sub] != '0));
+      cmd_push_valid[sub] == {rh_event_q[sub].valid, replay_event_q[sub].valid});
 
-    cmd_pop_is_grant_a :
-    assert property (@(posedge clk) disable iff (!rst_n) cmd_pop[sub] == drain_grant[NUM_SUBCH+sub]);
-
-    replay_accept_a :
+    replay_record_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      replay_accept[sub] == (replay_event_q[sub].valid && int'(cmd_count_q[sub]) < CMD_FIFO_DEPTH));
+      replay_event_q[sub].valid |-> cmd_push_record[sub][0].kind == replay_event_q[sub].kind
+      && cmd_push_record[sub][0].src == replay_event_q[sub].src
+      && int'(cmd_push_record[sub][0].subch) == sub
+      && cmd_push_record[sub][0].dram == replay_event_q[sub].dram
+      && cmd_push_record[sub][0].chip == replay_event_q[sub].chip
+      && cmd_push_record[sub][0].syndrome == replay_event_q[sub].syndrome
+      && cmd_push_record[sub][0].host == replay_event_q[sub].host);
 
-    rh_accept_a :
-    assert property (@(posedge clk) disable iff (!rst_n) rh_accept[sub] == (rh_event_q[sub].valid
-                                                  && int'(cmd_count_q[sub])
-                                                  + int'(replay_accept[sub]) < CMD_FIFO_DEPTH));
+    rh_record_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rh_event_q[sub].valid |-> cmd_push_record[sub][1].kind == rh_event_q[sub].kind
+      && cmd_push_record[sub][1].src == rh_event_q[sub].src
+      && int'(cmd_push_record[sub][1].subch) == sub
+      && cmd_push_record[sub][1].dram == rh_event_q[sub].dram
+      && cmd_push_record[sub][1].chip == rh_event_q[sub].chip
+      && cmd_push_record[sub][1].syndrome == rh_event_q[sub].syndrome
+      && cmd_push_record[sub][1].host == rh_event_q[sub].host);
 
     cmd_dropped_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      replay_dropped[sub] == (replay_event_q[sub].valid && !replay_accept[sub])
-      && rh_dropped[sub] == (rh_event_q[sub].valid && !rh_accept[sub]));
+      replay_dropped[sub] == (replay_event_q[sub].valid && !cmd_push_ready[sub][0])
+      && rh_dropped[sub] == (rh_event_q[sub].valid && !cmd_push_ready[sub][1]));
 
-    cmd_count_follows_a :
-    assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> int'(cmd_count_q[sub]) == $past(
-        int'(cmd_count_q[sub]) - int'(cmd_pop[sub]) + int'(replay_accept[sub])
-            + int'(rh_accept[sub])
-    ));
-
-    cmd_pointers_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_write_q[sub] - cmd_read_q[sub] == cmd_count_q[sub][0]);
-
-    cmd_head_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      event_head[NUM_SUBCH+sub] == cmd_entry_q[sub][cmd_read_q[sub]]);
-
-    replay_first_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      replay_slot[sub] == cmd_write_q[sub]
-      && rh_slot[sub] == cmd_write_q[sub] + replay_accept[sub]);
-
-    replay_stored_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      replay_accept[sub] |=> cmd_entry_q[sub][$past(
-        replay_slot[sub]
-    )] == $past(
-        replay_record[sub]
-    ));
-
-    rh_stored_a :
-    assert property (@(posedge clk) disable iff (!rst_n) rh_accept[sub] |=> cmd_entry_q[sub][$past(
-        rh_slot[sub]
-    )] == $past(
-        rh_record[sub]
-    ));
+    replay_kept_over_rh_a :
+    assert property (@(posedge clk) disable iff (!rst_n) rh_dropped[sub] |-> !replay_dropped[sub]
+                                                    || !replay_event_q[sub].valid);
 
     cmd_head_kept_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !cmd_pop[sub] && cmd_count_q[sub] != '0 |=> event_head[NUM_SUBCH+sub] == $past(
+      event_pending[NUM_SUBCH+sub] && !drain_grant[NUM_SUBCH+sub]
+      |=> event_pending[NUM_SUBCH+sub] && event_head[NUM_SUBCH+sub] == $past(
         event_head[NUM_SUBCH+sub]
-    ));
-
-    cmd_pop_advances_a :
-    assert property (@(posedge clk) disable iff (!rst_n) cmd_pop[sub] |=> cmd_read_q[sub] == !$past(
-        cmd_read_q[sub]
     ));
 
     // Overflow count, all pushes of the subchannel, saturating

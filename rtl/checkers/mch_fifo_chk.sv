@@ -1,43 +1,49 @@
 // Checker for mch_fifo
 module mch_fifo_chk #(
-    parameter  int WIDTH   = 32,
-    parameter  int DEPTH   = 4,
-    localparam int COUNT_W = $clog2(DEPTH + 1)
+    parameter  int WIDTH      = 32,
+    parameter  int DEPTH      = 4,
+    parameter  int PUSH_PORTS = 1,
+    localparam int COUNT_W    = $clog2(DEPTH + 1)
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               push_valid_i,
-    input logic [  WIDTH-1:0] push_data_i,
-    input logic               push_ready_o,
-    input logic               pop_valid_o,
-    input logic [  WIDTH-1:0] pop_data_o,
-    input logic               pop_ready_i,
-    input logic [COUNT_W-1:0] count_o
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [PUSH_PORTS-1:0]            push_valid_i,
+    input logic [PUSH_PORTS-1:0][WIDTH-1:0] push_data_i,
+    input logic [PUSH_PORTS-1:0]            push_ready_o,
+    input logic                             pop_valid_o,
+    input logic [     WIDTH-1:0]            pop_data_o,
+    input logic                             pop_ready_i,
+    input logic [   COUNT_W-1:0]            count_o
 );
 
-  logic push_fire;
-  logic pop_fire;
+  logic [PUSH_PORTS-1:0] push_fire;
+  logic                  pop_fire;
+  int                    pushes;
 
-  assign push_fire = push_valid_i && push_ready_o;
+  assign push_fire = push_valid_i & push_ready_o;
   assign pop_fire  = pop_valid_o && pop_ready_i;
+
+  always_comb begin
+    pushes = 0;
+    for (int port = 0; port < PUSH_PORTS; port++) begin
+      pushes += int'(push_fire[port]);
+    end
+  end
 
   count_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) count_o <= COUNT_W'(DEPTH));
 
   ready_when_not_full_a :
-  assert property (@(posedge clk) disable iff (!rst_n) push_ready_o == (count_o != COUNT_W'(DEPTH)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push_ready_o[0] == (count_o != COUNT_W'(DEPTH)));
 
   no_pop_when_empty_a :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid_o |-> count_o != '0);
 
   count_follows_transfers_a :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> count_o == $past(
-      count_o
-  ) + COUNT_W'($past(
-      push_fire
-  )) - COUNT_W'($past(
-      pop_fire
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> int'(count_o) == $past(
+      int'(count_o) + pushes - int'(pop_fire)
+  ));
 
   head_holds_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -45,7 +51,21 @@ module mch_fifo_chk #(
       pop_data_o
   ));
 
-  // Data order against a queue model
+  // Ports in order, a port refused only while the lower pushes fill the FIFO
+  for (genvar port = 1; port < PUSH_PORTS; port++) begin : g_port
+    ready_in_port_order_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      push_ready_o[port] |-> push_ready_o[port-1]);
+
+    refused_only_when_full_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      push_valid_i[port] && !push_ready_o[port]
+      |-> int'(count_o) + int'($countones(
+        push_fire[port-1:0]
+    )) == DEPTH);
+  end
+
+  // Data order against a queue model, lower ports first
   logic [WIDTH-1:0] model_q[$];
   logic [WIDTH-1:0] model_head;
 
@@ -63,8 +83,10 @@ module mch_fifo_chk #(
       if (pop_fire && model_q.size() != 0) begin
         void'(model_q.pop_front());
       end
-      if (push_fire) begin
-        model_q.push_back(push_data_i);
+      for (int port = 0; port < PUSH_PORTS; port++) begin
+        if (push_fire[port]) begin
+          model_q.push_back(push_data_i[port]);
+        end
       end
     end
   end
@@ -76,5 +98,6 @@ endmodule
 
 bind mch_fifo mch_fifo_chk #(
     .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+    .DEPTH(DEPTH),
+    .PUSH_PORTS(PUSH_PORTS)
 ) u_chk (.*);
