@@ -167,7 +167,9 @@ one has already superseded. Read entries become ready the cycle after their
 insert and write entries a cycle later. The scrub entry is the last write
 entry (``QUEUE_DEPTH`` - 1). A scrub that finds a tail is dropped at insert and
 reported as done. A scrub cancelled after its RD was seen ready still completes
-the RD and ignores the data, because a ready flag cannot be withdrawn.
+the RD and ignores the data, because a ready flag cannot be withdrawn. While
+the scrubber's ``scrub_queue_late_i`` is high, the scrub entry's WR and merge
+RD candidates are aged whatever their age count says.
 
 For a RD the return slot owner also carries the DRAM address of the entry
 (``mch_ret_alloc_t.dram``), taken from the issued entry's candidate, and a
@@ -1112,6 +1114,8 @@ ahead of every entry that is not aged and across a read or write drain. A
 late scrub that is not yet in the queue also raises ``sub_arb_wr_block_o``
 (ORed with the write path's block), so host write inserts stop four cycles
 later and the compare port comes free as soon as no host read is inserted.
+Reads cannot take every cycle for long, because a subchannel returns at most
+one line every two cycles and its read queue then fills.
 Everything involved is a flop or one gate after one, so the timing is not
 touched.
 
