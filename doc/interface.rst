@@ -828,8 +828,10 @@ values a subchannel's whole DRAM is covered.
 ``STATUS.SCRUB_BUSY[S]`` is set while the write entry reserved for scrubs
 holds a line. It is set in the cycle after a line is placed in the entry and
 cleared in the cycle after the entry is released. The entry is released when
-the write-back WR has retired, when the scrub ends without a write-back, when
-a host write cancels the scrub, or when a failed subchannel flushes it. A
+the write-back WR has retired, when the scrub ends without a write-back, or
+when a failed subchannel flushes it. A scrub ends without a write-back when
+its line needs none and when a host write has cancelled it. A cancelled scrub
+still reads its line, so its bit clears only once that RD has returned. A
 write-back WR that is replayed after an alert keeps the bit set until it
 retires. A scrub that is dropped at its placement never sets the bit.
 ``SCRUB_COUNT[S]`` has counted a scrub one cycle after its bit clears. A scrub
