@@ -39,6 +39,7 @@ module mch_queues_formal
     input logic scrub_insert_line_i,
     input logic scrub_result_valid_i,
     input logic scrub_result_write_back_i,
+    input logic scrub_late_i,
 
     input logic failed_i,
     input logic poison_ready_i
@@ -132,6 +133,8 @@ module mch_queues_formal
       .scrub_queue_result_valid_i     (scrub_result_valid_i),
       .scrub_queue_result_write_back_i(scrub_result_write_back_i),
       .queue_scrub_done_valid_o       (queue_scrub_done_valid),
+      .scrub_queue_late_i             (scrub_late_i),
+      .queue_scrub_busy_o             (),
 
       .queue_wrp_alloc_o      (queue_wrp_alloc),
       .queue_rdp_ret_alloc_o  (queue_rdp_ret_alloc),
