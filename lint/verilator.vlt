@@ -27,3 +27,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/mch_phy_head.sv" -match "*window_head_cmd_i
 lint_off -rule UNUSEDSIGNAL -file "*/mch_phy_guard.sv" -match "*regs_guard_timing_i*"
 // The replay-failure record names only the bank of the oldest command.
 lint_off -rule UNUSEDSIGNAL -file "*/mch_phy_recovery.sv" -match "*window_recovery_oldest_i*"
+// A record keeps every field of its event except the valid bit.
+lint_off -rule UNUSEDSIGNAL -file "*/mch_error_log.sv" -match "*source_event*"

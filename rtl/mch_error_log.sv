@@ -133,11 +133,12 @@ module mch_error_log
   end
 
   // Record of an event, tagged with its subchannel
-  function automatic mch_record_t record_of(mch_event_t source_event, int sub);
+  function automatic mch_record_t record_of(mch_event_t source_event,
+                                            logic [SUBCH_IDX_W-1:0] subch);
     mch_record_t record;
     record.kind     = source_event.kind;
     record.src      = source_event.src;
-    record.subch    = SUBCH_IDX_W'(sub);
+    record.subch    = subch;
     record.dram     = source_event.dram;
     record.chip     = source_event.chip;
     record.syndrome = source_event.syndrome;
@@ -162,7 +163,7 @@ module mch_error_log
         .clk         (clk),
         .rst_n       (rst_n),
         .push_valid_i(event_q[sub].valid),
-        .push_data_i (record_of(event_q[sub], sub)),
+        .push_data_i (record_of(event_q[sub], SUBCH_IDX_W'(sub))),
         .push_ready_o(event_ready[sub]),
         .pop_valid_o (event_pending[sub]),
         .pop_data_o  (event_head[sub]),
@@ -185,7 +186,8 @@ module mch_error_log
   for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_cmd_fifo
     assign cmd_push_valid[sub] = {rh_event_q[sub].valid, replay_event_q[sub].valid};
     assign cmd_push_record[sub] = {
-      record_of(rh_event_q[sub], sub), record_of(replay_event_q[sub], sub)
+      record_of(rh_event_q[sub], SUBCH_IDX_W'(sub)),
+      record_of(replay_event_q[sub], SUBCH_IDX_W'(sub))
     };
 
     mch_fifo #(
