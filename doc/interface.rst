@@ -991,6 +991,7 @@ command final:
 
 * The line of a RD is used (for a response, a merge or a scrub decision) only
   after the RD has retired. Its read entry and return slot are released then.
+  A RD that has fallen due also waits for its burst, see Lost read beats.
 * A write entry is released only after its WR has retired.
 * A WR is not driven before every older RD of its line has retired, see
   Ordering.
@@ -1011,10 +1012,18 @@ its alert is low at the port. For the DIMM model *L* is 10, so the window must
 be at least 12. A shorter window would let a dropped command retire before its
 alert is seen, and its request would be answered from a read that never
 happened. The upper limit keeps normal traffic within the window's 64
-entries, which hold at most 48 commands when no alert comes. After a recovery
-the window can hold more. While more than 56 commands are in its window, the
-subchannel therefore stops normal traffic as in step 1, with commands still
-driven in the first two cycles and none after, until 56 or fewer are left.
+entries, which hold at most 48 commands when no alert comes.
+
+After a recovery the window can hold more, so normal traffic stalls while the
+window is nearly full. Let N(c) be the number of commands driven in cycle c
+or before that have not retired by cycle c. A command of normal traffic is
+driven in cycle c + 2 only if N(c) is 56 or less. For example, if N rises from
+56 to 58 in cycle 200, commands may still go out in cycle 201 and none goes
+out from cycle 202 until two cycles after N is back at 56. Banks stay open
+through a stall and a refresh that falls due waits for its end. The stall
+never applies to a recovery, whose PREab, reopening ACTs, replayed commands
+and closing PREab are driven whatever N is. The window then never holds more
+than 61 commands.
 
 Recovery
 ~~~~~~~~
@@ -1028,7 +1037,9 @@ subchannel then goes through these steps:
 #. Settle. The subchannel waits until ``phy_mc_alert_n_i`` is high, every RD
    driven so far has had its beats arrive or pass their time, and every
    distance that the Timing table requires from a command already driven to
-   any later command has passed.
+   any later command has passed. After a beat error (see Lost read beats) it
+   also waits until ``REPLAY_WINDOW`` cycles have passed after cycle A of the
+   last one.
 #. Precharge. A PREab in slot 0.
 #. Reopen. An ACT in slot 0 to every bank that was open when the oldest
    unretired command was last driven, to the row it had then, in order of
@@ -1081,11 +1092,72 @@ be in the window, and the replay keeps their order. Refresh debt, write
 completions and responses count each request or refresh once, when it is
 first placed or answered, and never again for a replay.
 
+Lost read beats
+~~~~~~~~~~~~~~~
+
+Read data is matched to its RD by time alone. A burst that is missing in
+part, or that comes one cycle late, would otherwise hand beats of one read to
+the next, whose codewords are whole on each half and can decode clean. The
+subchannel therefore treats a burst that breaks the timing of Data beats like
+a parity alert.
+
+A RD is *whole* once all 16 beats of its burst have arrived valid in the
+cycles that Data beats gives. A RD retires only once it has fallen due and,
+in addition, is whole or ``READ_MARGIN`` cycles have passed after the cycle
+that holds its last expected beat. Retirement is thus never the sign that a
+line is lost. With ``REPLAY_WINDOW`` at 12 and a read latency of 18 cycles,
+for example, every RD falls due before its beats arrive and retires once it
+is whole.
+
+A *beat error* is either of these:
+
+* A missing beat, which is a beat of a RD that is not valid in its expected
+  cycle. Cycle A is that cycle.
+* An unexpected beat, which is a valid beat that no RD expects. Cycle A is
+  the cycle after it.
+
+A burst that slips by one cycle always leaves its first expected cycle with
+a missing beat, so a slip is a beat error even when the next RD takes the
+late beats. After ``STATUS.INIT_DONE[S]`` a beat error starts a recovery as
+an alert in cycle A does (see Recovery), also during steps 3 to 7, where it
+starts the recovery again at step 2. Nothing retires from cycle A + 1 until
+the recovery has ended, and every unretired command is replayed. That
+includes every RD that is not whole, so the data that it got is discarded and
+the line of its replay is used. Host reads, the reads of partial writes and
+scrub reads are treated alike.
+
+The recovery counts as a *PHY data error* when, at the end of step 2, a beat
+error and no alert have come since the last PREab of step 3 (or since the
+reset). An alert that comes in that time explains the lost beats, because
+the DIMM drops the RDs after a parity error, and the wait of step 2 lets such
+an alert arrive first. A PHY data error has these effects:
+
+* ``STATUS.PHY_ERROR[S]`` and ``IRQ_STATUS.PHY_ERROR`` are set.
+* It counts toward ``REPLAY_RETRY_LIMIT`` as an alert does (see Retry limit
+  and failed subchannel).
+* The error log receives one command event of kind 4 (PHY data error) and
+  source 3 (command), with chip 0, host 0 and syndromes 0. Its DRAM address is
+  that of the RD of the first beat error since the last PREab of step 3, with
+  the row that its bank had open when the RD was driven. For a missing beat
+  that is the RD whose beat was missing. For an unexpected beat it is the
+  oldest RD whose burst had not yet arrived whole, and the address is 0 when
+  there was none.
+
+When the PHY data error reaches the retry limit, no PREab is driven and the
+subchannel fails instead (see Retry limit and failed subchannel). The status
+bit and the record come within 100 cycles of the end of step 2, and the
+replay failure record of such a failure follows the PHY data error record.
+
+A beat error before ``STATUS.INIT_DONE[S]`` starts no recovery and sets only
+``STATUS.PHY_ERROR[S]`` and its interrupt. Beats in the 128 cycles after a
+reset and beat errors from cycle F of a failed subchannel on are ignored.
+
 Retry limit and failed subchannel
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A subchannel fails when ``REPLAY_RETRY_LIMIT`` of its alerts follow each other
-with no RD or WR of that subchannel retiring between them. Other commands do
+A subchannel fails when ``REPLAY_RETRY_LIMIT`` of its alerts and PHY data
+errors (see Lost read beats) follow each other with no RD or WR of that
+subchannel retiring between them. Other commands do
 not count, because a subchannel whose closing PREab meets a parity error
 every time retires only ACTs and PREabs and serves nothing. It also fails
 when ``phy_mc_alert_n_i[S]`` stays low for 256 cycles in a row after
@@ -1099,7 +1171,9 @@ in cycle A0, A is cycle A0 + 256, in which the controller sees the 256th low
 cycle. As in step 1, commands may still be driven in cycles A + 1 and A + 2
 and none after. The failure takes effect in cycle F, the first cycle at or
 after A + 3 in which every RD driven before has had its beats arrive or pass
-their time. Everything below starts in cycle F:
+their time. When a PHY data error decides the failure, F is the cycle after
+the end of step 2, in which the PREab of step 3 would have been driven.
+Everything below starts in cycle F:
 
 * The subchannel drives no command, refresh included, and its DRAM contents
   are lost.
@@ -1112,7 +1186,8 @@ their time. Everything below starts in cycle F:
   counts in ``SCRUB_COUNT[S]``.
 * Refresh ticks are not added to the subchannel's debt and are not counted in
   ``REFRESH_LOST``, and the subchannel asks for no refresh.
-* Missing beats of RDs that were dropped set no ``STATUS.PHY_ERROR``.
+* Beat errors are ignored and set no ``STATUS.PHY_ERROR``. Every RD still
+  without its line is answered POISON, as below, so no read waits for beats.
 
 Every read queued in the subchannel at F is answered. A read whose line the
 subchannel already holds (a forward from the write buffer that started before
@@ -1163,9 +1238,9 @@ for a hot row.
 
 A RD that is replayed reads its line again, and each reading that the decoder
 corrects or finds uncorrectable is an error-log event, so a read replayed
-after it ran may log twice. A burst with missing beats never reaches the
-decoder. Missing beats set ``STATUS.PHY_ERROR`` only when their RD retires
-without its line, and at once if it has retired already.
+after it ran may log twice. A half burst with a missing beat never reaches
+the decoder. Beat errors set ``STATUS.PHY_ERROR`` only as a PHY data error
+(see Lost read beats), so the beats that a parity alert drops set nothing.
 
 Initialization and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~
