@@ -18,6 +18,7 @@ module mch_scheduler
     input mch_sched_cfg_t  regs_sched_cfg_i,
     input logic            phy_sched_init_done_i,
     input logic            phy_sched_hold_i,
+    input logic            phy_sched_stall_i,
 
     input mch_sched_cand_t [QUEUE_DEPTH-1:0]                  queue_sched_rd_cand_i,
     input logic            [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] queue_sched_rd_older_i,
@@ -68,10 +69,13 @@ module mch_scheduler
   endfunction
 
   // A hold acts like init not done, and stage 2 sees it in its own cycle so
-  // that nothing placed after the alert reaches the DFI
+  // that nothing placed after the alert reaches the DFI. A stall only drops
+  // what stage 2 placed, so the banks and the tracker's counters run on.
   logic sched_run;
+  logic sched_drop;
 
-  assign sched_run = phy_sched_init_done_i && !phy_sched_hold_i;
+  assign sched_run  = phy_sched_init_done_i && !phy_sched_hold_i;
+  assign sched_drop = phy_sched_hold_i || phy_sched_stall_i;
 
   // Tracker
   mch_sched_cmd_t col_s3;
@@ -820,7 +824,7 @@ module mch_scheduler
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_group_q <= '0;
-    end else if (col_place && !phy_sched_hold_i) begin
+    end else if (col_place && !sched_drop) begin
       last_group_q <= col_next.cmd.bg;
     end
   end
@@ -841,8 +845,8 @@ module mch_scheduler
       col_kind_s3 <= '0;
     end else begin
       if (lane_next.valid || col_s3.valid) begin
-        col_s3.valid <= lane_next.valid && !phy_sched_hold_i;
-        col_kind_s3 <= lane_next.valid && !phy_sched_hold_i ?
+        col_s3.valid <= lane_next.valid && !sched_drop;
+        col_kind_s3 <= lane_next.valid && !sched_drop ?
         '{
             read: lane_next.cmd.cmd == CMD_RD,
             write: lane_next.cmd.cmd == CMD_WR,
@@ -867,8 +871,8 @@ module mch_scheduler
       rq_picked_s3 <= '0;
       wq_picked_s3 <= '0;
     end else if (run_s2 || (|rq_picked_s3) || (|wq_picked_s3)) begin
-      rq_picked_s3 <= phy_sched_hold_i ? '0 : rq_col_grant;
-      wq_picked_s3 <= phy_sched_hold_i ? '0 : wq_col_grant;
+      rq_picked_s3 <= sched_drop ? '0 : rq_col_grant;
+      wq_picked_s3 <= sched_drop ? '0 : wq_col_grant;
     end
   end
 
@@ -878,8 +882,8 @@ module mch_scheduler
       other_kind_s3 <= '0;
     end else begin
       if (other_next.valid || other_s3.valid) begin
-        other_s3.valid <= other_next.valid && !phy_sched_hold_i;
-        other_kind_s3 <= other_next.valid && !phy_sched_hold_i ?
+        other_s3.valid <= other_next.valid && !sched_drop;
+        other_kind_s3 <= other_next.valid && !sched_drop ?
         '{
             one: other_next.cmd.cmd inside {CMD_ACT, CMD_PRE, CMD_RD, CMD_WR},
             all: other_next.cmd.cmd inside {CMD_PREAB, CMD_REFAB, CMD_RFMAB},

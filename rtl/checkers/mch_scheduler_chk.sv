@@ -9,6 +9,7 @@ module mch_scheduler_chk
     input mch_timing_cfg_t                   regs_sched_timing_i,
     input logic                              phy_sched_init_done_i,
     input logic                              phy_sched_hold_i,
+    input logic                              phy_sched_stall_i,
     input mch_sched_cand_t [QUEUE_DEPTH-1:0] queue_sched_rd_cand_i,
     input mch_sched_cand_t [QUEUE_DEPTH-1:0] queue_sched_wr_cand_i,
     input mch_sched_cand_t [QUEUE_DEPTH-1:0] queue_sched_mrd_cand_i,
@@ -350,6 +351,11 @@ module mch_scheduler_chk
   assert property (@(posedge clk) disable iff (!rst_n) col.valid && other.valid |-> !covers(
       other.cmd.cmd, other.cmd.bg, other.cmd.bank, {col.cmd.bg, col.cmd.bank}
   ));
+
+  a_stall_places_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      phy_sched_stall_i
+  ) |-> !col.valid && !other.valid);
 
   a_held_before_init :
   assert property (@(posedge clk) disable iff (!rst_n) col.valid || other.valid |-> $past(
@@ -713,7 +719,8 @@ module mch_scheduler_chk
     end
   end
 
-  assign head_held = !phy_sched_init_done_i || phy_sched_hold_i || ref_sched_req_i.valid
+  assign head_held = !phy_sched_init_done_i || phy_sched_hold_i || phy_sched_stall_i
+                     || ref_sched_req_i.valid
                      || refresh_recovery || (rdp_sched_ret_free_i == '0) || row_hammer_hold;
 
   always_comb begin

@@ -59,6 +59,7 @@ module tb_scheduler
       .regs_sched_cfg_i      (sched_cfg),
       .phy_sched_init_done_i (phy_sched_init_done_i),
       .phy_sched_hold_i      (1'b0),
+      .phy_sched_stall_i     (1'b0),
       .queue_sched_rd_cand_i (rd_cand),
       .queue_sched_rd_older_i(rd_older),
       .queue_sched_wr_cand_i (wr_cand),
