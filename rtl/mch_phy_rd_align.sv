@@ -3,9 +3,8 @@
 // burst is cut from a 16-lane window of this cycle's lanes over last cycle's,
 // at the lane where the burst starts, and the second half follows in the next
 // cycle. Beats that no half takes are reported. A half with missing beats is
-// dropped and its return slot reported, and the second half of a burst whose
-// first half was dropped goes with it, because its RD may have been lost to a
-// parity alert and will then be replayed.
+// dropped and reported, and the second half of a burst whose first half was
+// dropped goes with it, because the recovery that follows replays its RD.
 module mch_phy_rd_align
   import mch_pkg::*;
 #(
@@ -18,17 +17,19 @@ module mch_phy_rd_align
     input  logic                                 seq_align_issue_i,
     input  logic           [     SLOT_IDX_W-1:0] seq_align_slot_i,
     input  logic           [      RET_IDX_W-1:0] seq_align_ret_slot_i,
+    input  mch_dram_addr_t                       seq_align_dram_i,
     input  mch_dfi_beats_t                       dfi_align_rddata_i,
     input  logic           [BEATS_PER_CYCLE-1:0] dfi_align_rddata_valid_i,
     output mch_rd_half_t                         align_rdp_half_o,
     output logic                                 align_seq_overflow_o,
     output logic                                 align_seq_unexpected_o,
     output logic                                 align_seq_drop_o,
-    output logic           [      RET_IDX_W-1:0] align_seq_drop_slot_o,
+    output mch_dram_addr_t                       align_seq_head_dram_o,
     output logic                                 align_seq_idle_o
 );
 
   typedef struct packed {
+    mch_dram_addr_t       dram;
     logic [RET_IDX_W-1:0] ret_slot;
     logic [TIME_W-1:0]    assemble_cycle;
     logic [1:0]           offset;
@@ -70,6 +71,7 @@ module mch_phy_rd_align
   assign data_clock = (NCK_W + 1)'(seq_align_slot_i) + (NCK_W + 1)'(regs_align_t_cl_i);
 
   always_comb begin
+    record_in.dram = seq_align_dram_i;
     record_in.ret_slot = seq_align_ret_slot_i;
     record_in.assemble_cycle = seq_align_now_i + TIME_W'(1) + TIME_W'(data_clock[NCK_W:2])
                                + TIME_W'(data_clock[1:0] != 2'd0);
@@ -192,7 +194,7 @@ module mch_phy_rd_align
   assign align_seq_unexpected_o = |(previous_valid_q & ~previous_taken_q
                                     & ~(assemble ? previous_used : '0));
   assign align_seq_drop_o = drop;
-  assign align_seq_drop_slot_o = head.ret_slot;
+  assign align_seq_head_dram_o = head_valid ? head.dram : '0;
   assign align_seq_idle_o = !head_valid;
 
 endmodule

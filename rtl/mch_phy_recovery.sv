@@ -1,21 +1,25 @@
-// Alert recovery of one subchannel. After a parity alert it holds the
-// scheduler and stops retirement, waits for the alert, the guard and the read
-// aligner, then drives a PREab, reopens the head-state rows, replays the
-// window at its first spacing and closes with a PREab that enters the window.
-// Too many alerts without a RD or WR retiring, or one alert held too long,
-// fail the subchannel for good.
+// Alert recovery of one subchannel. After a parity alert or a read beat error
+// it holds the scheduler and stops retirement, waits for the alert, the guard
+// and the read aligner, then drives a PREab, reopens the head-state rows,
+// replays the window at its first spacing and closes with a PREab that enters
+// the window. A beat error that no alert explains is a PHY data error. Too
+// many alerts and PHY data errors without a RD or WR retiring, or one alert
+// held too long, fail the subchannel for good.
 module mch_phy_recovery
   import mch_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    input logic [RETRY_LIMIT_W-1:0] regs_recovery_retry_limit_i,
-    input logic                     seq_recovery_alert_n_i,
-    input logic                     seq_recovery_init_done_i,
-    input logic                     align_recovery_idle_i,
-    input logic                     guard_recovery_clear_i,
-    input logic [        NCK_W-1:0] guard_recovery_act_gap_i,
+    input logic           [RETRY_LIMIT_W-1:0] regs_recovery_retry_limit_i,
+    input logic           [              7:0] regs_recovery_window_i,
+    input logic                               seq_recovery_alert_n_i,
+    input logic                               seq_recovery_beat_error_i,
+    input mch_dram_addr_t                     seq_recovery_beat_dram_i,
+    input logic                               seq_recovery_init_done_i,
+    input logic                               align_recovery_idle_i,
+    input logic                               guard_recovery_clear_i,
+    input logic           [        NCK_W-1:0] guard_recovery_act_gap_i,
 
     input mch_sched_cmd_t [1:0]             window_recovery_replay_cmd_i,
     input logic           [1:0][HOST_W-1:0] window_recovery_replay_host_i,
@@ -42,6 +46,7 @@ module mch_phy_recovery
     output logic       recovery_sched_hold_o,
     output logic       recovery_seq_failed_o,
     output logic       recovery_regs_alert_o,
+    output logic       recovery_phy_error_o,
     output mch_event_t recovery_log_event_o
 );
 
@@ -69,12 +74,20 @@ module mch_phy_recovery
   logic                                first_q;
   logic            [              1:0] fail_wait_q;
   logic                                last_close_q;
+  logic                                alert_seen_q;
+  logic                                beat_seen_q;
+  logic            [              7:0] beat_wait_q;
+  mch_dram_addr_t                      beat_dram_q;
 
   logic                                alert_low;
   logic                                alert_event;
   logic                                stuck;
   logic            [RETRY_LIMIT_W-1:0] retry_limit;
   logic                                retry_failed;
+  logic                                beat_error;
+  logic                                decide;
+  logic                                phy_data;
+  logic                                phy_failed;
   logic                                settled;
   logic                                precharge;
   logic                                reopen;
@@ -118,6 +131,45 @@ module mch_phy_recovery
     endcase
   end
 
+  assign beat_error = seq_recovery_beat_error_i && seq_recovery_init_done_i
+                      && (state_q != REC_FAILING) && (state_q != REC_FAILED);
+
+  // Causes seen since the last precharge. A dropped RD loses its beats
+  // before its alert can arrive, so settle waits a replay window after each
+  // beat error, and an alert seen by then takes the blame.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alert_seen_q <= 1'b0;
+      beat_seen_q  <= 1'b0;
+    end else if (precharge) begin
+      alert_seen_q <= 1'b0;
+      beat_seen_q  <= 1'b0;
+    end else begin
+      if (alert_event) begin
+        alert_seen_q <= 1'b1;
+      end
+      if (beat_error) begin
+        beat_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_wait_q <= '0;
+    end else if (beat_error) begin
+      beat_wait_q <= regs_recovery_window_i;
+    end else if (beat_wait_q != '0) begin
+      beat_wait_q <= beat_wait_q - 8'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_error && !beat_seen_q) begin
+      beat_dram_q <= seq_recovery_beat_dram_i;
+    end
+  end
+
   // Retry count, cleared only by a RD or WR retiring. Retired ACTs and
   // PREabs must not clear it, or a close that always meets a parity error
   // would keep the subchannel looping without ever serving or failing.
@@ -130,14 +182,19 @@ module mch_phy_recovery
       retries_q <= '0;
     end else if (window_recovery_column_retired_i) begin
       retries_q <= '0;
-    end else if (alert_event && (retries_q != '1)) begin
+    end else if ((alert_event || phy_data) && (retries_q != '1)) begin
       retries_q <= retries_q + RETRY_LIMIT_W'(1);
     end
   end
 
-  // Steps of the cycle
-  assign settled = seq_recovery_alert_n_i && guard_recovery_clear_i && align_recovery_idle_i;
-  assign precharge = (state_q == REC_SETTLE) && settled && !stuck;
+  // Steps of the cycle. The end of settle decides whether the round was a
+  // PHY data error, which may fail the subchannel instead of precharging.
+  assign settled = seq_recovery_alert_n_i && guard_recovery_clear_i && align_recovery_idle_i
+                   && (beat_wait_q == '0);
+  assign decide = (state_q == REC_SETTLE) && settled && !stuck && !beat_error;
+  assign phy_data = decide && beat_seen_q && !alert_seen_q;
+  assign phy_failed = phy_data && ((retries_q + RETRY_LIMIT_W'(1)) >= retry_limit);
+  assign precharge = decide && !phy_failed;
   assign reopen = (state_q == REC_REOPEN) && !alert_low && (reopen_q != '0)
                   && (first_q ? guard_recovery_clear_i : (act_wait_q == '0));
   assign replay = (state_q == REC_REPLAY) && !alert_low && !window_recovery_replay_done_i
@@ -147,9 +204,9 @@ module mch_phy_recovery
 
   always_comb begin
     state_next = state_q;
-    if (stuck || retry_failed) begin
+    if (stuck || retry_failed || phy_failed) begin
       state_next = REC_FAILING;
-    end else if (alert_event) begin
+    end else if (alert_event || beat_error) begin
       state_next = REC_SETTLE;
     end else begin
       unique case (state_q)
@@ -199,12 +256,13 @@ module mch_phy_recovery
   end
 
   // A stuck alert is dated by its 256th low cycle and a counted one by its
-  // first, which the sequencer saw one cycle late
+  // first, which the sequencer saw one cycle late. A PHY data error fails at
+  // once, since settle has already drained the aligner.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fail_wait_q <= '0;
     end else if ((state_next == REC_FAILING) && (state_q != REC_FAILING)) begin
-      fail_wait_q <= stuck ? 2'd2 : 2'd1;
+      fail_wait_q <= stuck ? 2'd2 : (phy_failed ? 2'd0 : 2'd1);
     end else if (fail_wait_q != '0) begin
       fail_wait_q <= fail_wait_q - 2'd1;
     end
@@ -295,25 +353,35 @@ module mch_phy_recovery
     end
   end
 
-  assign recovery_seq_active_o    = (state_q != REC_RUN);
+  assign recovery_seq_active_o = (state_q != REC_RUN);
   assign recovery_window_rewind_o = precharge;
-  assign recovery_window_close_o  = close;
+  assign recovery_window_close_o = close;
 
-  // Hold and stop from the cycle after the alert, and for ever once failed
-  assign recovery_sched_hold_o  = (state_q != REC_RUN) || (seq_recovery_init_done_i && alert_low);
+  // Hold and stop from the cycle after the alert or beat error, and for ever
+  // once failed
+  assign recovery_sched_hold_o = (state_q != REC_RUN) || (seq_recovery_init_done_i && alert_low)
+                                 || beat_error;
   assign recovery_window_stop_o = recovery_sched_hold_o;
 
   // Failure and alert reports
   assign recovery_seq_failed_o = (state_q == REC_FAILED) || fail_now;
   assign recovery_regs_alert_o = alert_n_previous_q && alert_low;
+  assign recovery_phy_error_o = phy_data;
 
+  // One command event a cycle. A PHY data error is decided in settle and a
+  // failure at least a cycle later, so the two records never meet.
   always_comb begin
-    recovery_log_event_o           = '0;
-    recovery_log_event_o.valid     = fail_now;
-    recovery_log_event_o.kind      = EVT_REPLAY_FAIL;
-    recovery_log_event_o.src       = EVT_SRC_CMD;
-    recovery_log_event_o.dram.bg   = window_recovery_oldest_i.bg;
-    recovery_log_event_o.dram.bank = window_recovery_oldest_i.bank;
+    recovery_log_event_o       = '0;
+    recovery_log_event_o.valid = fail_now || phy_data;
+    recovery_log_event_o.src   = EVT_SRC_CMD;
+    if (phy_data) begin
+      recovery_log_event_o.kind = EVT_PHY_DATA;
+      recovery_log_event_o.dram = beat_dram_q;
+    end else begin
+      recovery_log_event_o.kind      = EVT_REPLAY_FAIL;
+      recovery_log_event_o.dram.bg   = window_recovery_oldest_i.bg;
+      recovery_log_event_o.dram.bank = window_recovery_oldest_i.bank;
+    end
   end
 
 endmodule

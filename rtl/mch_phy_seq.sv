@@ -3,8 +3,9 @@
 // and every RD and WR starts a record in the read aligner and the write
 // launcher, which work in DRAM clocks counted from the free-running cycle
 // counter below. Every command of normal traffic stays in the replay window
-// until it retires. Until the init table has been played the slots carry only
-// the table's commands.
+// until it retires, and a read beat that is missing or unexpected starts a
+// recovery as an alert does. Until the init table has been played the slots
+// carry only the table's commands.
 module mch_phy_seq
   import mch_pkg::*;
 (
@@ -13,12 +14,14 @@ module mch_phy_seq
     input  mch_timing_cfg_t                       regs_phy_timing_i,
     input  logic            [                7:0] regs_phy_replay_window_i,
     input  logic            [  RETRY_LIMIT_W-1:0] regs_phy_retry_limit_i,
+    input  logic            [  READ_MARGIN_W-1:0] regs_phy_read_margin_i,
     input  logic                                  regs_phy_init_start_i,
     input  logic            [       INIT_IDX_W:0] regs_phy_init_length_i,
     output logic            [     INIT_IDX_W-1:0] phy_regs_init_index_o,
     input  mch_init_entry_t                       regs_phy_init_entry_i,
     input  mch_sched_cmd_t  [                1:0] sched_phy_cmd_i,
     output logic                                  phy_sched_hold_o,
+    output logic                                  phy_sched_stall_o,
     input  mch_wr_burst_t                         wrp_phy_burst_i,
     output mch_wbuf_idx_t                         phy_wrp_replay_o,
     output mch_rd_half_t                          phy_rdp_half_o,
@@ -47,8 +50,11 @@ module mch_phy_seq
   logic                                              alert_n_q;
   mch_dfi_slots_t                                    slots_q;
   logic                                              error_q;
-  logic            [      RET_SLOTS-1:0]             missing_q;
-  logic            [      RET_SLOTS-1:0]             read_retired_q;
+  logic            [      RET_SLOTS-1:0]             whole_q;
+  logic            [      NUM_BANKS-1:0][ ROW_W-1:0] open_row_q;
+  logic                                              beat_error_q;
+  mch_dram_addr_t                                    beat_dram_q;
+  logic            [SLOTS_PER_CYCLE-1:0][TIME_W-1:0] read_wait_q;
   mch_act_report_t                                   act_q;
 
   mch_dfi_cmd_t                                      init_seq_cmd;
@@ -67,6 +73,7 @@ module mch_phy_seq
   logic            [     SLOT_IDX_W-1:0]             column_slot;
   logic            [      RET_IDX_W-1:0]             column_ret_slot;
   logic            [         QIDX_W-1:0]             column_index;
+  mch_dram_addr_t                                    column_dram;
 
   logic                                              launch_seq_overflow;
   logic                                              launch_seq_orphan;
@@ -75,10 +82,10 @@ module mch_phy_seq
   logic                                              align_seq_overflow;
   logic                                              align_seq_unexpected;
   logic                                              align_seq_drop;
-  logic            [      RET_IDX_W-1:0]             align_seq_drop_slot;
+  mch_dram_addr_t                                    align_seq_head_dram;
   logic                                              align_seq_idle;
   logic                                              window_seq_overflow;
-  logic                                              missing_error;
+  logic                                              recovery_seq_phy_error;
 
   mch_sched_cmd_t  [                1:0]             window_replay_cmd;
   logic            [                1:0][HOST_W-1:0] window_replay_host;
@@ -198,6 +205,33 @@ module mch_phy_seq
     end
   end
 
+  // Rows open in the DRAM, for the address of a RD
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_row_q <= '0;
+    end else begin
+      for (int i = 0; i < 2; i++) begin
+        if (lanes[i].valid && (lanes[i].cmd.cmd == CMD_ACT)) begin
+          open_row_q[{lanes[i].cmd.bg, lanes[i].cmd.bank}] <= lanes[i].cmd.row;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    column_dram = '0;
+    for (int i = 1; i >= 0; i--) begin
+      if (lanes[i].valid && (lanes[i].cmd.cmd == CMD_RD)) begin
+        column_dram = '{
+            bg: lanes[i].cmd.bg,
+            bank: lanes[i].cmd.bank,
+            row: open_row_q[{lanes[i].cmd.bg, lanes[i].cmd.bank}],
+            col: lanes[i].cmd.col
+        };
+      end
+    end
+  end
+
   // A replayed column command reads its line or clears its slot as an issue would
   assign phy_wrp_replay_o = '{valid: recovery_seq_active && write_issue, index: column_index};
   assign phy_rdp_replay_o = '{valid: recovery_seq_active && read_issue, ret_slot: column_ret_slot};
@@ -234,15 +268,72 @@ module mch_phy_seq
       .seq_align_issue_i       (read_issue),
       .seq_align_slot_i        (column_slot),
       .seq_align_ret_slot_i    (column_ret_slot),
+      .seq_align_dram_i        (column_dram),
       .dfi_align_rddata_i      (dfi_seq_rddata_i),
       .dfi_align_rddata_valid_i(rddata_valid),
       .align_rdp_half_o        (phy_rdp_half_o),
       .align_seq_overflow_o    (align_seq_overflow),
       .align_seq_unexpected_o  (align_seq_unexpected),
       .align_seq_drop_o        (align_seq_drop),
-      .align_seq_drop_slot_o   (align_seq_drop_slot),
+      .align_seq_head_dram_o   (align_seq_head_dram),
       .align_seq_idle_o        (align_seq_idle)
   );
+
+  // Beat errors, registered like the alert input
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_error_q <= 1'b0;
+    end else begin
+      beat_error_q <= align_seq_drop || align_seq_unexpected;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (align_seq_drop || align_seq_unexpected) begin
+      beat_dram_q <= align_seq_head_dram;
+    end
+  end
+
+  // Whole bursts, cleared again when their RD is driven once more
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      whole_q <= '0;
+    end else begin
+      for (int s = 0; s < RET_SLOTS; s++) begin
+        if (read_issue && (column_ret_slot == RET_IDX_W'(s))) begin
+          whole_q[s] <= 1'b0;
+        end else if (phy_rdp_half_o.valid && phy_rdp_half_o.half
+                     && (phy_rdp_half_o.ret_slot == RET_IDX_W'(s))) begin
+          whole_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Window age at which a RD in each slot may retire without a whole burst.
+  // Its last half is cut ceil((slot + t_cl)/4) + 1 cycles after it is driven,
+  // the beat error register adds one and the stop reaches the window a
+  // cycle after that.
+  localparam int READ_WAIT_MAX = (1 << TIME_W) - 1;
+
+  logic [SLOTS_PER_CYCLE-1:0][TIME_W-1:0] read_wait_next;
+
+  always_comb begin
+    for (int k = 0; k < SLOTS_PER_CYCLE; k++) begin
+      int wait_cycles;
+      wait_cycles = (k + int'(regs_phy_timing_i.t_cl) + 3) / 4 + 3 + int'(regs_phy_read_margin_i);
+      read_wait_next[k] = (wait_cycles > READ_WAIT_MAX) ? TIME_W'(READ_WAIT_MAX) :
+          TIME_W'(wait_cycles);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_wait_q <= '1;
+    end else if (read_wait_q != read_wait_next) begin
+      read_wait_q <= read_wait_next;
+    end
+  end
 
   // Replay window, head state and guard
   mch_phy_window #(
@@ -258,6 +349,8 @@ module mch_phy_seq
       .seq_window_rewind_i    (recovery_window_rewind),
       .seq_window_take_i      (recovery_window_take),
       .seq_window_close_i     (recovery_window_close),
+      .seq_window_whole_i     (whole_q),
+      .seq_window_read_wait_i (read_wait_q),
       .window_replay_cmd_o    (window_replay_cmd),
       .window_replay_host_o   (window_replay_host),
       .window_replay_due_o    (window_replay_due),
@@ -270,6 +363,7 @@ module mch_phy_seq
       .window_oldest_cmd_o    (window_oldest_cmd),
       .window_column_retired_o(window_column_retired),
       .window_queue_retire_o  (phy_retire_o),
+      .window_sched_stall_o   (phy_sched_stall_o),
       .window_seq_overflow_o  (window_seq_overflow)
   );
 
@@ -298,7 +392,10 @@ module mch_phy_seq
       .clk                             (clk),
       .rst_n                           (rst_n),
       .regs_recovery_retry_limit_i     (regs_phy_retry_limit_i),
+      .regs_recovery_window_i          (regs_phy_replay_window_i),
       .seq_recovery_alert_n_i          (alert_n_q),
+      .seq_recovery_beat_error_i       (beat_error_q),
+      .seq_recovery_beat_dram_i        (beat_dram_q),
       .seq_recovery_init_done_i        (init_seq_done),
       .align_recovery_idle_i           (align_seq_idle),
       .guard_recovery_clear_i          (guard_seq_clear),
@@ -325,6 +422,7 @@ module mch_phy_seq
       .recovery_sched_hold_o           (phy_sched_hold_o),
       .recovery_seq_failed_o           (recovery_seq_failed),
       .recovery_regs_alert_o           (phy_regs_alert_o),
+      .recovery_phy_error_o            (recovery_seq_phy_error),
       .recovery_log_event_o            (phy_log_event_o)
   );
 
@@ -353,49 +451,18 @@ module mch_phy_seq
     end
   end
 
-  // Missing beats. A dropped half marks its return slot, and the mark is an
-  // error only once the slot's RD has retired, because until then a replay
-  // may still bring the line. A failed subchannel reports none.
-  logic read_retire;
+  // Sticky error status. Before init a beat error has no recovery to start
+  // and is reported at once.
+  logic beat_error_before_init;
 
-  assign read_retire = phy_retire_o.valid
-                       && ((phy_retire_o.src == SRC_RQ) || (phy_retire_o.src == SRC_WQ_MRD));
+  assign beat_error_before_init = beat_error_q && !init_seq_done;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      missing_q      <= '0;
-      read_retired_q <= '0;
-    end else begin
-      for (int s = 0; s < RET_SLOTS; s++) begin
-        if (read_issue && (column_ret_slot == RET_IDX_W'(s))) begin
-          missing_q[s]      <= 1'b0;
-          read_retired_q[s] <= 1'b0;
-        end else begin
-          if (align_seq_drop && (align_seq_drop_slot == RET_IDX_W'(s))) begin
-            missing_q[s] <= 1'b1;
-          end
-          if (read_retire && (phy_retire_o.ret_slot == RET_IDX_W'(s))) begin
-            read_retired_q[s] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  assign missing_error = !recovery_seq_failed
-                         && ((align_seq_drop && read_retired_q[align_seq_drop_slot])
-                             || (read_retire && (missing_q[phy_retire_o.ret_slot]
-                                                 || (align_seq_drop
-                                                     && (align_seq_drop_slot
-                                                         == phy_retire_o.ret_slot)))));
-
-  // Sticky error status
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       error_q <= 1'b0;
     end else if (launch_seq_overflow || launch_seq_orphan || launch_seq_late
-                 || launch_seq_collision || align_seq_overflow || align_seq_unexpected
-                 || missing_error || window_seq_overflow) begin
+                 || launch_seq_collision || align_seq_overflow || window_seq_overflow
+                 || recovery_seq_phy_error || beat_error_before_init) begin
       error_q <= 1'b1;
     end
   end

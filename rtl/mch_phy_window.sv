@@ -2,24 +2,27 @@
 // closing PREab of a recovery enter a FIFO in DRAM order, with the gap to the
 // entry before it and the cycle in which it was last placed. Up to two
 // entries retire in order each cycle once they have been on the DFI for the
-// window, at most one of them a column command, and a recovery walks the
-// unretired entries from the head with a replay pointer.
+// window, at most one of them a column command, and a RD also waits until its
+// burst is whole or overdue. A recovery walks the unretired entries from the
+// head with a replay pointer.
 module mch_phy_window
   import mch_pkg::*;
 #(
     parameter int TIME_W = 9,
     parameter int GAP_W  = 9
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic           [7:0]             regs_window_cycles_i,
-    input mch_sched_cmd_t [1:0]             seq_window_cmd_i,
-    input logic           [1:0]             seq_window_push_i,
-    input logic           [1:0][HOST_W-1:0] seq_window_host_i,
-    input logic                             seq_window_stop_i,
-    input logic                             seq_window_rewind_i,
-    input logic           [1:0]             seq_window_take_i,
-    input logic                             seq_window_close_i,
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic           [                7:0]             regs_window_cycles_i,
+    input mch_sched_cmd_t [                1:0]             seq_window_cmd_i,
+    input logic           [                1:0]             seq_window_push_i,
+    input logic           [                1:0][HOST_W-1:0] seq_window_host_i,
+    input logic                                             seq_window_stop_i,
+    input logic                                             seq_window_rewind_i,
+    input logic           [                1:0]             seq_window_take_i,
+    input logic                                             seq_window_close_i,
+    input logic           [      RET_SLOTS-1:0]             seq_window_whole_i,
+    input logic           [SLOTS_PER_CYCLE-1:0][TIME_W-1:0] seq_window_read_wait_i,
 
     output mch_sched_cmd_t [1:0]             window_replay_cmd_o,
     output logic           [1:0][HOST_W-1:0] window_replay_host_o,
@@ -35,12 +38,15 @@ module mch_phy_window
     output logic                           window_column_retired_o,
 
     output mch_retire_t window_queue_retire_o,
+    output logic        window_sched_stall_o,
     output logic        window_seq_overflow_o
 );
 
-  // At most two commands a cycle for the window and three more cycles of
-  // traffic before the hold, plus the closing PREab, stay unretired
+  // Normal traffic stalls above STALL_LEVEL entries. It can still add the two
+  // commands that crossed the level and the two in the scheduler's last
+  // stage, and a recovery adds one closing PREab, so 61 of 64 are used.
   localparam int ENTRIES = 64;
+  localparam int STALL_LEVEL = 56;
   localparam int POINTER_W = $clog2(ENTRIES);
   localparam logic [GAP_W-1:0] GAP_MAX = '1;
 
@@ -108,6 +114,10 @@ module mch_phy_window
 
   function automatic logic column(input mch_cmd_e command);
     return command inside {CMD_RD, CMD_WR};
+  endfunction
+
+  function automatic logic read_entry(input window_entry_t entry);
+    return entry.command.cmd == CMD_RD;
   endfunction
 
   // Push in slot order, so the FIFO follows DRAM time
@@ -209,20 +219,27 @@ module mch_phy_window
   // retirement is registered, so an age of W cycles here reports it W cycles
   // after it was driven. A second column command waits for the next cycle.
   // Every entry's age is checked at once, so the head only selects a flag.
-  window_entry_t               head_entry[2];
+  window_entry_t               head_entry    [2];
   logic          [ENTRIES-1:0] entry_due;
+  logic          [ENTRIES-1:0] entry_overdue;
   logic          [        1:0] head_due;
 
   for (genvar k = 0; k < ENTRIES; k++) begin : g_age
     assign entry_due[k] = age_q[k] >= TIME_W'(regs_window_cycles_i);
+    assign entry_overdue[k] = age_q[k] >= seq_window_read_wait_i[entry_q[k].slot];
   end
 
+  // A RD also needs its whole burst or its read margin behind it
   for (genvar i = 0; i < 2; i++) begin : g_head
     logic [POINTER_W-1:0] where;
+    logic                 burst_done;
 
     assign where = head_q + POINTER_W'(i);
     assign head_entry[i] = entry_q[where];
-    assign head_due[i] = (count_q > (POINTER_W + 1)'(i)) && entry_due[where];
+    assign burst_done = !read_entry(
+        head_entry[i]
+    ) || seq_window_whole_i[head_entry[i].ret_slot] || entry_overdue[where];
+    assign head_due[i] = (count_q > (POINTER_W + 1)'(i)) && entry_due[where] && burst_done;
   end
 
   assign pop[0] = !seq_window_stop_i && head_due[0];
@@ -382,6 +399,7 @@ module mch_phy_window
   assign window_replay_done_o = (replay_left_q == '0);
 
   assign window_queue_retire_o = retire_q;
+  assign window_sched_stall_o = count_q > (POINTER_W + 1)'(STALL_LEVEL);
   assign window_seq_overflow_o = (2'(kept[0]) + 2'(kept[1])) != push_count;
 
 endmodule

@@ -54,6 +54,7 @@ module mch_regs
 
     // Alert recovery
     output logic [RETRY_LIMIT_W-1:0] regs_retry_limit_o,
+    output logic [READ_MARGIN_W-1:0] regs_read_margin_o,
     input  logic [    NUM_SUBCH-1:0] sub_regs_failed_i,
     input  logic [    NUM_SUBCH-1:0] sub_regs_alert_i,
 
@@ -100,6 +101,7 @@ module mch_regs
   localparam logic [WORD_W-1:0] RAA_THRESHOLDS_WORD = WORD_W'('h0DC >> 2);
   localparam logic [WORD_W-1:0] RAA_REF_DECREMENT_WORD = WORD_W'('h0E0 >> 2);
   localparam logic [WORD_W-1:0] RETRY_LIMIT_WORD = WORD_W'('h0C0 >> 2);
+  localparam logic [WORD_W-1:0] READ_MARGIN_WORD = WORD_W'('h0C8 >> 2);
   localparam int FAILED_CHIP_BASE = 'h040 >> 2;
   localparam int TIMING_BASE = 'h100 >> 2;
   localparam int MAP_SEL_BASE = 'h200 >> 2;
@@ -133,6 +135,7 @@ module mch_regs
   localparam logic [REFI_W-1:0] REFI_RESET = 16'd6240;
   localparam logic [7:0] REPLAY_WINDOW_RESET = 8'd16;
   localparam logic [RETRY_LIMIT_W-1:0] RETRY_LIMIT_RESET = RETRY_LIMIT_W'(4);
+  localparam logic [READ_MARGIN_W-1:0] READ_MARGIN_RESET = READ_MARGIN_W'(4);
   localparam logic [DEBT_W-1:0] DEBT_LIMIT_RESET = DEBT_W'(MAX_REFRESH_DEBT);
   localparam logic [QIDX_W:0] WR_HIGH_RESET = (QIDX_W + 1)'(QUEUE_DEPTH * 3 / 4);
   localparam logic [QIDX_W:0] WR_LOW_RESET = (QIDX_W + 1)'(QUEUE_DEPTH / 4);
@@ -220,6 +223,7 @@ module mch_regs
   logic             [      INIT_IDX_W:0] init_length_q;
   logic             [               7:0] replay_window_q;
   logic             [ RETRY_LIMIT_W-1:0] retry_limit_q;
+  logic             [ READ_MARGIN_W-1:0] read_margin_q;
   logic             [        DEBT_W-1:0] debt_limit_q;
   logic             [          QIDX_W:0] wr_high_q;
   logic             [          QIDX_W:0] wr_low_q;
@@ -282,6 +286,14 @@ module mch_regs
       retry_limit_q <= RETRY_LIMIT_RESET;
     end else if (apb_write && apb_word == RETRY_LIMIT_WORD) begin
       retry_limit_q <= wdata[RETRY_LIMIT_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_margin_q <= READ_MARGIN_RESET;
+    end else if (apb_write && apb_word == READ_MARGIN_WORD) begin
+      read_margin_q <= wdata[READ_MARGIN_W-1:0];
     end
   end
 
@@ -572,6 +584,7 @@ module mch_regs
       apb_word == INIT_LENGTH_WORD: read_value[INIT_IDX_W:0] = init_length_q;
       apb_word == REPLAY_WINDOW_WORD: read_value[7:0] = replay_window_q;
       apb_word == RETRY_LIMIT_WORD: read_value[RETRY_LIMIT_W-1:0] = retry_limit_q;
+      apb_word == READ_MARGIN_WORD: read_value[READ_MARGIN_W-1:0] = read_margin_q;
       apb_word == DEBT_LIMIT_WORD: read_value[DEBT_W-1:0] = debt_limit_q;
       apb_word == WATERMARK_WORD: begin
         read_value[QIDX_W:0]    = wr_high_q;
@@ -721,6 +734,7 @@ module mch_regs
 
   assign regs_replay_window_o = replay_window_q;
   assign regs_retry_limit_o = (retry_limit_q == '0) ? RETRY_LIMIT_W'(1) : retry_limit_q;
+  assign regs_read_margin_o = read_margin_q;
   assign regs_failed_chip_o = failed_chip_q;
   assign regs_init_start_o = init_start_q;
   assign regs_init_length_o = init_length_q;

@@ -32,6 +32,7 @@ module mch_subchannel
     input  mch_failed_chip_t                     regs_sub_failed_chip_i,
     input  logic             [              7:0] regs_sub_replay_window_i,
     input  logic             [RETRY_LIMIT_W-1:0] regs_sub_retry_limit_i,
+    input  logic             [READ_MARGIN_W-1:0] regs_sub_read_margin_i,
     input  logic                              regs_sub_init_start_i,
     input  logic             [  INIT_IDX_W:0] regs_sub_init_length_i,
     output logic             [INIT_IDX_W-1:0] sub_regs_init_index_o,
@@ -90,6 +91,7 @@ module mch_subchannel
   logic                                               phy_error;
   mch_act_report_t                                    phy_act;
   logic                                               phy_sched_hold;
+  logic                                               phy_sched_stall;
   mch_wbuf_idx_t                                      phy_wrp_replay;
   mch_ret_replay_t                                    phy_rdp_replay;
   logic                                               phy_sub_failed;
@@ -207,6 +209,7 @@ module mch_subchannel
       .regs_sched_cfg_i      (regs_sub_sched_i),
       .phy_sched_init_done_i (phy_init_done),
       .phy_sched_hold_i      (phy_sched_hold),
+      .phy_sched_stall_i     (phy_sched_stall),
       .queue_sched_rd_cand_i (queue_sched_rd_cand),
       .queue_sched_rd_older_i(queue_sched_rd_older),
       .queue_sched_wr_cand_i (queue_sched_wr_cand),
@@ -266,12 +269,14 @@ module mch_subchannel
       .regs_phy_timing_i       (regs_sub_timing_i),
       .regs_phy_replay_window_i(regs_sub_replay_window_i),
       .regs_phy_retry_limit_i  (regs_sub_retry_limit_i),
+      .regs_phy_read_margin_i  (regs_sub_read_margin_i),
       .regs_phy_init_start_i   (regs_sub_init_start_i),
       .regs_phy_init_length_i  (regs_sub_init_length_i),
       .phy_regs_init_index_o   (sub_regs_init_index_o),
       .regs_phy_init_entry_i   (regs_sub_init_entry_i),
       .sched_phy_cmd_i         (sched_phy_cmd),
       .phy_sched_hold_o        (phy_sched_hold),
+      .phy_sched_stall_o       (phy_sched_stall),
       .wrp_phy_burst_i         (wrp_phy_burst),
       .phy_wrp_replay_o        (phy_wrp_replay),
       .phy_rdp_half_o          (phy_rdp_half),

@@ -76,6 +76,7 @@ module mch_top
   mch_init_entry_t [NUM_SUBCH-1:0] regs_sub_init_entry;
   mch_sub_status_t [NUM_SUBCH-1:0] sub_regs_status;
   logic [RETRY_LIMIT_W-1:0] regs_retry_limit;
+  logic [READ_MARGIN_W-1:0] regs_read_margin;
   logic [NUM_SUBCH-1:0] sub_regs_failed;
   logic [NUM_SUBCH-1:0] sub_regs_alert;
   logic [NUM_PORTS-1:0][MAX_HOSTS-1:0][CREDIT_W-1:0] ingress_regs_pending;
@@ -156,6 +157,7 @@ module mch_top
       .regs_raa_o             (regs_raa),
       .regs_replay_window_o   (regs_replay_window),
       .regs_retry_limit_o     (regs_retry_limit),
+      .regs_read_margin_o     (regs_read_margin),
       .regs_failed_chip_o     (regs_failed_chip),
       .regs_init_start_o      (regs_init_start),
       .regs_init_length_o     (regs_init_length),
@@ -310,6 +312,7 @@ module mch_top
           .regs_sub_rh_i           (regs_rh),
           .regs_sub_raa_i          (regs_raa),
           .regs_sub_retry_limit_i  (regs_retry_limit),
+          .regs_sub_read_margin_i  (regs_read_margin),
           .sub_log_event_o         (sub_log_event[S]),
           .sub_log_replay_event_o  (sub_log_replay_event[S]),
           .sub_log_rh_event_o      (sub_log_rh_event[S]),

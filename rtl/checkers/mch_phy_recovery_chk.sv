@@ -19,7 +19,10 @@ module mch_phy_recovery_chk
     input logic                               precharge,
     input logic                               reopen,
     input logic                               replay,
-    input logic                               close
+    input logic                               close,
+    input logic                               fail_now,
+    input logic                               phy_data,
+    input logic                               beat_error
 );
 
   localparam logic [2:0] SETTLE = 3'd1;
@@ -71,9 +74,23 @@ module mch_phy_recovery_chk
 
   failure_record_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    recovery_log_event_o.valid |-> recovery_seq_failed_o && !$past(
+    (recovery_log_event_o.valid && (recovery_log_event_o.kind == EVT_REPLAY_FAIL))
+    |-> recovery_seq_failed_o && !$past(
       recovery_seq_failed_o
   ));
+
+  // PHY data errors come only at the end of settle, never with the failure
+  // record, and never after the failure
+  phy_record_in_settle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (recovery_log_event_o.valid && (recovery_log_event_o.kind == EVT_PHY_DATA))
+    |-> (state_q == SETTLE) && !recovery_seq_failed_o);
+
+  records_never_meet :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fail_now && phy_data));
+
+  beat_error_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_error |-> recovery_sched_hold_o);
 
 endmodule
 

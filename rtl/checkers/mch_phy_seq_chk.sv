@@ -25,8 +25,8 @@ module mch_phy_seq_chk
     input logic                                  launch_seq_late,
     input logic                                  launch_seq_collision,
     input logic                                  align_seq_overflow,
-    input logic                                  align_seq_unexpected,
-    input logic                                  missing_error,
+    input logic                                  beat_error_q,
+    input logic                                  init_seq_done,
     input logic                                  window_seq_overflow,
     input logic                                  alert_n_q,
     input logic                                  init_seq_reset_guard,
@@ -176,15 +176,45 @@ module mch_phy_seq_chk
   else $error("more RDs in flight than the aligner holds");
 
   // A stray or missing beat is a PHY fault, not a design fault, so we check
-  // that it is reported rather than that it never happens. The testbench
-  // fails every test that ends with PHY_ERROR set unless the test caused it.
-  unexpected_beat_reported :
-  assert property (@(posedge clk) disable iff (!rst_n) align_seq_unexpected |=> phy_error_o)
-  else $error("read beat that no RD expects was not reported");
+  // that it stops traffic or is reported rather than that it never happens.
+  // The testbench fails every test that ends with PHY_ERROR set unless the
+  // test caused it.
+  beat_error_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (beat_error_q && init_seq_done && !phy_sub_failed_o) |-> phy_sched_hold_o)
+  else $error("read beat error did not stop normal traffic");
 
-  missing_beat_reported :
-  assert property (@(posedge clk) disable iff (!rst_n) missing_error |=> phy_error_o)
-  else $error("missing read beat of a retired RD was not reported");
+  beat_error_before_init_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (beat_error_q && !init_seq_done) |=> phy_error_o)
+  else $error("read beat error before init was not reported");
+
+  // A RD leaves the window only with its burst whole, unless a recovery
+  // is under way that will replay it
+  logic [RET_SLOTS-1:0] whole_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      whole_seen_q <= '0;
+    end else begin
+      for (int s = 0; s < RET_SLOTS; s++) begin
+        if ((lanes[0].valid && (lanes[0].cmd.cmd == CMD_RD) && (lanes[0].ret_slot == RET_IDX_W'(s)))
+            || (lanes[1].valid && (lanes[1].cmd.cmd == CMD_RD)
+                && (lanes[1].ret_slot == RET_IDX_W'(s)))) begin
+          whole_seen_q[s] <= 1'b0;
+        end else if (phy_rdp_half_o.valid && phy_rdp_half_o.half
+                     && (phy_rdp_half_o.ret_slot == RET_IDX_W'(s))) begin
+          whole_seen_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  read_retires_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (phy_retire_o.valid && (phy_retire_o.src inside {SRC_RQ, SRC_WQ_MRD}) && !phy_sub_failed_o)
+    |-> whole_seen_q[phy_retire_o.ret_slot])
+  else $error("RD of return slot %0d retired without its whole burst", phy_retire_o.ret_slot);
 
   second_half_follows :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -79,6 +79,23 @@ module mch_phy_window_chk
     end
   end
 
+  // Fill level
+  logic [6:0] pushes_asked;
+
+  assign pushes_asked = 7'(seq_window_push_i[0]) + 7'(seq_window_push_i[1]);
+
+  never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n) (count_q + pushes_asked) <= 7'(ENTRIES))
+  else $error("window of %0d entries asked for %0d pushes", count_q, pushes_asked);
+
+  no_push_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (count_q == 7'(ENTRIES)) |-> (seq_window_push_i == '0));
+
+  stall_keeps_fill_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q <= 7'd61)
+  else $error("window holds %0d entries, above the stall bound of 61", count_q);
+
   pushes_valid_lanes :
   assert property (@(posedge clk) disable iff (!rst_n)
     (seq_window_push_i[0] |-> seq_window_cmd_i[0].valid)
