@@ -138,24 +138,13 @@ module mch_read_return
 
   assign ret_sched_free_o = ~busy & ~claim_onehot;
 
-  // POISON answers of a failed subchannel take the highest free slot, the
-  // forward claim the lowest, and the answer waits when both want the last
-  logic [RET_SLOTS-1:0] poison_candidates;
+  // POISON answers of a failed subchannel share the claim's pick of a free
+  // slot, and a forward that starts a claim goes first
   logic [RET_IDX_W-1:0] poison_slot;
   logic                 poison_take;
 
-  always_comb begin
-    poison_candidates = ~busy & ~claim_onehot & ~alloc_onehot;
-    poison_slot = '0;
-    for (int s = 0; s < RET_SLOTS; s++) begin
-      if (poison_candidates[s]) begin
-        poison_slot = RET_IDX_W'(s);
-      end
-    end
-  end
-
-  assign ret_queue_poison_ready_o = queue_ret_failed_i && (poison_candidates != '0)
-      && !(claim_start && (claim_first == poison_slot));
+  assign poison_slot = claim_first;
+  assign ret_queue_poison_ready_o = queue_ret_failed_i && (claim_candidates != '0) && !claim_start;
   assign poison_take = queue_ret_poison_valid_i && ret_queue_poison_ready_o;
   assign claim_start = queue_ret_fwd_req_i.valid && !claim_valid_q && (claim_candidates != '0);
   assign claim_lost = claim_valid_q && queue_ret_alloc_i.valid
