@@ -1112,7 +1112,8 @@ is whole.
 A *beat error* is either of these:
 
 * A missing beat, which is a beat of a RD that is not valid in its expected
-  cycle. Cycle A is that cycle.
+  cycle. Cycle A is the cycle that holds the last expected beat of its half
+  burst (beats 0 to 7 or 8 to 15).
 * An unexpected beat, which is a valid beat that no RD expects. Cycle A is
   the cycle after it.
 
