@@ -1038,8 +1038,8 @@ subchannel then goes through these steps:
    driven so far has had its beats arrive or pass their time, and every
    distance that the Timing table requires from a command already driven to
    any later command has passed. After a beat error (see Lost read beats) it
-   also waits until ``REPLAY_WINDOW`` cycles have passed after cycle A of the
-   last one.
+   also waits until cycle E + ``REPLAY_WINDOW`` + 1 of the last one has
+   passed.
 #. Precharge. A PREab in slot 0.
 #. Reopen. An ACT in slot 0 to every bank that was open when the oldest
    unretired command was last driven, to the row it had then, in order of
@@ -1109,29 +1109,40 @@ line is lost. With ``REPLAY_WINDOW`` at 12 and a read latency of 18 cycles,
 for example, every RD falls due before its beats arrive and retires once it
 is whole.
 
-A *beat error* is either of these:
+A *beat error* is either of these, dated by its cycle E:
 
 * A missing beat, which is a beat of a RD that is not valid in its expected
-  cycle. Cycle A is the cycle that holds the last expected beat of its half
-  burst (beats 0 to 7 or 8 to 15).
-* An unexpected beat, which is a valid beat that no RD expects. Cycle A is
-  the cycle after it.
+  cycle. E is the cycle that holds the last expected beat of its half burst
+  (beats 0 to 7 or 8 to 15).
+* An unexpected beat, which is a valid beat that no RD expects. E is the
+  cycle after it.
 
 A burst that slips by one cycle always leaves its first expected cycle with
 a missing beat, so a slip is a beat error even when the next RD takes the
-late beats. After ``STATUS.INIT_DONE[S]`` a beat error starts a recovery as
-an alert in cycle A does (see Recovery), also during steps 3 to 7, where it
-starts the recovery again at step 2. Nothing retires from cycle A + 1 until
-the recovery has ended, and every unretired command is replayed. That
-includes every RD that is not whole, so the data that it got is discarded and
-the line of its replay is used. Host reads, the reads of partial writes and
-scrub reads are treated alike.
+late beats. Each beat error after ``STATUS.INIT_DONE[S]`` has these effects:
+
+* A RD with a missing beat does not retire until it has been driven again,
+  so no command driven after it retires either. After an unexpected beat
+  nothing retires from cycle E + 1 until the PREab of step 3.
+* Unless an alert is first low in cycle E + ``REPLAY_WINDOW`` + 1 or before,
+  the beat error starts a recovery as an alert that is first low in that
+  cycle would (see Recovery). During steps 3 to 7 that starts the recovery
+  again at step 2. The delay lets the alert of a parity error arrive first,
+  because the DIMM drops the RDs after a faulty command and their beats are
+  missed before its alert can come.
+
+Every unretired command is replayed, which includes every RD that is not
+whole, so the data that it got is discarded and the line of its replay is
+used. Host reads, the reads of partial writes and scrub reads are treated
+alike. For example, a RD of host 3 and a RD of host 7 are driven in cycles
+100 and 102 and the first burst comes one cycle late. The first RD misses
+beats, host 7's RD may take the late beats but cannot retire behind the
+first, and both are replayed with their own lines.
 
 The recovery counts as a *PHY data error* when, at the end of step 2, a beat
 error and no alert have come since the last PREab of step 3 (or since the
-reset). An alert that comes in that time explains the lost beats, because
-the DIMM drops the RDs after a parity error, and the wait of step 2 lets such
-an alert arrive first. A PHY data error has these effects:
+reset). An alert that comes in that time explains the lost beats. A PHY data
+error has these effects:
 
 * ``STATUS.PHY_ERROR[S]`` and ``IRQ_STATUS.PHY_ERROR`` are set.
 * It counts toward ``REPLAY_RETRY_LIMIT`` as an alert does (see Retry limit
