@@ -742,9 +742,9 @@ For a RD issued in cycle *t* at slot *k*, half 0 leaves in cycle
 *t* + 2 + ceil((*k* + ``t_cl``)/4) and half 1 in the next cycle. A column
 command retires ``REPLAY_WINDOW`` cycles after it was driven on the DFI (a
 window of 0 acts as 1), and later when refresh or mode-register commands fall
-due in the same cycle or, once alert recovery is built, after a recovery.
-When the window is shorter than the read latency a RD retires before its data
-arrives, and the read path accepts both orders. Write bursts are held in six
+due in the same cycle or after a recovery. A RD also waits until its burst is
+whole (see Lost beats below), so when the window is shorter than the read
+latency the RD simply retires a little later. Write bursts are held in six
 buffers, which is why ``t_cwl`` may be at most 48.
 
 Alert recovery
@@ -806,18 +806,50 @@ cycles, at most 48 at a window of 24. After a recovery it can hold more. The
 backlog retires at least as fast as it was first driven, one cycle's commands
 per cycle, but alerts that keep coming soon after each resume, each with a
 retirement before it, can add a few commands and a closing PREab per round.
-Two rules keep the window within its 64 entries:
+Two rules keep the window within its 64 entries.
 
-* The sequencer raises ``phy_sched_hold_o`` while the window holds more than
-  56 entries. The scheduler's commands of the next two cycles are still
-  driven, at most four entries on top of at most 58.
-* A recovery whose last replayed entry is a closing PREab uses that one as
-  its close and pushes no new one, so closes never pile up. A chain of
-  faulty closes with nothing between them therefore adds nothing.
+First, a recovery whose last replayed entry is a closing PREab uses that one
+as its close and pushes no new one, so closes never pile up. A chain of
+faulty closes with nothing between them therefore adds nothing.
 
-The window then never holds more than 62 normal commands and one closing
-PREab. Holding the scheduler costs nothing when no alert comes, because 48
-is below 57.
+Second, the window raises ``phy_sched_stall_o`` while its count is above 56.
+The stall is a compare on the count register, and the scheduler applies it
+where stage 2 loads stage 3, in the same cycle. Here is how far the window
+can still fill once the stall is up:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Entries
+   * - Count in the last cycle without a stall
+     - 56
+   * - Pair pushed in that cycle
+     - 2
+   * - Pair that stage 3 loaded in that cycle, pushed in the first stalled
+       cycle
+     - 2
+   * - Closing PREab of a recovery that starts before the count falls
+     - 1
+   * - Total
+     - 61
+
+Stage 2's picks in a stalled cycle are dropped at the stage 3 register and
+chosen again later. A forced refresh needs no room of its own, because its
+PREab and REFab use the same two lanes as every other command and wait like
+them. With the window at 64 the threshold could go up to 59. We keep 56, so
+three entries are spare if the stall ever has to be registered for timing
+(that costs two entries). The stall costs nothing when no alert comes,
+because 48 is below 57.
+
+The stall leaves the scheduler running. Its tracker keeps every bank open and
+its timing counters running, the lookups and the drain mode carry on, and
+only the stage 3 valid bits, the picked masks and the last bank group are
+held back. The hold, by contrast, resets the tracker. The recovery drives its
+own commands around the scheduler, so neither input can block a PREab, a
+reopening ACT, a replay or a close. That matters because retirement stops
+during a recovery, and a stall that also stopped the recovery would never
+lift.
 
 **Head state.** A table of 32 banks (open bit, row, and the host of the ACT
 that opened the bank) follows the retiring commands: an ACT opens its bank at
@@ -878,6 +910,48 @@ and the lane only selects one. In the next cycle the lane's reach (q + slot - 4)
 and the guard reads clear when the count is zero and neither flag is set.
 This gives the same clear cycle as adding the reach at once, and it keeps the
 recovery's lane choice and the additions out of one path.
+
+**Lost beats.** A RD at the head of the window retires only when it is due and
+its burst is whole or overdue, and never while its slot is marked lost. The
+sequencer keeps a whole flag and a lost flag per return slot. Both are
+cleared when a RD with that slot is driven (placed or replayed). The whole
+flag is set when the aligner passes the slot's second half, and the lost flag
+when the aligner drops one of its halves. Overdue is a compare of each
+entry's age with a per-slot limit, ceil((*k* + ``t_cl``)/4) + 3 +
+``READ_MARGIN``, registered from the timing registers. Because the window
+retires in order, a lost RD holds back everything driven after it, so no
+later read can be consumed with beats that slipped into its place.
+
+A missing half (``align_seq_drop``) or a lane that no half took
+(``align_seq_unexpected``) is registered as a beat error, together with the
+address of the aligner's oldest record. Each record carries the RD's DRAM
+address, with the row taken from a table of the rows opened by every ACT
+driven. An unexpected beat also stops retirement at once, until the next
+precharge, because it may sit in any RD's half.
+
+The recovery does not act on a beat error at once. At the reset timing a RD
+returns its beats about 9 cycles after it is driven, and the DIMM model
+raises the alert of a faulty command 10 cycles after it, so the RDs that a
+parity error drops are missed before the alert comes. Reacting at once would
+stop traffic a cycle or two before the alert and change which commands are
+replayed. Instead a counter is loaded with ``REPLAY_WINDOW`` on each beat
+error, and when it runs out with no alert seen since, the beat error starts
+the recovery exactly as a registered alert would. Settle also waits for the
+counter. Two flags record whether an alert or a beat error came since the
+last precharge, and at the end of settle a beat error without an alert is a
+PHY data error. It sets ``phy_error_o``, counts as a retry and pulses
+``phy_log_event_o`` with kind 4 and the captured address. If that retry
+reaches the limit, the recovery goes to failing instead of driving the
+PREab, with F in the next cycle. The replay failure record can therefore
+never share a cycle with the PHY data error record, and the recovery's
+checker asserts it. Before init done a beat error only sets ``phy_error_o``.
+
+Take a slip of back-to-back RDs of hosts 3 and 7, two cycles apart. Host 3's
+first half finds its first lanes empty, so its slot is marked lost. Host 7's
+first half is cut from host 3's late second half and may decode clean, but
+host 7's RD sits behind host 3's in the window and cannot retire. A replay
+window later the recovery starts, replays both RDs, and each slot gets its
+own line.
 
 **Sequence.** A small state machine runs the steps of the specification:
 run, settle, precharge, reopen, replay, close, resume and failed. It is only
@@ -999,10 +1073,14 @@ This is the bound that the specification gives.
      - Meaning
    * - ``phy_sched_hold_o``
      - sequencer, scheduler
-     - High from cycle A + 1 until resume, from F on for good, and while the
-       window holds more than 56 entries. The scheduler places nothing while
-       it is high. During a recovery or the failed state its tracker closes
-       every bank as before init.
+     - High from cycle A + 1 (of an alert, or the delayed start of a beat
+       error) until resume, and from F on for good. The scheduler places nothing while it is high, and
+       its tracker closes every bank as before init.
+   * - ``phy_sched_stall_o``
+     - sequencer, scheduler
+     - High while the window holds more than 56 entries. Stage 2's commands
+       of that cycle are dropped, and the banks and timing counters are left
+       as they are.
    * - ``phy_wrp_replay_o`` (``mch_wbuf_idx_t``)
      - sequencer, write path
      - A replayed WR's write queue index, one cycle before it is driven (the
@@ -1012,8 +1090,8 @@ This is the bound that the specification gives.
    * - ``phy_rdp_replay_o`` (``mch_ret_replay_t``)
      - sequencer, read path
      - A replayed RD or merge RD's return slot, one cycle before it is
-       driven. The read return clears the slot's present flag and its
-       missing-beat mark in that cycle.
+       driven. The read return clears the slot's present flag in that cycle,
+       and the sequencer clears the slot's whole flag.
    * - ``phy_retire_o`` (``mch_retire_t``)
      - sequencer, queues and read path
      - Type unchanged. At most one column command (RD, WR or merge RD) per
@@ -1033,12 +1111,12 @@ This is the bound that the specification gives.
    * - ``phy_log_event_o`` (``mch_event_t``)
      - sequencer, error log
      - The replay-failure record (kind 3, source 3, bank group and bank of
-       the oldest unretired command, chip 0, host 0), a one-cycle pulse at F.
+       the oldest unretired command, chip 0, host 0), a one-cycle pulse at F,
+       and each PHY data error record (kind 4, source 3, DRAM address of the
+       RD concerned, chip 0, host 0), a pulse at the end of settle.
 
 The read aligner drops a half with missing beats instead of passing it to the
-decoder, so a dropped RD makes no error-log event, and it marks the return
-slot. The sequencer reports a PHY error when a RD with a marked slot retires,
-or when a slot is marked after its RD has retired. A replay clears the mark.
+decoder, so a dropped RD makes no error-log event.
 
 **Failed state.** At F no RD of the subchannel is in flight, and the read path
 lets the decoder drain its last lines. After that the queues answer their
@@ -1049,11 +1127,12 @@ POISON:
 
 * A read that has a return slot (its RD was driven but has not retired) is
   answered through that slot. The read return marks it present, poisoned and
-  retired, and clears its missing-beat mark without a PHY error.
+  retired.
 * A read with no slot is handed to the read return on
-  ``queue_rdp_poison_valid_o`` with its host and tag. The read return takes
-  the highest free slot for it, marked the same way, and the queues wait for
-  ``rdp_queue_poison_ready_i``.
+  ``queue_rdp_poison_valid_o`` with its host and tag. The read return gives
+  it the lowest free slot from the same pick as the forward claim, marked the
+  same way, and the queues wait for ``rdp_queue_poison_ready_i``. In a cycle
+  in which a forward starts its claim, the answer waits.
 * The queues and the read return act on the failure eight cycles after the
   flag rises, which lets the scheduler pipeline and the decoder drain. A
   slot answered without a line sends a zero line, never the stale line of an

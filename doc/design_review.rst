@@ -454,3 +454,44 @@ the test or run that covers it, or says that none does yet.
        from its list of unbuilt parts before their RTL existed.
      - The RTL and the documents landed together.
      - ``rowhammer_default`` and ``rowhammer_small``
+   * - C-2
+     - high
+     - A stall of normal traffic, driven by the window's fill level and
+       leaving the banks as they are, also blocked the reopening ACTs of a
+       recovery. Retirement stops during a recovery, so the fill never fell
+       to 56 and the subchannel hung.
+     - The scheduler has a stall input of its own, which only drops the
+       commands that stage 2 placed and never touches the banks. The
+       recovery drives its PREab, reopening ACTs, replays and close around
+       the scheduler. The threshold of 56 follows from the scheduler's last
+       stage, and the window never holds more than 61.
+     - The window checker's ``never_overflows``, ``no_push_when_full`` and
+       ``stall_keeps_fill_bound`` in every top-level run, and
+       ``seq_unit_default.test_seq_stall_keeps_banks``. No top-level test
+       yet fills the window past 56 with alerts
+   * - C-3
+     - high
+     - Taking a RD's retirement as the sign that its line is lost poisons
+       ordinary reads when the replay window (12 cycles) is shorter than the
+       read return (18 cycles), and a merge read then stores a good line
+       poisoned.
+     - A RD retires only once its burst is whole or ``READ_MARGIN`` cycles
+       after its last expected beat. Lost beats are found by the aligner in
+       their own cycle and never by retirement.
+     - ``alert_default.test_alert_replayed_read_retires_first`` (window 12,
+       ``T_CL`` 100) and the sequencer checker's ``read_retires_whole``
+   * - C-4
+     - high
+     - Read data is aligned by time and each half burst holds whole
+       codewords. A one-cycle slip of back-to-back reads of hosts 3 and 7
+       gave host 7 the second half of host 3's line and the first half of its
+       own, which decoded clean and left with OK.
+     - A RD that misses beats keeps its place in the window until it is
+       replayed, so no RD behind it retires, and an unexpected beat stops
+       retirement. A replay window later the beat error starts a recovery as
+       a parity alert does, unless an alert has come first. Every RD whose
+       line is not whole is replayed and its first data discarded, and a PHY
+       data error counts toward the retry limit. At the limit the subchannel
+       fails and its RDs without a line are answered POISON.
+     - ``seq_unit_default.test_seq_slip_two_hosts``,
+       ``test_seq_drop_halves`` and ``test_seq_persistent_drop``

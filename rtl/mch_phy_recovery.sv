@@ -77,6 +77,7 @@ module mch_phy_recovery
   logic                                alert_seen_q;
   logic                                beat_seen_q;
   logic            [              7:0] beat_wait_q;
+  logic                                beat_armed_q;
   mch_dram_addr_t                      beat_dram_q;
 
   logic                                alert_low;
@@ -85,6 +86,7 @@ module mch_phy_recovery
   logic            [RETRY_LIMIT_W-1:0] retry_limit;
   logic                                retry_failed;
   logic                                beat_error;
+  logic                                beat_fire;
   logic                                decide;
   logic                                phy_data;
   logic                                phy_failed;
@@ -134,9 +136,10 @@ module mch_phy_recovery
   assign beat_error = seq_recovery_beat_error_i && seq_recovery_init_done_i
                       && (state_q != REC_FAILING) && (state_q != REC_FAILED);
 
-  // Causes seen since the last precharge. A dropped RD loses its beats
-  // before its alert can arrive, so settle waits a replay window after each
-  // beat error, and an alert seen by then takes the blame.
+  // Causes seen since the last precharge. A RD that a parity error dropped
+  // loses its beats before the alert can arrive, so a beat error acts only a
+  // replay window later and settle waits as long, and an alert seen by then
+  // takes the blame.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alert_seen_q <= 1'b0;
@@ -163,6 +166,19 @@ module mch_phy_recovery
       beat_wait_q <= beat_wait_q - 8'd1;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_armed_q <= 1'b0;
+    end else if (alert_event || beat_fire || precharge) begin
+      beat_armed_q <= 1'b0;
+    end else if (beat_error) begin
+      beat_armed_q <= 1'b1;
+    end
+  end
+
+  assign beat_fire = beat_armed_q && (beat_wait_q == '0) && (state_q != REC_FAILING)
+                     && (state_q != REC_FAILED);
 
   always_ff @(posedge clk) begin
     if (beat_error && !beat_seen_q) begin
@@ -206,7 +222,7 @@ module mch_phy_recovery
     state_next = state_q;
     if (stuck || retry_failed || phy_failed) begin
       state_next = REC_FAILING;
-    end else if (alert_event || beat_error) begin
+    end else if (alert_event || (beat_fire && (state_q != REC_SETTLE))) begin
       state_next = REC_SETTLE;
     end else begin
       unique case (state_q)
@@ -357,10 +373,10 @@ module mch_phy_recovery
   assign recovery_window_rewind_o = precharge;
   assign recovery_window_close_o = close;
 
-  // Hold and stop from the cycle after the alert or beat error, and for ever
-  // once failed
+  // Hold and stop from the cycle after the alert, or from a beat error's
+  // delayed start, and for ever once failed
   assign recovery_sched_hold_o = (state_q != REC_RUN) || (seq_recovery_init_done_i && alert_low)
-                                 || beat_error;
+                                 || beat_fire;
   assign recovery_window_stop_o = recovery_sched_hold_o;
 
   // Failure and alert reports

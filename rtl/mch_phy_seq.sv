@@ -83,6 +83,10 @@ module mch_phy_seq
   logic                                              align_seq_unexpected;
   logic                                              align_seq_drop;
   mch_dram_addr_t                                    align_seq_head_dram;
+  logic            [      RET_IDX_W-1:0]             align_seq_drop_slot;
+  logic            [      RET_SLOTS-1:0]             lost_q;
+  logic                                              beat_unexpected_q;
+  logic                                              unexpected_stop_q;
   logic                                              align_seq_idle;
   logic                                              window_seq_overflow;
   logic                                              recovery_seq_phy_error;
@@ -148,9 +152,12 @@ module mch_phy_seq
   );
 
   // Retirement stops on the raw alert already. A retirement popped in cycle A
-  // would otherwise leave the window in A + 1, after the alert was low.
+  // would otherwise leave the window in A + 1, after the alert was low. An
+  // unexpected beat may have landed in any RD's half, so it stops retirement
+  // until the recovery has precharged.
   logic window_stop;
-  assign window_stop = recovery_window_stop || !dfi_seq_alert_n_i;
+  assign window_stop = recovery_window_stop || !dfi_seq_alert_n_i || beat_unexpected_q
+                       || unexpected_stop_q;
 
   // Scheduler commands count only after init, recovery commands replace them
   always_comb begin
@@ -275,6 +282,7 @@ module mch_phy_seq
       .align_seq_overflow_o    (align_seq_overflow),
       .align_seq_unexpected_o  (align_seq_unexpected),
       .align_seq_drop_o        (align_seq_drop),
+      .align_seq_drop_slot_o   (align_seq_drop_slot),
       .align_seq_head_dram_o   (align_seq_head_dram),
       .align_seq_idle_o        (align_seq_idle)
   );
@@ -282,9 +290,36 @@ module mch_phy_seq
   // Beat errors, registered like the alert input
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_error_q <= 1'b0;
+      beat_error_q      <= 1'b0;
+      beat_unexpected_q <= 1'b0;
     end else begin
-      beat_error_q <= align_seq_drop || align_seq_unexpected;
+      beat_error_q      <= align_seq_drop || align_seq_unexpected;
+      beat_unexpected_q <= align_seq_unexpected;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unexpected_stop_q <= 1'b0;
+    end else if (recovery_window_rewind || recovery_seq_failed) begin
+      unexpected_stop_q <= 1'b0;
+    end else if (beat_unexpected_q && init_seq_done) begin
+      unexpected_stop_q <= 1'b1;
+    end
+  end
+
+  // A RD that lost beats keeps its place until it is driven again
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_q <= '0;
+    end else begin
+      for (int s = 0; s < RET_SLOTS; s++) begin
+        if (read_issue && (column_ret_slot == RET_IDX_W'(s))) begin
+          lost_q[s] <= 1'b0;
+        end else if (align_seq_drop && (align_seq_drop_slot == RET_IDX_W'(s))) begin
+          lost_q[s] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -350,6 +385,7 @@ module mch_phy_seq
       .seq_window_take_i      (recovery_window_take),
       .seq_window_close_i     (recovery_window_close),
       .seq_window_whole_i     (whole_q),
+      .seq_window_lost_i      (lost_q),
       .seq_window_read_wait_i (read_wait_q),
       .window_replay_cmd_o    (window_replay_cmd),
       .window_replay_host_o   (window_replay_host),

@@ -22,6 +22,7 @@ module mch_phy_window
     input logic           [                1:0]             seq_window_take_i,
     input logic                                             seq_window_close_i,
     input logic           [      RET_SLOTS-1:0]             seq_window_whole_i,
+    input logic           [      RET_SLOTS-1:0]             seq_window_lost_i,
     input logic           [SLOTS_PER_CYCLE-1:0][TIME_W-1:0] seq_window_read_wait_i,
 
     output mch_sched_cmd_t [1:0]             window_replay_cmd_o,
@@ -229,7 +230,8 @@ module mch_phy_window
     assign entry_overdue[k] = age_q[k] >= seq_window_read_wait_i[entry_q[k].slot];
   end
 
-  // A RD also needs its whole burst or its read margin behind it
+  // A RD also needs its whole burst or its read margin behind it, and one
+  // that lost beats stays until its replay, holding up everything behind it
   for (genvar i = 0; i < 2; i++) begin : g_head
     logic [POINTER_W-1:0] where;
     logic                 burst_done;
@@ -238,7 +240,8 @@ module mch_phy_window
     assign head_entry[i] = entry_q[where];
     assign burst_done = !read_entry(
         head_entry[i]
-    ) || seq_window_whole_i[head_entry[i].ret_slot] || entry_overdue[where];
+    ) || (!seq_window_lost_i[head_entry[i].ret_slot] &&
+          (seq_window_whole_i[head_entry[i].ret_slot] || entry_overdue[where]));
     assign head_due[i] = (count_q > (POINTER_W + 1)'(i)) && entry_due[where] && burst_done;
   end
 

@@ -22,7 +22,8 @@ module mch_phy_recovery_chk
     input logic                               close,
     input logic                               fail_now,
     input logic                               phy_data,
-    input logic                               beat_error
+    input logic                               beat_error,
+    input logic                               beat_fire
 );
 
   localparam logic [2:0] SETTLE = 3'd1;
@@ -89,8 +90,11 @@ module mch_phy_recovery_chk
   records_never_meet :
   assert property (@(posedge clk) disable iff (!rst_n) !(fail_now && phy_data));
 
-  beat_error_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_error |-> recovery_sched_hold_o);
+  beat_fire_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_fire |-> recovery_sched_hold_o);
+
+  no_precharge_on_fresh_beat_error :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_error |-> !precharge);
 
 endmodule
 

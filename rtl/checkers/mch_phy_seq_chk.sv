@@ -2,36 +2,38 @@
 module mch_phy_seq_chk
   import mch_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input mch_timing_cfg_t                       regs_phy_timing_i,
-    input logic            [                7:0] regs_phy_replay_window_i,
-    input mch_sched_cmd_t  [                1:0] sched_phy_cmd_i,
-    input mch_wr_burst_t                         wrp_phy_burst_i,
-    input mch_rd_half_t                          phy_rdp_half_o,
-    input mch_retire_t                           phy_retire_o,
-    input logic                                  phy_init_done_o,
-    input logic                                  phy_error_o,
-    input logic                                  phy_sched_hold_o,
-    input logic                                  phy_sub_failed_o,
-    input mch_dfi_slots_t                        seq_dfi_cmd_o,
-    input logic            [BEATS_PER_CYCLE-1:0] seq_dfi_wrdata_en_o,
-    input logic            [                8:0] now_q,
-    input mch_sched_cmd_t  [                1:0] placed,
-    input mch_sched_cmd_t  [                1:0] lanes,
-    input logic                                  write_issue,
-    input logic                                  launch_seq_overflow,
-    input logic                                  launch_seq_orphan,
-    input logic                                  launch_seq_late,
-    input logic                                  launch_seq_collision,
-    input logic                                  align_seq_overflow,
-    input logic                                  beat_error_q,
-    input logic                                  init_seq_done,
-    input logic                                  window_seq_overflow,
-    input logic                                  alert_n_q,
-    input logic                                  init_seq_reset_guard,
-    input logic                                  recovery_window_rewind,
-    input logic            [                1:0] window_head_valid
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input mch_timing_cfg_t                            regs_phy_timing_i,
+    input logic            [                7:0]      regs_phy_replay_window_i,
+    input mch_sched_cmd_t  [                1:0]      sched_phy_cmd_i,
+    input mch_wr_burst_t                              wrp_phy_burst_i,
+    input mch_rd_half_t                               phy_rdp_half_o,
+    input mch_retire_t                                phy_retire_o,
+    input logic                                       phy_init_done_o,
+    input logic                                       phy_error_o,
+    input logic                                       phy_sched_hold_o,
+    input logic                                       phy_sub_failed_o,
+    input mch_dfi_slots_t                             seq_dfi_cmd_o,
+    input logic            [BEATS_PER_CYCLE-1:0]      seq_dfi_wrdata_en_o,
+    input logic            [                8:0]      now_q,
+    input mch_sched_cmd_t  [                1:0]      placed,
+    input mch_sched_cmd_t  [                1:0]      lanes,
+    input logic                                       write_issue,
+    input logic                                       launch_seq_overflow,
+    input logic                                       launch_seq_orphan,
+    input logic                                       launch_seq_late,
+    input logic                                       launch_seq_collision,
+    input logic                                       align_seq_overflow,
+    input logic                                       beat_error_q,
+    input logic                                       init_seq_done,
+    input logic            [      RET_SLOTS-1:0]      lost_q,
+    input logic            [                3:0][8:0] read_wait_q,
+    input logic                                       window_seq_overflow,
+    input logic                                       alert_n_q,
+    input logic                                       init_seq_reset_guard,
+    input logic                                       recovery_window_rewind,
+    input logic            [                1:0]      window_head_valid
 );
 
   localparam int CWL_MIN = 16;
@@ -179,10 +181,13 @@ module mch_phy_seq_chk
   // that it stops traffic or is reported rather than that it never happens.
   // The testbench fails every test that ends with PHY_ERROR set unless the
   // test caused it.
-  beat_error_holds :
+  lost_read_never_retires :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (beat_error_q && init_seq_done && !phy_sub_failed_o) |-> phy_sched_hold_o)
-  else $error("read beat error did not stop normal traffic");
+    (phy_retire_o.valid && (phy_retire_o.src inside {SRC_RQ, SRC_WQ_MRD}) && !phy_sub_failed_o)
+    |-> !$past(
+      lost_q[phy_retire_o.ret_slot]
+  ))
+  else $error("RD of return slot %0d retired after losing beats", phy_retire_o.ret_slot);
 
   beat_error_before_init_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -265,8 +270,8 @@ module mch_phy_seq_chk
       column_count_q <= '0;
       column_held_q  <= '0;
     end else begin
-      // A recovery delays every retirement behind it
-      if (phy_sched_hold_o) begin
+      // A recovery or a beat error delays every retirement behind it
+      if (phy_sched_hold_o || beat_error_q) begin
         column_held_q <= '1;
       end
       if (column_issued.valid) begin
@@ -302,10 +307,18 @@ module mch_phy_seq_chk
     phy_retire_o.valid |-> (column_age >= window_cycles + 9'd1))
   else $error("retirement %0d cycles after issue, window %0d", column_age, window_cycles);
 
+  // A RD may also wait for its burst, whose limit is largest in slot 3
+  logic [8:0] retire_limit;
+  logic       expected_read;
+
+  assign expected_read = column_expected.src inside {SRC_RQ, SRC_WQ_MRD};
+  assign retire_limit = (expected_read && (read_wait_q[3] > window_cycles)) ? read_wait_q[3]
+                                                                            : window_cycles;
+
   retire_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
     ((column_count_q != '0) && !column_held_q[column_read_q])
-    |-> (column_age <= window_cycles + 9'(1 + RETIRE_SLACK)))
+    |-> (column_age <= retire_limit + 9'(1 + RETIRE_SLACK)))
   else $error("column command not retired %0d cycles after issue", column_age);
 
   no_window_overflow :
