@@ -916,7 +916,10 @@ its burst is whole or overdue, and never while its slot is marked lost. The
 sequencer keeps a whole flag and a lost flag per return slot. Both are
 cleared when a RD with that slot is driven (placed or replayed). The whole
 flag is set when the aligner passes the slot's second half, and the lost flag
-when the aligner drops one of its halves. Overdue is a compare of each
+when either half misses beats. The aligner drops a burst whose first half
+misses beats, but a second half with missing beats still follows its first
+half to the decoder, which expects pairs. The lost flag keeps that line from
+being used. Overdue is a compare of each
 entry's age with a per-slot limit, ceil((*k* + ``t_cl``)/4) + 3 +
 ``READ_MARGIN``, registered from the timing registers. Because the window
 retires in order, a lost RD holds back everything driven after it, so no
@@ -1115,8 +1118,7 @@ This is the bound that the specification gives.
        and each PHY data error record (kind 4, source 3, DRAM address of the
        RD concerned, chip 0, host 0), a pulse at the end of settle.
 
-The read aligner drops a half with missing beats instead of passing it to the
-decoder, so a dropped RD makes no error-log event.
+A line with missing beats is never consumed, so it makes no error-log event.
 
 **Failed state.** At F no RD of the subchannel is in flight, and the read path
 lets the decoder drain its last lines. After that the queues answer their

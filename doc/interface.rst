@@ -1250,8 +1250,8 @@ for a hot row.
 
 A RD that is replayed reads its line again, and each reading that the decoder
 corrects or finds uncorrectable is an error-log event, so a read replayed
-after it ran may log twice. A half burst with a missing beat never reaches
-the decoder. Beat errors set ``STATUS.PHY_ERROR`` only as a PHY data error
+after it ran may log twice. A line with a missing beat is never used and
+logs nothing. Beat errors set ``STATUS.PHY_ERROR`` only as a PHY data error
 (see Lost read beats), so the beats that a parity alert drops set nothing.
 
 Initialization and reset
@@ -1627,8 +1627,10 @@ Errors
      - POISON on the data channel
    * - Unmapped APB address
      - ``apb_pslverr_o``
-   * - Read beat missing or unexpected at the PHY
-     - ``STATUS.PHY_ERROR`` and ``IRQ_STATUS.PHY_ERROR``
+   * - Read beat missing or unexpected at the PHY, with no alert to explain
+       it (see Lost read beats)
+     - The read is replayed, ``STATUS.PHY_ERROR`` and
+       ``IRQ_STATUS.PHY_ERROR`` are set, and a record of kind 4 is logged
 
 Deviations
 ----------
