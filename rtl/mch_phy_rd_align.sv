@@ -3,8 +3,9 @@
 // burst is cut from a 16-lane window of this cycle's lanes over last cycle's,
 // at the lane where the burst starts, and the second half follows in the next
 // cycle. Beats that no half takes are reported. A half with missing beats is
-// dropped and reported, and the second half of a burst whose first half was
-// dropped goes with it, because the recovery that follows replays its RD.
+// reported, and a burst whose first half misses beats is dropped whole. A
+// second half that misses beats still goes out after its first half, so the
+// decoder always sees pairs, and its RD is replayed before the line is used.
 module mch_phy_rd_align
   import mch_pkg::*;
 #(
@@ -66,6 +67,7 @@ module mch_phy_rd_align
   logic           [  BEATS_PER_CYCLE-1:0]             previous_used;
   logic                                               missing;
   logic                                               drop;
+  logic                                               drop_half;
 
   // Record per RD. A burst that starts mid-cycle has its first half complete
   // one cycle after its first beat, so the assembly cycle rounds up.
@@ -149,6 +151,7 @@ module mch_phy_rd_align
   assign missing = assemble && (|((current_used & ~dfi_align_rddata_valid_i)
                                   | (previous_used & ~previous_valid_q)));
   assign drop = missing || (assemble && second_half_q && drop_burst_q);
+  assign drop_half = assemble && (second_half_q ? drop_burst_q : missing);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -162,7 +165,7 @@ module mch_phy_rd_align
     if (!rst_n) begin
       half_valid_q <= 1'b0;
     end else begin
-      half_valid_q <= assemble && !drop;
+      half_valid_q <= assemble && !drop_half;
     end
   end
 
