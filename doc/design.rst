@@ -966,7 +966,8 @@ pulses ``phy_regs_alert_o``. The window's retirement is registered, so the raw
 alert input also stops it in cycle A itself, and nothing leaves the window in
 A + 1. The scheduler's commands of cycles A + 1 and A + 2
 are still driven, and none after. Settle waits for the alert to be high, for
-the guard, and for the read aligner to hold no record. Reopen picks the lowest
+the guard, for the read aligner to hold no record and for the beat error
+counter. Reopen picks the lowest
 open bank of the head state each time the ACT spacing allows, with the row and
 host of that bank. Replay walks the window from its head with a pointer and a
 gap counter. The two entries at the pointer are kept in read-ahead registers,
@@ -1094,7 +1095,7 @@ This is the bound that the specification gives.
      - sequencer, read path
      - A replayed RD or merge RD's return slot, one cycle before it is
        driven. The read return clears the slot's present flag in that cycle,
-       and the sequencer clears the slot's whole flag.
+       and the sequencer clears the slot's whole and lost flags.
    * - ``phy_retire_o`` (``mch_retire_t``)
      - sequencer, queues and read path
      - Type unchanged. At most one column command (RD, WR or merge RD) per
