@@ -117,10 +117,6 @@ module mch_phy_window
     return command inside {CMD_RD, CMD_WR};
   endfunction
 
-  function automatic logic read_entry(input window_entry_t entry);
-    return entry.command.cmd == CMD_RD;
-  endfunction
-
   // Push in slot order, so the FIFO follows DRAM time
   logic          [        1:0] kept;
   logic                        swap;
@@ -238,9 +234,7 @@ module mch_phy_window
 
     assign where = head_q + POINTER_W'(i);
     assign head_entry[i] = entry_q[where];
-    assign burst_done = !read_entry(
-        head_entry[i]
-    ) || (!seq_window_lost_i[head_entry[i].ret_slot] &&
+    assign burst_done = (head_entry[i].command.cmd != CMD_RD) || (!seq_window_lost_i[head_entry[i].ret_slot] &&
           (seq_window_whole_i[head_entry[i].ret_slot] || entry_overdue[where]));
     assign head_due[i] = (count_q > (POINTER_W + 1)'(i)) && entry_due[where] && burst_done;
   end
