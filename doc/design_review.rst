@@ -478,8 +478,11 @@ the test or run that covers it, or says that none does yet.
      - A RD retires only once its burst is whole or ``READ_MARGIN`` cycles
        after its last expected beat. Lost beats are found by the aligner in
        their own cycle and never by retirement.
-     - ``alert_default.test_alert_replayed_read_retires_first`` (window 12,
-       ``T_CL`` 100) and the sequencer checker's ``read_retires_whole``
+     - The sequencer checker's ``read_retires_whole`` in every top-level run.
+       ``alert_default.test_alert_replayed_read_retires_first`` runs the case
+       (window 12, ``T_CL`` 100) but fails and is listed among the known
+       failures, because its check of the replayed commands still retires a
+       RD a window after it was driven. No passing test covers C-3 yet
    * - C-4
      - high
      - Read data is aligned by time and each half burst holds whole
