@@ -482,7 +482,9 @@ the test or run that covers it, or says that none does yet.
        ``alert_default.test_alert_replayed_read_retires_first`` runs the case
        (window 12, ``T_CL`` 100) but fails and is listed among the known
        failures, because its check of the replayed commands still retires a
-       RD a window after it was driven. No passing test covers C-3 yet
+       RD a window after it was driven.
+       ``seq_unit_default.test_seq_short_window_late_reads`` runs reads and
+       partial writes at the same setting and checks every line
    * - C-4
      - high
      - Read data is aligned by time and each half burst holds whole

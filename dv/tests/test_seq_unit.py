@@ -15,7 +15,7 @@ from mch_tb.model import (
     STATUS_SUBCH_FAILED_SHIFT,
 )
 from mch_tb.phy_fields import Cmd
-from test_alert import apart_from, bring_up, commands_of, find_lines, other_banks, touches
+from test_alert import LATE_READ, apart_from, bring_up, commands_of, find_lines, other_banks, touches
 from test_sub_failed import subchannel
 
 SUB = 1
@@ -246,3 +246,23 @@ async def test_seq_stall_keeps_banks(dut):
     after = [r for r in dimm.commands if r.cycle >= stop]
     assert any(r.command.cmd == Cmd.RD for r in after), "no RD after the stall"
     await end(env)
+
+
+@cocotb.test()
+async def test_seq_short_window_late_reads(dut):
+    """REPLAY_WINDOW at 12 with T_CL at 100, so every RD falls due long before
+    its beats arrive. Reads and partial writes of the same lines all return
+    right and unpoisoned, and no PHY error is set."""
+    env = await bring_up(dut, refresh=False, timing=LATE_READ, window=12)
+    lines = find_lines(env, SUB, 12, where=other_banks(env))
+    for addr in lines:
+        env.preload(addr)
+    for index, addr in enumerate(lines):
+        env.request(index % env.num_hosts, Op.READ, addr)
+        if index % 3 == 0:
+            env.request((index + 1) % env.num_hosts, Op.WRITE_PARTIAL, addr,
+                        byte_en=env.rng.getrandbits(LINE_BYTES))
+    await env.drain()
+    for index, addr in enumerate(lines):
+        env.request((index + 2) % env.num_hosts, Op.READ, addr)
+    await env.finish()
