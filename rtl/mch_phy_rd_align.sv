@@ -3,9 +3,9 @@
 // burst is cut from a 16-lane window of this cycle's lanes over last cycle's,
 // at the lane where the burst starts, and the second half follows in the next
 // cycle. Beats that no half takes are reported. A half with missing beats is
-// dropped and its return slot reported, and the second half of a burst whose
-// first half was dropped goes with it, because its RD may have been lost to a
-// parity alert and will then be replayed.
+// reported, and a burst whose first half misses beats is dropped whole. A
+// second half that misses beats still goes out after its first half, so the
+// decoder always sees pairs, and its RD is replayed before the line is used.
 module mch_phy_rd_align
   import mch_pkg::*;
 #(
@@ -18,6 +18,7 @@ module mch_phy_rd_align
     input  logic                                 seq_align_issue_i,
     input  logic           [     SLOT_IDX_W-1:0] seq_align_slot_i,
     input  logic           [      RET_IDX_W-1:0] seq_align_ret_slot_i,
+    input  mch_dram_addr_t                       seq_align_dram_i,
     input  mch_dfi_beats_t                       dfi_align_rddata_i,
     input  logic           [BEATS_PER_CYCLE-1:0] dfi_align_rddata_valid_i,
     output mch_rd_half_t                         align_rdp_half_o,
@@ -25,10 +26,12 @@ module mch_phy_rd_align
     output logic                                 align_seq_unexpected_o,
     output logic                                 align_seq_drop_o,
     output logic           [      RET_IDX_W-1:0] align_seq_drop_slot_o,
+    output mch_dram_addr_t                       align_seq_head_dram_o,
     output logic                                 align_seq_idle_o
 );
 
   typedef struct packed {
+    mch_dram_addr_t       dram;
     logic [RET_IDX_W-1:0] ret_slot;
     logic [TIME_W-1:0]    assemble_cycle;
     logic [1:0]           offset;
@@ -64,12 +67,14 @@ module mch_phy_rd_align
   logic           [  BEATS_PER_CYCLE-1:0]             previous_used;
   logic                                               missing;
   logic                                               drop;
+  logic                                               drop_half;
 
   // Record per RD. A burst that starts mid-cycle has its first half complete
   // one cycle after its first beat, so the assembly cycle rounds up.
   assign data_clock = (NCK_W + 1)'(seq_align_slot_i) + (NCK_W + 1)'(regs_align_t_cl_i);
 
   always_comb begin
+    record_in.dram = seq_align_dram_i;
     record_in.ret_slot = seq_align_ret_slot_i;
     record_in.assemble_cycle = seq_align_now_i + TIME_W'(1) + TIME_W'(data_clock[NCK_W:2])
                                + TIME_W'(data_clock[1:0] != 2'd0);
@@ -146,6 +151,7 @@ module mch_phy_rd_align
   assign missing = assemble && (|((current_used & ~dfi_align_rddata_valid_i)
                                   | (previous_used & ~previous_valid_q)));
   assign drop = missing || (assemble && second_half_q && drop_burst_q);
+  assign drop_half = assemble && (second_half_q ? drop_burst_q : missing);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,7 +165,7 @@ module mch_phy_rd_align
     if (!rst_n) begin
       half_valid_q <= 1'b0;
     end else begin
-      half_valid_q <= assemble && !drop;
+      half_valid_q <= assemble && !drop_half;
     end
   end
 
@@ -193,6 +199,7 @@ module mch_phy_rd_align
                                     & ~(assemble ? previous_used : '0));
   assign align_seq_drop_o = drop;
   assign align_seq_drop_slot_o = head.ret_slot;
+  assign align_seq_head_dram_o = head_valid ? head.dram : '0;
   assign align_seq_idle_o = !head_valid;
 
 endmodule
