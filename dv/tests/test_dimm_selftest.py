@@ -939,3 +939,97 @@ def test_recovery_checker_rejects_a_changed_spacing():
     _, check = example_recovery(replay_shift=1)
     with pytest.raises(AssertionError, match="replay spacing"):
         check()
+
+
+# Lost and slipped read beats
+
+# Read beats start on a cycle boundary, so each half of a burst fills one cycle
+READ_AT = 38
+
+def two_reads(setup):
+    """Two back-to-back RDs of two lines, with the beats per cycle as returned."""
+    lines = [random_line(random.Random(30 + n)) for n in range(2)]
+    stream = Stream().add(0, act(0, 0, row=1)).add(8, act(1, 0, row=2))
+    stream.add(READ_AT, rd(0, 0, col=4)).add(READ_AT + 8, rd(1, 0, col=5))
+    stream.core.backdoor_write(0, 0, 1, 4, rs.encode_line(lines[0]))
+    stream.core.backdoor_write(1, 0, 2, 5, rs.encode_line(lines[1]))
+    setup(stream.core)
+    reads = stream.run()
+    beats = {cycle: [read[beat] if (valid >> beat) & 1 else None for beat in range(8)]
+             for cycle, (read, valid) in reads.items()}
+    return lines, beats, stream.core
+
+
+def expected_beats(lines):
+    bursts = [rs.encode_line(line) for line in lines]
+    first = (READ_AT + T["T_CL"]) // 4
+    return {first + 2 * n + half: list(bursts[n][8 * half:8 * half + 8]) for n in range(2) for half in range(2)}
+
+
+def test_reads_unharmed_without_a_fault():
+    lines, beats, core = two_reads(lambda core: None)
+    assert core.errors == [], messages(core)
+    assert beats == expected_beats(lines)
+    assert core.read_losses == []
+
+
+@pytest.mark.parametrize("kind, missing", [("first", [0]), ("second", [1]), ("all", [0, 1])])
+def test_lost_half_of_the_chosen_read(kind, missing):
+    lines, beats, core = two_reads(lambda core: core.lose_read_beats(kind, skip=1))
+    assert core.errors == [], messages(core)
+    expected = expected_beats(lines)
+    first = (READ_AT + T["T_CL"]) // 4
+    for half in missing:
+        del expected[first + 2 + half]
+    assert beats == expected
+    assert core.pending_reads == {}
+    assert [(loss.cycle, loss.slot, loss.location, loss.kind) for loss in core.read_losses] == \
+        [((READ_AT + 8) // 4, (READ_AT + 8) % 4, (1, 0, 2, 5), kind)]
+    assert core.alert_falls() == []
+
+
+def test_lost_beats_with_a_match_and_every_read():
+    def setup(core):
+        core.lose_read_beats("all", match=lambda command, cycle, slot: command.bg == 0, count=None)
+    lines, beats, core = two_reads(setup)
+    expected = expected_beats(lines)
+    first = (READ_AT + T["T_CL"]) // 4
+    del expected[first], expected[first + 1]
+    assert beats == expected
+    assert [loss.command.bg for loss in core.read_losses] == [0]
+    assert core.read_faults, "a fault on every matching RD stays armed"
+    core.clear_read_faults()
+    assert core.read_faults == []
+
+
+def test_slip_of_one_read_displaces_the_next_first_half():
+    lines, beats, core = two_reads(lambda core: core.slip_reads())
+    assert core.errors == [], messages(core)
+    bursts = [rs.encode_line(line) for line in lines]
+    first = (READ_AT + T["T_CL"]) // 4
+    assert sorted(beats) == [first + 1, first + 2, first + 3]
+    assert beats[first + 1] == list(bursts[0][:8])
+    assert beats[first + 2] == list(bursts[0][8:])
+    assert beats[first + 3] == list(bursts[1][8:])
+    assert core.pending_reads == {} and core.slipped_beats == set()
+
+
+def test_slip_of_two_reads_hands_a_half_to_the_next():
+    lines, beats, core = two_reads(lambda core: core.slip_reads(count=2))
+    assert core.errors == [], messages(core)
+    bursts = [rs.encode_line(line) for line in lines]
+    first = (READ_AT + T["T_CL"]) // 4
+    assert sorted(beats) == [first + n for n in range(1, 5)]
+    # Taken by time, the second line would be the first one's second half
+    # and its own first half, and each half holds whole codewords
+    taken = beats[first + 2] + beats[first + 3]
+    assert rs.decode_burst(taken).status == LineStatus.CLEAN
+    assert [loss.kind for loss in core.read_losses] == ["slip", "slip"]
+
+
+def test_read_fault_kind_checked():
+    core = DimmCore()
+    with pytest.raises(ValueError):
+        core.lose_read_beats("middle")
+    with pytest.raises(ValueError):
+        core.lose_read_beats("first", count=0)

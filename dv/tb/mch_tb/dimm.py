@@ -67,6 +67,9 @@ SAME_BANK_REFRESHES = frozenset({Cmd.REFSB, Cmd.RFMSB})
 RFMS = frozenset({Cmd.RFMAB, Cmd.RFMSB})
 RAA_MAX = (1 << 10) - 1
 
+HALF_BURST = rs.BEATS_PER_BURST // 2
+READ_FAULTS = ("first", "second", "all", "slip")
+
 ALERT_LATENCY_CLOCKS = 40
 ALERT_WIDTH = 16
 MIN_ALERT_WIDTH = 3
@@ -122,6 +125,24 @@ class _ParityFault:
 
 
 @dataclass
+class _ReadFault:
+    kind: str
+    match: object
+    skip: int
+    count: int | None
+
+
+@dataclass(frozen=True)
+class ReadLoss:
+    """A RD whose beats the model lost or slipped."""
+    cycle: int
+    slot: int
+    command: object
+    location: tuple | None
+    kind: str
+
+
+@dataclass
 class _WriteBurst:
     command: str
     clock: int
@@ -167,6 +188,8 @@ class DimmCore:
         self.pulses = []
         self.commands = []
         self.ignored_writes = set()
+        self.read_faults = []
+        self.read_losses = []
         self.clear_stats()
         self.reset()
 
@@ -182,6 +205,7 @@ class DimmCore:
         self.pending_reads = {}
         self.pending_writes = {}
         self.ignored_writes = set()
+        self.slipped_beats = set()
         self.second_clock_of = None
         self.refresh_armed = False
 
@@ -371,6 +395,40 @@ class DimmCore:
         first = (record.clock + ALERT_LATENCY_CLOCKS) // SLOTS_PER_CYCLE
         self.pulses.append(AlertPulse(first, first + width - 1, record.clock, record))
 
+    # Lost and slipped read beats
+
+    def lose_read_beats(self, kind, match=None, skip=0, count=1):
+        """Give count RDs that match accepts, after skip matching ones, a
+        fault of their burst with no alert: "first" or "second" drops that
+        half, "all" drops every beat, and "slip" returns the whole burst one
+        cycle late. count None hits every matching RD. match(command, cycle,
+        slot) defaults to every RD."""
+        if kind not in READ_FAULTS:
+            raise ValueError(f"a read fault is one of {READ_FAULTS}")
+        if count is not None and count < 1:
+            raise ValueError("a read fault hits at least one RD")
+        self.read_faults.append(_ReadFault(kind, match, skip, count))
+
+    def slip_reads(self, match=None, skip=0, count=1):
+        self.lose_read_beats("slip", match, skip, count)
+
+    def clear_read_faults(self):
+        self.read_faults = []
+
+    def _read_fault(self, command, cycle, slot):
+        for fault in self.read_faults:
+            if fault.match is not None and not fault.match(command, cycle, slot):
+                continue
+            if fault.skip:
+                fault.skip -= 1
+                continue
+            if fault.count is not None:
+                fault.count -= 1
+                if fault.count == 0:
+                    self.read_faults.remove(fault)
+            return fault.kind
+        return None
+
     # Backdoor
 
     def backdoor_read(self, bg, bank, row, col):
@@ -402,6 +460,7 @@ class DimmCore:
         beats = [0] * BEATS_PER_CYCLE
         valid = 0
         for beat in range(BEATS_PER_CYCLE):
+            self.slipped_beats.discard((cycle, beat))
             value = self.pending_reads.pop((cycle, beat), None)
             if value is not None:
                 beats[beat] = value
@@ -583,8 +642,13 @@ class DimmCore:
                             "T_CCD_L" if same else "T_CCD_S")
                 wtr = "T_WTR_L" if same else "T_WTR_S"
                 self._since(clock, text, ("WR_BG", bg), t["T_CWL"] + BURST_CLOCKS + t[wtr], wtr)
-            burst = self.storage.get((command.bg, command.bank, row, command.col), ZERO_BURST)
-            self._schedule_read(clock, text, self._apply_faults(list(burst)))
+            location = (command.bg, command.bank, row, command.col)
+            burst = self.storage.get(location, ZERO_BURST)
+            cycle, slot = divmod(clock, SLOTS_PER_CYCLE)
+            fault = self._read_fault(command, cycle, slot)
+            if fault is not None:
+                self.read_losses.append(ReadLoss(cycle, slot, command, None if row is None else location, fault))
+            self._schedule_read(clock, text, self._apply_faults(list(burst)), fault)
             self.last[("RD", key)] = record
             self.last[("RD_BG", command.bg)] = record
             self.last["RD"] = record
@@ -600,12 +664,26 @@ class DimmCore:
             self.last[("WR_BG", command.bg)] = record
             self.stats["WR"] += 1
 
-    def _schedule_read(self, clock, text, burst):
+    def _schedule_read(self, clock, text, burst, fault=None):
         start = clock + self.timing["T_CL"]
         for index, value in enumerate(burst):
-            place = _beat_slot(start, index)
-            if place in self.pending_reads or place in self.pending_writes:
-                self._error(clock, f"data bus conflict: beat {index} of {text} at DRAM clock {start + index // 2}")
+            if fault == "all" or (fault == "first" and index < HALF_BURST) or \
+                    (fault == "second" and index >= HALF_BURST):
+                continue
+            cycle, beat = _beat_slot(start, index)
+            # A slipped beat takes the place of the beat of the next burst
+            # that it meets, as it would on the bus
+            if fault == "slip":
+                place = (cycle + 1, beat)
+                self.slipped_beats.add(place)
+                if place in self.pending_writes:
+                    self._error(clock, f"data bus conflict: slipped beat {index} of {text} meets a write beat")
+            else:
+                place = (cycle, beat)
+                if place in self.slipped_beats:
+                    continue
+                if place in self.pending_reads or place in self.pending_writes:
+                    self._error(clock, f"data bus conflict: beat {index} of {text} at DRAM clock {start + index // 2}")
             self.pending_reads[place] = value
 
     def _schedule_write(self, clock, text, location):
