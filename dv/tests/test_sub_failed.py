@@ -1,23 +1,34 @@
-"""Failed-subchannel tests with the sequencer's failure flag forced."""
+"""Failed-subchannel tests, with the failure reached through the DIMM model."""
 
 import cocotb
-from cocotb.handle import Force
-from cocotb.triggers import FallingEdge
 
-from mch_tb.env import SHARED_GRANULE, MchEnv
+from mch_tb.env import SHARED_GRANULE
 from mch_tb.errlog import IRQ_SUBCH_FAILED, REG_SCRUB_COUNT, REG_SCRUB_CTRL, REG_SCRUB_PERIOD
 from mch_tb.host_fields import LINE_BYTES, Op, Status
 from mch_tb.model import (
     REG_ALERT_COUNT,
+    REG_IRQ_ENABLE,
     REG_IRQ_STATUS,
     REG_REFRESH_DEBT,
     REG_REPLAY_RETRY_LIMIT,
     REG_STATUS,
     STATUS_SUBCH_FAILED_SHIFT,
 )
+from test_alert import (
+    RESUME_BOUND,
+    STUCK_CYCLES,
+    bring_up,
+    check_failure_report,
+    check_silent,
+    finish,
+    start_env,
+    wait_failed,
+)
 from test_top import TARGET_LATENCY, Feeder, Recorder, figure, lines_on_sub, some_hosts
 
 FAILED_SUB = 1
+STATUS_SCRUB_BUSY_SHIFT = 20
+FREE_MARGIN = 16
 
 
 def subchannel(dut, sub):
@@ -25,47 +36,81 @@ def subchannel(dut, sub):
     return dut.g_channel[channel].g_sub[index].u_subchannel
 
 
-async def quiet(env, sub, cycles=200, limit=4000):
-    """Wait until the subchannel has driven no RD or WR for a while."""
-    dimm = env.dimms[sub]
-    last = None
-    since = env.cycle
-    start = env.cycle
-    while env.cycle - since < cycles:
-        seen = (dimm.stats["RD"], dimm.stats["WR"])
-        if seen != last:
-            last = seen
-            since = env.cycle
-        if env.cycle - start > limit:
-            raise AssertionError(f"subchannel {sub} still busy after {limit} cycles")
-        await env.wait_cycles(8)
+class SameCommand:
+    """Parity predicate: the first command driven, then its every replay."""
+
+    def __init__(self):
+        self.command = None
+
+    def __call__(self, command, cycle, slot):
+        if self.command is None:
+            self.command = command
+        return command == self.command
 
 
-@cocotb.test()
-async def test_failed_subchannel(dut):
-    """Subchannel 1 is failed by forcing the sequencer's failure flag while 31
-    reads and 20 writes sit in its queues with the data channel of its port
-    held, four of the writes a chain of partial writes to one line. Every queued read leaves, OK only with a line that was already
-    there. Writes are freed within QUEUE_DEPTH + 16 cycles, new reads of the
-    subchannel get POISON and new writes ERROR, and every host keeps being
-    served by the other subchannels. STATUS, IRQ_STATUS and the alert
-    registers are read over APB."""
-    env = MchEnv(dut)
-    await env.start()
-    await env.setup()
+class FailureProbe:
+    """Cycle by cycle: the interrupt pin, the entries held in the queues of
+    one subchannel, and whether the data channel of its port is ready."""
+
+    def __init__(self, env, sub, port):
+        self.env = env
+        self.port = port
+        self.queues = subchannel(env.dut, sub).u_queues
+        self.irq_rise = None
+        self.samples = []
+        env.sample_hooks.append(self)
+
+    def __call__(self, edge):
+        dut = self.env.dut
+        if self.irq_rise is None and str(dut.mc_cpu_irq_o.value) == "1":
+            self.irq_rise = edge
+        ready = int(dut.host_mc_rsp_data_ready_i.value) >> self.port & 1
+        self.samples.append((edge, int(self.queues.queue_sched_rd_count_o.value),
+                             int(self.queues.queue_sched_wr_count_o.value), ready))
+
+    def freed(self, since, reads):
+        """Cycles from since until the entries of one kind are all free,
+        counting for reads only the cycles with the data channel ready."""
+        counted = 0
+        for edge, read_entries, write_entries, ready in self.samples:
+            if edge < since:
+                continue
+            if (read_entries if reads else write_entries) == 0:
+                return counted
+            counted += ready if reads else 1
+        return None
+
+
+async def scrub_counts(env):
+    return [await env.read(REG_SCRUB_COUNT + 4 * sub) for sub in range(env.num_subch)]
+
+
+async def failed_subchannel(dut, stuck):
+    """Subchannel 1 fails, through parity errors on every replay of one
+    command until the retry limit, or through an alert held low, while its queues
+    hold reads and writes with the data channel of its port held, patrol
+    scrub runs every 32 cycles and refresh at a short T_REFI. Every queued
+    read leaves, OK only with a line that was already there. Write and read
+    entries are free within QUEUE_DEPTH + 16 cycles of the failure, new reads
+    of the subchannel get POISON and new writes ERROR, the subchannel drives
+    nothing, its scrub and refresh stop, and every host keeps being served by
+    the other subchannels, which keep scrubbing."""
+    # A debt limit of 1 forces a refresh at every tick while the queues are
+    # held, so the subchannel keeps driving commands for the parity errors
+    env = await bring_up(dut, refresh=True, timing={"T_REFI": 1600}, debt_limit=1)
+    await env.write(REG_IRQ_ENABLE, IRQ_SUBCH_FAILED)
     hosts = some_hosts(env)
     sub = FAILED_SUB
+    dimm = env.dimms[sub]
     port = env.model.map.channel(lines_on_sub(env, SHARED_GRANULE, sub, 1)[0])
     others = [s for s in range(env.num_subch) if s != sub]
     recorder = Recorder(env)
+    probe = FailureProbe(env, sub, port)
+    await env.write(REG_SCRUB_PERIOD, 32)
+    await env.write(REG_SCRUB_CTRL, 1)
 
-    assert (await env.read(REG_REPLAY_RETRY_LIMIT)) == 4
-    assert (await env.read(REG_ALERT_COUNT)) == 0
-
-    # Reads of their own lines fill the return slots, then partial writes
-    # wait for a slot for their merge read, reads of written lines wait for a
-    # forward, and a chain of partial writes to one line has reads between
-    # its links
+    # Queued work: reads of their own lines, partial and full writes, reads
+    # of written lines, and a chain of partial writes to one line
     plain = lines_on_sub(env, SHARED_GRANULE, sub, 20)
     written = lines_on_sub(env, SHARED_GRANULE, sub, 16, start=4096)
     chain = lines_on_sub(env, SHARED_GRANULE, sub, 1, start=8192)[0]
@@ -78,8 +123,7 @@ async def test_failed_subchannel(dut):
     for index, addr in enumerate(written):
         host = hosts[index % len(hosts)]
         if index % 2:
-            before.append(env.request(host, Op.WRITE_PARTIAL, addr,
-                                      byte_en=env.rng.getrandbits(LINE_BYTES)))
+            before.append(env.request(host, Op.WRITE_PARTIAL, addr, byte_en=env.rng.getrandbits(LINE_BYTES)))
         else:
             before.append(env.request(host, Op.WRITE, addr))
     for index in range(8):
@@ -87,43 +131,61 @@ async def test_failed_subchannel(dut):
     for link in range(4):
         if link:
             before.append(env.request(hosts[0], Op.READ, chain))
-        before.append(env.request(hosts[0], Op.WRITE_PARTIAL, chain,
-                                  byte_en=env.rng.getrandbits(LINE_BYTES)))
+        before.append(env.request(hosts[0], Op.WRITE_PARTIAL, chain, byte_en=env.rng.getrandbits(LINE_BYTES)))
     await env.wait_for(lambda: all(r.accept is not None for r in before), 2000, "requests accepted")
-    await quiet(env, sub)
+    await env.wait_cycles(300)
     reads_before = [r for r in before if not r.is_write]
     assert all(r.response_cycle is None for r in reads_before), "a held read was answered"
 
     # Failure
-    # Forced between clock edges, as a flop of the sequencer would change it
-    queues = subchannel(dut, sub).u_queues
-    await FallingEdge(dut.clk)
-    subchannel(dut, sub).phy_sub_failed.value = Force(1)
-    await env.wait_cycles(1)
-    failed_at = env.cycle
-    env.model.sub_failed(sub, failed_at)
-    env.dimms[sub].disarm_refresh_check()
-    commands = dict(env.dimms[sub].stats)
+    env.model.may_fail(sub, env.cycle)
+    start = env.cycle
+    # With the return slots taken, scrub and refresh commands are what
+    # the subchannel still drives
+    faulty = SameCommand()
+    if stuck:
+        dimm.hold_alert(start + 1)
+    else:
+        dimm.inject_parity_error(faulty, count=env.retry_limit)
+    bound = STUCK_CYCLES + 2 * RESUME_BOUND * env.retry_limit + 2 * 400
+    env.watchdog_limit = 2 * bound
+    await env.wait_for(lambda: probe.irq_rise is not None, bound, "mc_cpu_irq_o after the failure")
+    failed_at = probe.irq_rise
+    seen = await wait_failed(env, sub, bound)
+    env.model.failure_read(sub, seen)
+    dimm.disarm_refresh_check()
+    if stuck:
+        falls = dimm.alert_falls()
+        assert failed_at >= falls[-1] + STUCK_CYCLES + 3, \
+            f"failed in cycle {failed_at}, alert low since {falls[-1]}"
+        dimm.release_alert(env.cycle)
+    else:
+        runs = [r for r in dimm.commands if r.cycle >= start and r.command == faulty.command]
+        assert len(runs) >= env.retry_limit, \
+            f"{faulty.command} with a parity error on every run was driven {len(runs)} times, " \
+            f"limit {env.retry_limit}"
 
-    # Write entries are free within QUEUE_DEPTH + 16 cycles
-    free_cycles = env.queue_depth + 16
-    write_entries = int(queues.queue_sched_wr_count_o.value)
-    held_before = write_entries
-    while write_entries and env.cycle - failed_at < free_cycles:
-        await env.wait_cycles(1)
-        write_entries = int(queues.queue_sched_wr_count_o.value)
-    writes_freed = env.cycle - failed_at
-    assert write_entries == 0, \
-        f"{write_entries} write entries still held {free_cycles} cycles after the failure"
+    # Entries free within their bounds, the data channel released first
+    # for the reads
+    free_cycles = env.queue_depth + FREE_MARGIN
+    await env.wait_cycles(free_cycles + 1)
+    writes_freed = probe.freed(failed_at, reads=False)
+    assert writes_freed is not None and writes_freed <= free_cycles, \
+        f"write entries held {writes_freed} cycles after the failure in cycle {failed_at}, bound {free_cycles}"
+    env.link.hold.discard(("data", port))
+    await env.wait_cycles(3 * free_cycles)
+    reads_freed = probe.freed(failed_at, reads=True)
+    assert reads_freed is not None and reads_freed <= free_cycles, \
+        f"read entries held {reads_freed} ready cycles after the failure in cycle {failed_at}, bound {free_cycles}"
 
     status = await env.read(REG_STATUS)
     assert status >> STATUS_SUBCH_FAILED_SHIFT & 0xF == 1 << sub, f"STATUS 0x{status:08x}"
-    irq = await env.read(REG_IRQ_STATUS)
-    assert irq & IRQ_SUBCH_FAILED, f"IRQ_STATUS 0x{irq:08x} without SUBCH_FAILED"
-    env.link.hold.discard(("data", port))
+    assert not status >> (STATUS_SCRUB_BUSY_SHIFT + sub) & 1, f"STATUS 0x{status:08x}: SCRUB_BUSY of a failed subchannel"
+    await check_failure_report(env, sub)
+    scrubbed = await scrub_counts(env)
+    debt = (await env.read(REG_REFRESH_DEBT)) >> (4 * sub) & 0xF
 
     # Reads of the other subchannels, and reads and writes of the failed one
-    # in between
     serving = {host: [a for s in others for a in lines_on_sub(env, host, s, 6)] for host in hosts}
     failing = {host: lines_on_sub(env, host, sub, 6, start=1024) for host in hosts}
     for addr in [a for lines in serving.values() for a in lines]:
@@ -137,19 +199,15 @@ async def test_failed_subchannel(dut):
         else:
             env.request(host, Op.READ, rng.choice(serving[host]))
 
-    start = env.cycle
+    traffic_start = env.cycle
     feeder = Feeder(env, hosts, make, depth=2)
     await env.wait_cycles(2000)
     feeder.stop()
     await env.drain()
+    check_silent(env, sub, failed_at)
 
-    # Nothing more is driven on the failed subchannel in this build than the
-    # scheduler had placed before it saw the flag
-    driven = {name: env.dimms[sub].stats[name] - commands[name] for name in ("RD", "WR", "ACT")}
-    assert sum(driven.values()) == 0, f"subchannel {sub} drove {driven} after the failure"
-
-    answered = recorder.since(start)
-    on_failed = [r for r in answered if env.model.map.sub(r.addr) == sub and r.accept >= failed_at]
+    answered = recorder.since(traffic_start)
+    on_failed = [r for r in answered if env.model.map.sub(r.addr) == sub]
     served = [r for r in answered if env.model.map.sub(r.addr) != sub]
     for request in on_failed:
         wanted = Status.ERROR if request.is_write else Status.POISON
@@ -157,88 +215,59 @@ async def test_failed_subchannel(dut):
     per_host = {host: sum(1 for r in served if r.host == host) for host in hosts}
     slowest = max((r for r in served if not r.is_write), key=lambda r: r.latency)
     poisoned_before = sum(1 for r in reads_before if r.status == Status.POISON)
-    figure(dut, "sub_failed", reads_before=len(reads_before), poisoned_before=poisoned_before,
-           write_entries=held_before, writes_freed_after=writes_freed,
-           served=len(served), lines_per_cycle=f"{len(served) / 2000:.3f}",
-           failed_answers=len(on_failed), min_per_host=min(per_host.values()),
-           worst_latency=slowest.latency)
+    after = await scrub_counts(env)
+    debt_after = (await env.read(REG_REFRESH_DEBT)) >> (4 * sub) & 0xF
+    figure(dut, "sub_failed_stuck" if stuck else "sub_failed_retry", failed_at=failed_at - start,
+           reads_before=len(reads_before), poisoned_before=poisoned_before, writes_freed_after=writes_freed,
+           reads_freed_after=reads_freed, served=len(served), failed_answers=len(on_failed),
+           min_per_host=min(per_host.values()), worst_latency=slowest.latency, scrubs=after)
     assert all(r.response_cycle is not None for r in before), "a request of the failed queues was lost"
     assert poisoned_before > 0, "no queued read was answered POISON"
     assert min(per_host.values()) > 0, f"a host got nothing from the other subchannels: {per_host}"
-    assert slowest.latency < TARGET_LATENCY, \
-        f"worst latency {slowest.latency} cycles on the serving subchannels: {slowest}"
+    assert slowest.latency < TARGET_LATENCY, f"worst latency {slowest.latency} cycles on the serving subchannels"
+    assert after[sub] == scrubbed[sub], f"SCRUB_COUNT[{sub}] moved from {scrubbed[sub]} to {after[sub]}"
+    for other in others:
+        assert after[other] > scrubbed[other], f"subchannel {other} stopped scrubbing"
+    assert debt_after == debt, f"REFRESH_DEBT[{sub}] moved from {debt} to {debt_after}"
 
-    # Sticky status, clearable interrupt
-    await env.write(REG_IRQ_STATUS, IRQ_SUBCH_FAILED)
-    irq = await env.read(REG_IRQ_STATUS)
-    assert not irq & IRQ_SUBCH_FAILED, f"IRQ_STATUS 0x{irq:08x} after the clear"
     status = await env.read(REG_STATUS)
-    assert status >> STATUS_SUBCH_FAILED_SHIFT & 0xF == 1 << sub, f"STATUS 0x{status:08x}"
-    await env.finish()
+    assert status >> STATUS_SUBCH_FAILED_SHIFT & 0xF == 1 << sub, f"STATUS 0x{status:08x} lost SUBCH_FAILED"
+    await env.write(REG_SCRUB_CTRL, 0)
+    await env.wait_cycles(200)
+    await finish(env)
 
 
 @cocotb.test()
-async def test_failed_scrub_and_refresh(dut):
-    """With patrol scrub every 32 cycles and refresh at a short T_REFI, the
-    failure flag of subchannel 1 is forced. A scrub in progress then ends and
-    counts, no scrub starts after it, the refresh debt of the subchannel no
-    longer moves and its DIMM sees no refresh, while the other subchannels
-    keep scrubbing and refreshing."""
-    env = MchEnv(dut)
-    await env.start()
-    await env.setup(timing={"T_REFI": 1600})
-    sub = FAILED_SUB
-    scrubber = subchannel(dut, sub).u_scrubber
-    await env.write(REG_SCRUB_PERIOD, 32)
-    await env.write(REG_SCRUB_CTRL, 1)
-    await env.wait_cycles(1000)
+async def test_failed_by_retry_limit(dut):
+    """The failure reached through a parity error on every run of one RD."""
+    await failed_subchannel(dut, stuck=False)
 
-    await FallingEdge(dut.clk)
-    busy = int(scrubber.busy_q.value)
-    scrubbed = int(dut.u_regs.u_status.scrub_count_q.value) >> (32 * sub) & 0xFFFFFFFF
-    subchannel(dut, sub).phy_sub_failed.value = Force(1)
-    await env.wait_cycles(1)
-    env.model.sub_failed(sub, env.cycle)
-    env.dimms[sub].disarm_refresh_check()
-    counts = [await env.read(REG_SCRUB_COUNT + 4 * s) for s in range(env.num_subch)]
-    refreshes = env.dimms[sub].refreshes_done()
-    debt = (await env.read(REG_REFRESH_DEBT)) >> (4 * sub) & 0xF
 
-    await env.wait_cycles(2000)
-    after = [await env.read(REG_SCRUB_COUNT + 4 * s) for s in range(env.num_subch)]
-    figure(dut, "sub_failed_scrub", busy_at_failure=busy, counts_at_failure=counts, counts_after=after)
-    # The scrub running at the failure ends and counts, and no other starts
-    assert after[sub] == scrubbed + busy, \
-        f"SCRUB_COUNT[{sub}] went from {scrubbed} to {after[sub]} with busy {busy} at the failure"
-    assert int(scrubber.busy_q.value) == 0, "the scrubber still waits for a scrub"
-    for other in range(env.num_subch):
-        if other != sub:
-            assert after[other] > counts[other], f"subchannel {other} stopped scrubbing"
-    assert env.dimms[sub].refreshes_done() == refreshes, "the failed subchannel was refreshed"
-    debt_after = (await env.read(REG_REFRESH_DEBT)) >> (4 * sub) & 0xF
-    assert debt_after == debt, f"REFRESH_DEBT[{sub}] moved from {debt} to {debt_after}"
-    await env.write(REG_SCRUB_CTRL, 0)
-    await env.wait_cycles(200)
-    await env.finish()
+@cocotb.test()
+async def test_failed_by_stuck_alert(dut):
+    """The failure reached through an alert held low for good."""
+    await failed_subchannel(dut, stuck=True)
+
+
+async def bring_up_without_init(dut):
+    env = await start_env(dut)
+    await env.wait_for(lambda: not env.in_reset, 100, "reset released")
+    await env.wait_cycles(4)
+    return env
 
 
 @cocotb.test()
 async def test_alert_count(dut):
-    """Forced alert pulses of the sequencer count in ALERT_COUNT per
-    subchannel and saturate at 255, and the retry limit reaches the
-    subchannels as written, 0 as 1."""
-    env = MchEnv(dut)
-    await env.start()
-    await env.wait_for(lambda: not env.in_reset, 100, "reset released")
-    await env.wait_cycles(4)
+    """Alert pulses of one cycle from the DIMM models before init count in
+    ALERT_COUNT per subchannel and saturate at 255, and the retry limit
+    reaches the subchannels as written, 0 as 1."""
+    env = await bring_up_without_init(dut)
     pulses = {0: 3, env.num_subch - 1: 260}
+    first = env.cycle + 4
     for sub, count in pulses.items():
-        alert = subchannel(dut, sub).phy_regs_alert
-        for _ in range(count):
-            await FallingEdge(dut.clk)
-            alert.value = Force(1)
-            await FallingEdge(dut.clk)
-            alert.value = Force(0)
+        for index in range(count):
+            env.dimms[sub].hold_alert(first + 2 * index, 1)
+    await env.wait_cycles(2 * max(pulses.values()) + 8)
     word = await env.read(REG_ALERT_COUNT)
     for sub in range(env.num_subch):
         wanted = min(pulses.get(sub, 0), 255)

@@ -1,0 +1,176 @@
+"""Top-level test of the replay window's hold under a run of alerts."""
+
+import math
+
+import cocotb
+
+from mch_tb.host_fields import Op
+from mch_tb.phy_fields import Cmd
+from test_alert import bring_up, finish, find_lines
+from test_top import Feeder, figure, random_request, some_hosts
+
+SUB = 0
+WINDOW = 24
+WINDOW_ENTRIES = 64
+HOLD_LEVEL = 56
+# Commands may still be driven in the two cycles after the level is seen
+STOP_CYCLES = 3
+ALERTS = 8
+ALERT_WIDTH = 16
+AFTER_RESUME = 3
+
+
+class Entry:
+    def __init__(self, command, slot, cycle, closing=False):
+        self.command = command
+        self.slot = slot
+        self.last = cycle
+        self.closing = closing
+
+    def matches(self, command, slot):
+        return command == self.command and slot == self.slot
+
+
+class WindowMonitor:
+    """The replay window of one subchannel rebuilt from the commands that it
+    drives and the alerts of its DIMM model, by the retirement rule of the
+    Interface Specification, section Replay window. Each new command of normal
+    traffic and each closing PREab enters, a replay refreshes its entry, and
+    the oldest entries retire once due, one column command a cycle, except
+    from the cycle after an alert until the resume."""
+
+    def __init__(self, env, sub, start, window, rp_cycles):
+        self.env = env
+        self.sub = sub
+        self.start = start
+        self.window = window
+        self.rp_cycles = rp_cycles
+
+    def run(self, end):
+        dimm = self.env.dimms[self.sub]
+        by_cycle = {}
+        for record in dimm.commands:
+            if self.start <= record.cycle <= end:
+                by_cycle.setdefault(record.cycle, []).append(record)
+        falls = set(dimm.alert_falls(end))
+        entries = []
+        mode = "normal"
+        frozen = False
+        restart = None
+        resume = None
+        pointer = 0
+        self.levels = {}
+        self.problems = []
+        self.resumes = []
+        self.new_commands = []
+
+        for cycle in range(self.start, end + 1):
+            if cycle in falls:
+                frozen = True
+                restart = cycle + STOP_CYCLES
+            if restart is not None and cycle >= restart:
+                mode, pointer, restart = "stopped", 0, None
+            if mode == "resume" and cycle >= resume:
+                mode = "normal"
+                frozen = False
+                self.resumes.append(cycle)
+
+            for record in sorted(by_cycle.get(cycle, []), key=lambda r: r.slot):
+                command, slot = record.command, record.slot
+                if mode == "normal":
+                    entries.append(Entry(command, slot, cycle))
+                    self.new_commands.append(cycle)
+                elif mode == "stopped":
+                    if command.cmd == Cmd.PREAB and slot == 0:
+                        mode = "reopen"
+                    else:
+                        self.problems.append(f"{record} while stopped")
+                elif pointer < len(entries) and entries[pointer].matches(command, slot):
+                    entries[pointer].last = cycle
+                    pointer += 1
+                    mode = "replay"
+                    if pointer == len(entries) and entries[-1].closing:
+                        mode, resume = "resume", cycle + self.rp_cycles
+                elif pointer == len(entries) and command.cmd == Cmd.PREAB and slot == 0:
+                    entries.append(Entry(command, slot, cycle, closing=True))
+                    mode, resume = "resume", cycle + self.rp_cycles
+                elif mode == "reopen" and command.cmd == Cmd.ACT and slot == 0:
+                    pass
+                else:
+                    self.problems.append(f"{record} in recovery mode {mode}, replay at {pointer} of {len(entries)}")
+
+            if not frozen and mode == "normal":
+                column = False
+                while entries and entries[0].last + self.window <= cycle:
+                    is_column = entries[0].command.cmd in (Cmd.RD, Cmd.WR)
+                    if is_column and column:
+                        break
+                    column = column or is_column
+                    entries.pop(0)
+            self.levels[cycle] = len(entries)
+        return self
+
+    def stall_breaches(self):
+        """New commands driven although the window had held more than 56
+        entries for the STOP_CYCLES cycles and more before them."""
+        breaches = []
+        for cycle in self.new_commands:
+            before = [self.levels.get(c, 0) for c in range(cycle - STOP_CYCLES - 1, cycle)]
+            if all(level > HOLD_LEVEL for level in before):
+                breaches.append((cycle, before))
+        return breaches
+
+
+@cocotb.test()
+async def test_replay_window_hold(dut):
+    """REPLAY_WINDOW at 24 and every host reading and writing lines of
+    subchannel 0 as fast as it can. Eight alerts come, each three cycles after
+    the previous recovery resumes, so the replayed commands and new traffic
+    fill the window past 56. The window never holds more than 64, no new
+    command is driven once it has held more than 56 past the stop, traffic
+    resumes T_RP after each closing PREab, and every request completes with
+    its data."""
+    env = await bring_up(dut, refresh=False, window=WINDOW)
+    dimm = env.dimms[SUB]
+    hosts = some_hosts(env)
+    lines = {host: find_lines(env, SUB, 24, granule=host) for host in hosts}
+    for host_lines in lines.values():
+        for addr in host_lines:
+            env.preload(addr)
+    rp_cycles = math.ceil(env.timing["T_RP"] / 4)
+    start = env.cycle
+
+    feeder = Feeder(env, hosts, lambda host: random_request(env, host, lines[host]), depth=4)
+    await env.wait_cycles(200)
+    fall = env.cycle + 1
+    for _ in range(ALERTS):
+        dimm.hold_alert(fall, ALERT_WIDTH)
+
+        def closed(fall=fall):
+            closes = [r for r in dimm.commands if r.cycle > fall + 2 and r.command.cmd == Cmd.PREAB]
+            return closes[1] if len(closes) > 1 else None
+
+        await env.wait_for(lambda: closed() is not None, 2000, f"the closing PREab after the alert of cycle {fall}")
+        fall = closed().cycle + rp_cycles + AFTER_RESUME
+        await env.wait_for(lambda: env.cycle >= fall - 1, 100, "the resume")
+    await env.wait_cycles(300)
+    feeder.stop()
+    await env.drain()
+    end = dimm.cycle - 1
+
+    monitor = WindowMonitor(env, SUB, start, WINDOW, rp_cycles).run(end)
+    highest = max(monitor.levels.values())
+    over = sum(1 for level in monitor.levels.values() if level > HOLD_LEVEL)
+    breaches = monitor.stall_breaches()
+    figure(dut, "replay_hold", highest=highest, cycles_over_56=over, resumes=len(monitor.resumes),
+           new_commands=len(monitor.new_commands), stall_breaches=len(breaches))
+    assert not monitor.problems, f"recoveries not as specified: {monitor.problems[:4]}"
+    assert len(monitor.resumes) == ALERTS, f"{len(monitor.resumes)} resumes for {ALERTS} alerts"
+    assert highest > HOLD_LEVEL, f"the window held at most {highest} commands, the test never reached the hold"
+    assert highest <= WINDOW_ENTRIES, f"the window held {highest} commands"
+    assert not breaches, f"commands driven during the hold, first in cycle {breaches[0][0]} " \
+                         f"after levels {breaches[0][1]}"
+    for host, host_lines in lines.items():
+        for addr in host_lines:
+            env.request(host, Op.READ, addr)
+    await finish(env)
