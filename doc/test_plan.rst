@@ -796,10 +796,6 @@ issues, and last the line with the counts of passed and failed tests.
 in its own simulator, and ``--record-costs`` stores the measured CPU seconds
 of every case for the next run.
 
-The cases of ``sub_failed_default`` and ``sub_failed_small`` run alone
-because they force ``phy_sub_failed`` or ``phy_regs_alert`` and never
-release it, so the force would stay on in a later case of the same run.
-
 The top-level entries set ``MCH_GALOIS_COMPILE`` to ``python-calculate``,
 which skips galois's compile step on first use and gives the same codewords.
 
@@ -962,15 +958,100 @@ timing or bank-state error, that ``STATUS.PHY_ERROR`` stays clear, and that
        PREab. Subchannel 1 fails at the ``REPLAY_RETRY_LIMIT``-th alert
        after the last RD or WR retired, and the other subchannels keep their
        traffic.
-   * - ``sub_failed_default.test_failed_scrub_and_refresh``
-     - Refresh on and scrub enabled on every subchannel, and subchannel 1
-       fails with a scrub in progress. ``SCRUB_COUNT[1]`` counts the dropped
-       scrub and then stays, no REF or scrub RD of subchannel 1 is driven,
-       its ``REFRESH_DEBT`` stays as it was and ``REFRESH_LOST`` stays 0,
-       while subchannel 0 keeps refreshing and scrubbing.
+   * - ``sub_failed_default.test_failed_by_retry_limit``
+     - Subchannel 1 holds 20 reads of stored lines, 16 full and partial
+       writes, 8 reads of the written lines and a chain of four partial
+       writes to one line, with the data channel of its port held. Patrol
+       scrub runs every 32 cycles and refresh with ``T_REFI`` at 1,600 and a
+       debt limit of 1. The first command that follows gets a parity error
+       on each of its runs, so the subchannel fails at the retry limit. With
+       F taken as the cycle in which ``mc_cpu_irq_o`` rises, the write
+       entries must be free within ``QUEUE_DEPTH`` + 16 cycles and the read
+       entries within ``QUEUE_DEPTH`` + 16 cycles with the data channel
+       ready. Every queued read leaves, OK only with a line that was already
+       held. ``STATUS.SUBCH_FAILED``, ``IRQ_STATUS.SUBCH_FAILED`` and the
+       record of kind 3 must be set, and ``STATUS.SCRUB_BUSY[1]`` clear.
+       Then, for 2,000 cycles, every host reads the other subchannels and
+       sends a quarter of its requests to subchannel 1. These get POISON or
+       ERROR, subchannel 1 drives nothing, its ``SCRUB_COUNT`` and
+       ``REFRESH_DEBT`` stay as they were, the other subchannels keep
+       scrubbing, and every host gets reads from them under 2 us.
+   * - ``sub_failed_default.test_failed_by_stuck_alert``
+     - The same with the alert of subchannel 1 held low for good, where F
+       must come at least 259 cycles after its first low cycle.
+   * - ``sub_failed_default.test_alert_count``
+     - Before init the DIMM models pulse the alert of subchannel 0 three
+       times and of the last subchannel 260 times, one cycle low each.
+       ``ALERT_COUNT`` must read 3 and 255. ``REPLAY_RETRY_LIMIT`` written
+       7, 0 and 15 must reach every subchannel as 7, 1 and 15.
 
 With no parity error the window's change must cost nothing: the target tests
 must give the same figures as before it.
+
+Lost read beats
+~~~~~~~~~~~~~~~
+
+These tests (entries ``lost_beats_default``, ``lost_beats_small``,
+``replay_hold_default`` and ``replay_hold_small``) use the DIMM model's read
+faults. A fault is armed for chosen RDs and takes away the first half, the
+second half or all 16 beats of their burst, or returns the whole burst one
+cycle late. No alert is raised. A slipped beat takes the place of any beat
+of the next burst that it meets. Every lost-beat case is followed by writes,
+partial writes and reads of the same line and of other rows of its bank,
+and the last read of the line must return the last write. These cases end
+with ``STATUS.PHY_ERROR`` set, so they replace the end check of a clear
+``PHY_ERROR`` by the checks below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_lost_first_half_host_read``,
+       ``test_lost_second_half_host_read``, ``test_lost_burst_host_read``
+     - A host read of a stored line on subchannel 0 whose RD loses the
+       first half, the second half or all of its burst. The RD must be
+       driven again and the read answered OK with its line.
+       ``STATUS.PHY_ERROR[0]`` alone, ``IRQ_STATUS.PHY_ERROR`` and
+       ``mc_cpu_irq_o`` must be set, and the record queue must hold a record
+       of kind 4 with subchannel 0 and the DRAM address of the RD.
+   * - ``test_lost_first_half_merge_read``,
+       ``test_lost_second_half_merge_read``, ``test_lost_burst_merge_read``
+     - The same for the merge RD of a partial write.
+   * - ``test_lost_first_half_scrub_read``,
+       ``test_lost_second_half_scrub_read``, ``test_lost_burst_scrub_read``
+     - The same for the first RD of a patrol scrub over one row of stored
+       lines.
+   * - ``test_slip_two_hosts``
+     - Review case C-4. Lines of two hosts (3 and 7, or host 0 twice at the
+       small build) in two bank groups have their rows opened, then both are
+       read. Their RDs must go 8 nCK apart, and the DIMM model returns both
+       bursts one cycle late. Each read must get its own line or POISON,
+       never the other line, and the PHY error must be reported as above.
+   * - ``test_lost_beats_reach_retry_limit``
+     - Every run of the RD of one line loses its whole burst while six reads
+       of other banks are queued. The RD must run exactly
+       ``REPLAY_RETRY_LIMIT`` times before subchannel 0 fails, the read of
+       the line gets POISON, and a record of kind 3 and one of kind 4 are
+       logged. Later reads of the subchannel get POISON and writes ERROR,
+       and the subchannel drives nothing.
+   * - ``test_short_window_long_read``
+     - Review case C-3. ``REPLAY_WINDOW`` at 12 and ``T_CL`` at 1,023 (with
+       ``T_RTW`` raised to match), so every RD retires long before its line
+       arrives. Sixty random reads, writes and partial writes to four lines
+       of each of eight hosts on subchannel 0, then a read of every line. No
+       read may be POISON or stale, and ``PHY_ERROR`` must stay clear.
+   * - ``test_replay_window_hold``
+     - Review case C-2. ``REPLAY_WINDOW`` at 24, ``REPLAY_RETRY_LIMIT`` at
+       15, and every host reading and writing 24 lines of subchannel 0 as fast as its credits allow. The
+       DIMM model holds the alert low for 16 cycles eight times, each three
+       cycles after the previous recovery resumes. The window is rebuilt
+       from the commands driven and the alerts by the retirement rule of the
+       Interface Specification. It must pass 56 entries and never hold more
+       than 64. No new command may be driven once it has held more than 56
+       for four cycles in a row, every recovery must replay the window in
+       order and resume ``T_RP`` after its closing PREab, and every request
+       must complete with its data.
 
 Initialization tests
 ~~~~~~~~~~~~~~~~~~~~

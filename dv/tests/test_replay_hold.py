@@ -16,6 +16,7 @@ HOLD_LEVEL = 56
 # Commands may still be driven in the two cycles after the level is seen
 STOP_CYCLES = 3
 ALERTS = 8
+RETRY_LIMIT = 15
 ALERT_WIDTH = 16
 AFTER_RESUME = 3
 
@@ -123,14 +124,19 @@ class WindowMonitor:
 
 @cocotb.test()
 async def test_replay_window_hold(dut):
-    """REPLAY_WINDOW at 24 and every host reading and writing lines of
-    subchannel 0 as fast as it can. Eight alerts come, each three cycles after
+    """REPLAY_WINDOW at 24, REPLAY_RETRY_LIMIT at 15, and every host reading
+    and writing lines of subchannel 0 as fast as it can. Eight alerts come, each three cycles after
     the previous recovery resumes, so the replayed commands and new traffic
     fill the window past 56. The window never holds more than 64, no new
     command is driven once it has held more than 56 past the stop, traffic
     resumes T_RP after each closing PREab, and every request completes with
     its data."""
-    env = await bring_up(dut, refresh=False, window=WINDOW)
+    # Nothing may retire between two of these alerts, so the retry limit is
+    # set above their number
+    env = await bring_up(dut, refresh=False, window=WINDOW, retry_limit=RETRY_LIMIT)
+    # Wrong answers are collected rather than raised at once, so that the
+    # window's levels are still reported with them
+    env.scoreboard.fail_fast = False
     dimm = env.dimms[SUB]
     hosts = some_hosts(env)
     lines = {host: find_lines(env, SUB, 24, granule=host) for host in hosts}
@@ -164,6 +170,8 @@ async def test_replay_window_hold(dut):
     breaches = monitor.stall_breaches()
     figure(dut, "replay_hold", highest=highest, cycles_over_56=over, resumes=len(monitor.resumes),
            new_commands=len(monitor.new_commands), stall_breaches=len(breaches))
+    env.log.info(f"window levels over {HOLD_LEVEL}: {[(c, l) for c, l in monitor.levels.items() if l > HOLD_LEVEL][:20]}")
+    env.scoreboard.raise_if_errors()
     assert not monitor.problems, f"recoveries not as specified: {monitor.problems[:4]}"
     assert len(monitor.resumes) == ALERTS, f"{len(monitor.resumes)} resumes for {ALERTS} alerts"
     assert highest > HOLD_LEVEL, f"the window held at most {highest} commands, the test never reached the hold"
