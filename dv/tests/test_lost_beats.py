@@ -43,7 +43,7 @@ from test_top import random_request, some_hosts, wait_idle
 
 SUB = 0
 SCRUB_ROW_OFFSET = 44
-HALVES = ("first", "second", "all")
+LOST_PART = {"first": "first half", "second": "second half", "all": "whole burst"}
 
 
 def reads_of(env, addr, sub=SUB):
@@ -159,7 +159,7 @@ async def lose_one_read(dut, half, source):
     await env.wait_cycles(RESUME_BOUND)
     loss = dimm.read_losses[0]
     replayed = [r for r in reads_of(env, addr) if r.cycle > loss.cycle]
-    assert replayed, f"the RD of cycle {loss.cycle} that lost its {half} beats was never driven again"
+    assert replayed, f"the RD of cycle {loss.cycle} that lost its {LOST_PART[half]} was never driven again"
     assert dimm.alert_falls() == [], "the DIMM model raised an alert"
     await check_phy_error(env, [loss])
 

@@ -4,10 +4,11 @@ import math
 
 import cocotb
 
-from mch_tb.host_fields import Op
+from mch_tb.env import WatchdogError
+from mch_tb.host_fields import LINE_BYTES, Op
 from mch_tb.phy_fields import Cmd
 from test_alert import bring_up, finish, find_lines
-from test_top import Feeder, figure, random_request, some_hosts
+from test_top import Feeder, figure, some_hosts
 
 SUB = 0
 WINDOW = 24
@@ -19,6 +20,19 @@ ALERTS = 8
 RETRY_LIMIT = 15
 ALERT_WIDTH = 16
 AFTER_RESUME = 3
+LINES = 64
+ROW_STEP = 40000
+
+
+def mixed_request(env, host, addresses):
+    """Mostly reads, so that the window fills with RDs rather than forwards."""
+    roll = env.rng.random()
+    addr = env.rng.choice(addresses)
+    if roll < 0.7:
+        return env.request(host, Op.READ, addr)
+    if roll < 0.9:
+        return env.request(host, Op.WRITE, addr)
+    return env.request(host, Op.WRITE_PARTIAL, addr, byte_en=env.rng.getrandbits(LINE_BYTES))
 
 
 class Entry:
@@ -63,7 +77,9 @@ class WindowMonitor:
         self.levels = {}
         self.problems = []
         self.resumes = []
+        self.resume_cycles = []
         self.new_commands = []
+        self.modes = []
 
         for cycle in range(self.start, end + 1):
             if cycle in falls:
@@ -92,9 +108,11 @@ class WindowMonitor:
                     mode = "replay"
                     if pointer == len(entries) and entries[-1].closing:
                         mode, resume = "resume", cycle + self.rp_cycles
+                        self.resume_cycles.append(resume)
                 elif pointer == len(entries) and command.cmd == Cmd.PREAB and slot == 0:
                     entries.append(Entry(command, slot, cycle, closing=True))
                     mode, resume = "resume", cycle + self.rp_cycles
+                    self.resume_cycles.append(resume)
                 elif mode == "reopen" and command.cmd == Cmd.ACT and slot == 0:
                     pass
                 else:
@@ -109,6 +127,8 @@ class WindowMonitor:
                     column = column or is_column
                     entries.pop(0)
             self.levels[cycle] = len(entries)
+            if not self.modes or self.modes[-1][1] != mode:
+                self.modes.append((cycle, mode, len(entries)))
         return self
 
     def stall_breaches(self):
@@ -139,26 +159,35 @@ async def test_replay_window_hold(dut):
     env.scoreboard.fail_fast = False
     dimm = env.dimms[SUB]
     hosts = some_hosts(env)
-    lines = {host: find_lines(env, SUB, 24, granule=host) for host in hosts}
+    # Two rows per bank group and bank, so that rows are opened and closed
+    lines = {host: find_lines(env, SUB, LINES // 2, granule=host) + find_lines(env, SUB, LINES // 2, granule=host,
+                                                                            start=ROW_STEP)
+             for host in hosts}
     for host_lines in lines.values():
         for addr in host_lines:
             env.preload(addr)
     rp_cycles = math.ceil(env.timing["T_RP"] / 4)
     start = env.cycle
 
-    feeder = Feeder(env, hosts, lambda host: random_request(env, host, lines[host]), depth=4)
+    feeder = Feeder(env, hosts, lambda host: mixed_request(env, host, lines[host]), depth=4)
     await env.wait_cycles(200)
     fall = env.cycle + 1
-    for _ in range(ALERTS):
+    for index in range(ALERTS):
         dimm.hold_alert(fall, ALERT_WIDTH)
 
-        def closed(fall=fall):
-            closes = [r for r in dimm.commands if r.cycle > fall + 2 and r.command.cmd == Cmd.PREAB]
-            return closes[1] if len(closes) > 1 else None
+        # The window is rebuilt as the test goes, to place the next alert
+        # just after the resume that it predicts
+        def resumed(index=index):
+            monitor = WindowMonitor(env, SUB, start, WINDOW, rp_cycles).run(dimm.cycle - 1)
+            return monitor.resume_cycles[index] if len(monitor.resume_cycles) > index else None
 
-        await env.wait_for(lambda: closed() is not None, 2000, f"the closing PREab after the alert of cycle {fall}")
-        fall = closed().cycle + rp_cycles + AFTER_RESUME
-        await env.wait_for(lambda: env.cycle >= fall - 1, 100, "the resume")
+        limit = env.cycle + 2000
+        while resumed() is None:
+            if env.cycle > limit:
+                raise WatchdogError(f"no resume within 2000 cycles of the alert of cycle {fall}")
+            await env.wait_cycles(2)
+        fall = resumed() + AFTER_RESUME
+        await env.wait_for(lambda: dimm.cycle >= fall - 1, 100, "the resume")
     await env.wait_cycles(300)
     feeder.stop()
     await env.drain()
@@ -170,6 +199,7 @@ async def test_replay_window_hold(dut):
     breaches = monitor.stall_breaches()
     figure(dut, "replay_hold", highest=highest, cycles_over_56=over, resumes=len(monitor.resumes),
            new_commands=len(monitor.new_commands), stall_breaches=len(breaches))
+    env.log.info(f"alerts {dimm.alert_falls()}, recovery steps {monitor.modes}")
     env.log.info(f"window levels over {HOLD_LEVEL}: {[(c, l) for c, l in monitor.levels.items() if l > HOLD_LEVEL][:20]}")
     env.scoreboard.raise_if_errors()
     assert not monitor.problems, f"recoveries not as specified: {monitor.problems[:4]}"
