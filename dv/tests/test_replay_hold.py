@@ -7,7 +7,7 @@ import cocotb
 from mch_tb.env import WatchdogError
 from mch_tb.host_fields import LINE_BYTES, Op
 from mch_tb.phy_fields import Cmd
-from test_alert import bring_up, finish, find_lines
+from test_alert import bring_up, finish, find_lines, open_rows
 from test_top import Feeder, figure, some_hosts
 
 SUB = 0
@@ -19,8 +19,11 @@ STOP_CYCLES = 3
 ALERTS = 8
 RETRY_LIMIT = 15
 ALERT_WIDTH = 16
-AFTER_RESUME = 3
+AFTER_RESUME = 12
 LINES = 64
+# Short row timing lets a row miss follow the resume quickly, so that ACTs,
+# RDs and PREs enter faster than the lump of due RDs retires
+FAST_ROWS = {"T_RCD": 16, "T_RP": 16, "T_RAS": 32, "T_RC": 48, "T_RRD_S": 4, "T_RRD_L": 4, "T_FAW": 16, "T_RTP": 8}
 ROW_STEP = 40000
 
 
@@ -36,10 +39,11 @@ def mixed_request(env, host, addresses):
 
 
 class Entry:
-    def __init__(self, command, slot, cycle, closing=False):
+    def __init__(self, command, slot, cycle, index, closing=False):
         self.command = command
         self.slot = slot
         self.last = cycle
+        self.index = index
         self.closing = closing
 
     def matches(self, command, slot):
@@ -64,9 +68,9 @@ class WindowMonitor:
     def run(self, end):
         dimm = self.env.dimms[self.sub]
         by_cycle = {}
-        for record in dimm.commands:
+        for index, record in enumerate(dimm.commands):
             if self.start <= record.cycle <= end:
-                by_cycle.setdefault(record.cycle, []).append(record)
+                by_cycle.setdefault(record.cycle, []).append((index, record))
         falls = set(dimm.alert_falls(end))
         entries = []
         mode = "normal"
@@ -74,6 +78,7 @@ class WindowMonitor:
         restart = None
         resume = None
         pointer = 0
+        reopen = []
         self.levels = {}
         self.problems = []
         self.resumes = []
@@ -92,31 +97,39 @@ class WindowMonitor:
                 frozen = False
                 self.resumes.append(cycle)
 
-            for record in sorted(by_cycle.get(cycle, []), key=lambda r: r.slot):
+            for index, record in sorted(by_cycle.get(cycle, []), key=lambda r: r[1].slot):
                 command, slot = record.command, record.slot
                 if mode == "normal":
-                    entries.append(Entry(command, slot, cycle))
+                    entries.append(Entry(command, slot, cycle, index))
                     self.new_commands.append(cycle)
                 elif mode == "stopped":
                     if command.cmd == Cmd.PREAB and slot == 0:
+                        # Banks open when the oldest entry was last driven,
+                        # or left open by everything with an empty window
                         mode = "reopen"
+                        reopen = sorted(open_rows(dimm.commands[:entries[0].index if entries else index]).items())
                     else:
                         self.problems.append(f"{record} while stopped")
+                elif mode == "reopen" and reopen:
+                    wanted = reopen.pop(0)
+                    if command.cmd != Cmd.ACT or slot or ((command.bg, command.bank), command.row) != wanted:
+                        self.problems.append(f"{record} where the reopening ACT of {wanted} was due")
                 elif pointer < len(entries) and entries[pointer].matches(command, slot):
                     entries[pointer].last = cycle
+                    entries[pointer].index = index
                     pointer += 1
                     mode = "replay"
                     if pointer == len(entries) and entries[-1].closing:
                         mode, resume = "resume", cycle + self.rp_cycles
                         self.resume_cycles.append(resume)
                 elif pointer == len(entries) and command.cmd == Cmd.PREAB and slot == 0:
-                    entries.append(Entry(command, slot, cycle, closing=True))
+                    entries.append(Entry(command, slot, cycle, index, closing=True))
                     mode, resume = "resume", cycle + self.rp_cycles
                     self.resume_cycles.append(resume)
-                elif mode == "reopen" and command.cmd == Cmd.ACT and slot == 0:
-                    pass
                 else:
-                    self.problems.append(f"{record} in recovery mode {mode}, replay at {pointer} of {len(entries)}")
+                    held = ", ".join(f"{e.command} slot {e.slot} last {e.last}" for e in entries[pointer:pointer + 3])
+                    self.problems.append(f"{record} in recovery mode {mode}, replay at {pointer} of "
+                                         f"{len(entries)}, window from there: {held}")
 
             if not frozen and mode == "normal":
                 column = False
@@ -153,7 +166,7 @@ async def test_replay_window_hold(dut):
     its data."""
     # Nothing may retire between two of these alerts, so the retry limit is
     # set above their number
-    env = await bring_up(dut, refresh=False, window=WINDOW, retry_limit=RETRY_LIMIT)
+    env = await bring_up(dut, refresh=False, window=WINDOW, retry_limit=RETRY_LIMIT, timing=FAST_ROWS)
     # Wrong answers are collected rather than raised at once, so that the
     # window's levels are still reported with them
     env.scoreboard.fail_fast = False
@@ -177,16 +190,16 @@ async def test_replay_window_hold(dut):
 
         # The window is rebuilt as the test goes, to place the next alert
         # just after the resume that it predicts
-        def resumed(index=index):
-            monitor = WindowMonitor(env, SUB, start, WINDOW, rp_cycles).run(dimm.cycle - 1)
-            return monitor.resume_cycles[index] if len(monitor.resume_cycles) > index else None
-
         limit = env.cycle + 2000
-        while resumed() is None:
-            if env.cycle > limit:
-                raise WatchdogError(f"no resume within 2000 cycles of the alert of cycle {fall}")
+        while True:
+            monitor = WindowMonitor(env, SUB, start, WINDOW, rp_cycles).run(dimm.cycle - 1)
+            if len(monitor.resume_cycles) > index:
+                break
+            if monitor.problems or env.cycle > limit:
+                raise WatchdogError(f"no resume after the alert of cycle {fall} by cycle {env.cycle}, "
+                                    f"recovery steps {monitor.modes[-6:]}, problems {monitor.problems[:3]}")
             await env.wait_cycles(2)
-        fall = resumed() + AFTER_RESUME
+        fall = monitor.resume_cycles[index] + AFTER_RESUME
         await env.wait_for(lambda: dimm.cycle >= fall - 1, 100, "the resume")
     await env.wait_cycles(300)
     feeder.stop()
