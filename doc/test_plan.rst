@@ -1038,9 +1038,10 @@ with ``STATUS.PHY_ERROR`` set, so they replace the end check of a clear
    * - ``test_short_window_long_read``
      - Review case C-3. ``REPLAY_WINDOW`` at 12 and ``T_CL`` at 1,023 (with
        ``T_RTW`` raised to match), so every RD retires long before its line
-       arrives. Sixty random reads, writes and partial writes to four lines
-       of each of eight hosts on subchannel 0, then a read of every line. No
-       read may be POISON or stale, and ``PHY_ERROR`` must stay clear.
+       arrives. Sixty random reads, writes and partial writes, none
+       poisoned, to four lines of each of eight hosts on subchannel 0, then a
+       read of every line. No read may be POISON or stale, and
+       ``PHY_ERROR`` must stay clear.
    * - ``test_replay_window_hold``
      - Review case C-2. ``REPLAY_WINDOW`` at 24, ``REPLAY_RETRY_LIMIT`` at
        15, and short row timing (``T_RCD`` and ``T_RP`` 16, ``T_RAS`` 32,

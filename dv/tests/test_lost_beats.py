@@ -39,7 +39,7 @@ from test_alert import (
     touches,
     wait_failed,
 )
-from test_top import random_request, some_hosts, wait_idle
+from test_top import some_hosts, wait_idle
 
 SUB = 0
 SCRUB_ROW_OFFSET = 44
@@ -315,8 +315,9 @@ async def test_lost_beats_reach_retry_limit(dut):
 async def test_short_window_long_read(dut):
     """REPLAY_WINDOW at its shortest, 12, and T_CL at the largest value that
     its register holds, so every RD retires long before its line arrives.
-    Reads, writes and partial writes to a few lines of one subchannel all
-    return their right data, none POISON, and PHY_ERROR stays clear."""
+    Reads, writes and partial writes, none poisoned, to a few lines of one
+    subchannel all return their right data, none POISON, and PHY_ERROR
+    stays clear."""
     cl = 1023
     timing = {"T_CL": cl, "T_RTW": cl + BURST_CLOCKS + 2 - TIMING_RESET["T_CWL"]}
     env = await bring_up(dut, refresh=False, timing=timing, window=12)
@@ -326,9 +327,17 @@ async def test_short_window_long_read(dut):
     for host_lines in lines.values():
         for addr in host_lines:
             env.preload(addr)
+    # No poisoned writes, so that any POISON is the design's
     for _ in range(60):
         host = env.rng.choice(hosts)
-        random_request(env, host, lines[host])
+        addr = env.rng.choice(lines[host])
+        roll = env.rng.random()
+        if roll < 0.5:
+            env.request(host, Op.READ, addr)
+        elif roll < 0.75:
+            env.request(host, Op.WRITE, addr)
+        else:
+            env.request(host, Op.WRITE_PARTIAL, addr, byte_en=env.rng.getrandbits(LINE_BYTES))
     await env.drain(limit=20000)
     reads = []
     for host, host_lines in lines.items():

@@ -113,7 +113,9 @@ class WindowMonitor:
                 elif mode == "reopen" and reopen:
                     wanted = reopen.pop(0)
                     if command.cmd != Cmd.ACT or slot or ((command.bg, command.bank), command.row) != wanted:
-                        self.problems.append(f"{record} where the reopening ACT of {wanted} was due")
+                        oldest = f"{entries[0].command} last driven in cycle {entries[0].last}" if entries else "none"
+                        self.problems.append(f"{record} where the reopening ACT of {wanted} was due, "
+                                             f"oldest entry {oldest}, alerts {sorted(falls)[:3]}")
                 elif pointer < len(entries) and entries[pointer].matches(command, slot):
                     entries[pointer].last = cycle
                     entries[pointer].index = index
