@@ -88,7 +88,6 @@ class WindowMonitor:
 
         for cycle in range(self.start, end + 1):
             if cycle in falls:
-                frozen = True
                 restart = cycle + STOP_CYCLES
             if restart is not None and cycle >= restart:
                 mode, pointer, restart = "stopped", 0, None
@@ -141,6 +140,9 @@ class WindowMonitor:
                         break
                     column = column or is_column
                     entries.pop(0)
+            # Retirement stops from the cycle after the alert is first low
+            if cycle in falls:
+                frozen = True
             self.levels[cycle] = len(entries)
             if not self.modes or self.modes[-1][1] != mode:
                 self.modes.append((cycle, mode, len(entries)))
