@@ -1044,20 +1044,21 @@ with ``STATUS.PHY_ERROR`` set, so they replace the end check of a clear
        ``PHY_ERROR`` must stay clear.
    * - ``test_replay_window_hold``
      - Review case C-2. ``REPLAY_WINDOW`` at 24, ``REPLAY_RETRY_LIMIT`` at
-       15, and short row timing (``T_RCD`` and ``T_RP`` 16, ``T_RAS`` 32,
-       ``T_RC`` 48, ``T_RRD_S`` and ``T_RRD_L`` 4, ``T_FAW`` 16, ``T_RTP``
-       8). Every host sends 70% reads, 20% writes and 10% partial writes to
-       64 lines in two rows of each bank of subchannel 0, four requests
-       queued at all times. The DIMM model holds the alert low for 16 cycles
-       eight times, each 12 cycles after the resume of the recovery before.
-       The window is rebuilt from the commands driven and the alerts by the
-       retirement rule of the Interface Specification, and every recovery
-       must reopen the banks that were open when its oldest entry was last
-       driven, replay the window in order and resume ``T_RP`` after its
-       closing PREab. The window must pass 56 entries and never hold more
-       than 64, no new command may be driven once it has held more than 56
-       for four cycles in a row, and every request must complete with its
-       data.
+       15, and short row and write recovery timing (``T_RCD`` and ``T_RP``
+       16, ``T_RAS`` 32, ``T_RC`` 48, ``T_RRD_S`` and ``T_RRD_L`` 4,
+       ``T_FAW`` 16, ``T_RTP`` 8, ``T_CWL`` 16, ``T_RTW`` 20, ``T_WR`` 8), so
+       that the closing PREab follows the replay closely. Every host sends
+       70% reads, 20% writes and 10% partial writes to 64 lines in two rows
+       of each bank of subchannel 0, four requests queued at all times. The
+       DIMM model holds the alert low for 16 cycles eight times, each four
+       cycles after the resume of the recovery before. The window is rebuilt
+       from the commands driven and the alerts by the retirement rule of the
+       Interface Specification, and every recovery must reopen the banks that
+       were open when its oldest entry was last driven, replay the window in
+       order and resume ``T_RP`` after its closing PREab. The window must
+       pass 56 entries and never hold more than 64, no new command may be
+       driven once it has held more than 56 for four cycles in a row, and
+       every request must complete with its data.
 
 Initialization tests
 ~~~~~~~~~~~~~~~~~~~~

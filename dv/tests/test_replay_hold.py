@@ -19,11 +19,13 @@ STOP_CYCLES = 3
 ALERTS = 8
 RETRY_LIMIT = 15
 ALERT_WIDTH = 16
-AFTER_RESUME = 12
+AFTER_RESUME = 4
 LINES = 64
-# Short row timing lets a row miss follow the resume quickly, so that ACTs,
-# RDs and PREs enter faster than the lump of due RDs retires
-FAST_ROWS = {"T_RCD": 16, "T_RP": 16, "T_RAS": 32, "T_RC": 48, "T_RRD_S": 4, "T_RRD_L": 4, "T_FAW": 16, "T_RTP": 8}
+# Short row and write recovery timing. The closing PREab then follows the
+# replay closely, so the replayed commands are not yet due at the resume and
+# stay in the window while new traffic enters behind them.
+FAST_ROWS = {"T_RCD": 16, "T_RP": 16, "T_RAS": 32, "T_RC": 48, "T_RRD_S": 4, "T_RRD_L": 4, "T_FAW": 16, "T_RTP": 8,
+             "T_CWL": 16, "T_RTW": 20, "T_WR": 8}
 ROW_STEP = 40000
 
 
