@@ -164,9 +164,9 @@ class WindowMonitor:
 @cocotb.test()
 async def test_replay_window_hold(dut):
     """REPLAY_WINDOW at 24, REPLAY_RETRY_LIMIT at 15, and every host reading
-    and writing lines of subchannel 0 as fast as it can. Eight alerts come, each three cycles after
-    the previous recovery resumes, so the replayed commands and new traffic
-    fill the window past 56. The window never holds more than 64, no new
+    and writing lines of subchannel 0 as fast as it can. Eight alerts come,
+    each four cycles after the previous recovery resumes, so that the
+    replayed commands and new traffic fill the window past 56. The window never holds more than 64, no new
     command is driven once it has held more than 56 past the stop, traffic
     resumes T_RP after each closing PREab, and every request completes with
     its data."""
@@ -219,12 +219,13 @@ async def test_replay_window_hold(dut):
     figure(dut, "replay_hold", highest=highest, cycles_over_56=over, resumes=len(monitor.resumes),
            new_commands=len(monitor.new_commands), stall_breaches=len(breaches))
     env.log.info(f"alerts {dimm.alert_falls()}, recovery steps {monitor.modes}")
-    env.log.info(f"window levels over {HOLD_LEVEL}: {[(c, l) for c, l in monitor.levels.items() if l > HOLD_LEVEL][:20]}")
+    high = [(cycle, level) for cycle, level in monitor.levels.items() if level > HOLD_LEVEL]
+    env.log.info(f"window levels over {HOLD_LEVEL}: {high[:20]}")
     env.scoreboard.raise_if_errors()
     assert not monitor.problems, f"recoveries not as specified: {monitor.problems[:4]}"
     assert len(monitor.resumes) == ALERTS, f"{len(monitor.resumes)} resumes for {ALERTS} alerts"
-    assert highest > HOLD_LEVEL, f"the window held at most {highest} commands, the test never reached the hold"
     assert highest <= WINDOW_ENTRIES, f"the window held {highest} commands"
+    assert highest > HOLD_LEVEL, f"the window held at most {highest} commands, the test never reached the hold"
     assert not breaches, f"commands driven during the hold, first in cycle {breaches[0][0]} " \
                          f"after levels {breaches[0][1]}"
     for host, host_lines in lines.items():
