@@ -8,7 +8,6 @@ from mch_tb.host_fields import LINE_BYTES, Op, Status
 from mch_tb.model import (
     REG_ALERT_COUNT,
     REG_IRQ_ENABLE,
-    REG_IRQ_STATUS,
     REG_REFRESH_DEBT,
     REG_REPLAY_RETRY_LIMIT,
     REG_STATUS,
