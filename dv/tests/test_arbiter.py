@@ -1,0 +1,251 @@
+"""Top-level tests of the host arbiter."""
+
+import cocotb
+
+from mch_tb.env import MchEnv
+from mch_tb.host_fields import LINE_BYTES, Op
+from mch_tb.model import REG_ARB_AGE_LIMIT, REG_HOST_CAP, REG_HOST_PENDING, REG_HOST_QUANTUM
+from test_top import Feeder, figure, lines_on_sub, streaming_map
+
+PENDING_MASK = 0x7F
+# Grants settle well within this after the last request is taken
+SETTLE = 40
+# T_RCD at its largest keeps every RD of a closed bank about 250 cycles behind
+# its ACT, so read entries stay taken for the whole contention.
+SLOW_ROW_OPEN = {"T_RCD": 1000}
+# A STATUS or HOST_PENDING read returns what the register held up to two
+# cycles before its access phase
+APB_SAMPLE = 2
+
+
+async def bring_up(dut, **setup):
+    env = MchEnv(dut)
+    await env.start()
+    await env.setup(**setup)
+    return env
+
+
+async def pending(env):
+    return [await env.host_pending(host) for host in range(env.num_hosts)]
+
+
+def read_cap(env):
+    return env.model.registers.reset_value(REG_HOST_CAP) & 0x3F
+
+
+async def fill_to_last_entries(env, sub, free, groups):
+    """Fill the read queue of sub to all but free entries, then send
+    requests from the hosts in groups, one host per cycle and two rounds of
+    them. Returns every request sent and the count of those that must stay
+    waiting."""
+    depth = env.queue_depth
+    cap = read_cap(env)
+    lines = {host: lines_on_sub(env, host, sub, 2 * depth) for host in range(env.num_hosts)}
+    for host_lines in lines.values():
+        for addr in host_lines:
+            env.preload(addr)
+
+    # Fill from hosts outside the contending groups where the build has them
+    fillers = [host for host in range(env.num_hosts) if host not in groups] or list(groups)
+    sent = []
+    used = {host: 0 for host in range(env.num_hosts)}
+    for index in range(depth - free):
+        host = next(h for h in fillers[index % len(fillers):] + fillers if used[h] < cap)
+        sent.append(env.request(host, Op.READ, lines[host][used[host]]))
+        used[host] += 1
+    await env.wait_for(lambda: all(r.accept is not None for r in sent), 2000, "the filling reads taken")
+    await env.wait_cycles(SETTLE)
+    waiting = sum(await pending(env))
+    assert waiting == 0, f"{waiting} filling reads still wait with {free} entries left over"
+
+    # Contending groups, one per cycle
+    start = env.cycle + 8
+    contenders = []
+    for round_index in range(2):
+        for position, host in enumerate(groups):
+            at = start + round_index * len(groups) + position
+            contenders.append(env.request(host, Op.READ, lines[host][used[host]], not_before=at))
+            used[host] += 1
+    await env.wait_for(lambda: all(r.accept is not None for r in contenders), 2000, "the contending reads taken")
+    await env.wait_cycles(SETTLE)
+    return sent + contenders, len(contenders) - free
+
+
+async def check_answered(env, requests):
+    await env.drain()
+    answered = [r for r in requests if r.response_cycle is not None]
+    assert len(answered) == len(requests), f"{len(requests) - len(answered)} reads never answered"
+    await env.finish()
+
+
+@cocotb.test()
+async def test_arb_last_free_entry(dut):
+    """The read queue of subchannel 0 is filled to its last entry while its
+    RDs wait for slow row opens, and three groups then send reads in
+    consecutive cycles. Exactly one is granted (HOST_PENDING shows the rest
+    waiting), and every read is answered once with its own data."""
+    env = await bring_up(dut, refresh=False, timing=SLOW_ROW_OPEN)
+    groups = list(range(env.num_hosts))[-3:]
+    requests, expected = await fill_to_last_entries(env, 0, 1, groups)
+    waiting = await pending(env)
+    figure(dut, "arb_last_free_entry", depth=env.queue_depth, groups=groups, pending=waiting)
+    assert sum(waiting) == expected, \
+        f"HOST_PENDING {waiting}: {sum(waiting)} reads wait, expected {expected} with one entry free"
+    await check_answered(env, requests)
+
+
+@cocotb.test()
+async def test_arb_last_two_entries_both_subchannels(dut):
+    """Both read queues of channel 0 are filled to two free entries, and
+    groups of both subchannels then send reads in consecutive cycles, so
+    that grants to the two queues interleave. Exactly two reads per queue
+    are granted."""
+    env = await bring_up(dut, refresh=False, timing=SLOW_ROW_OPEN)
+    cap = read_cap(env)
+    depth = env.queue_depth
+    hosts = list(range(env.num_hosts))
+    lines = {(host, sub): lines_on_sub(env, host, sub, 2 * depth) for host in hosts for sub in (0, 1)}
+    for host_lines in lines.values():
+        for addr in host_lines:
+            env.preload(addr)
+    used = {key: 0 for key in lines}
+
+    def send(host, sub, not_before=0):
+        request = env.request(host, Op.READ, lines[(host, sub)][used[(host, sub)]], not_before=not_before)
+        used[(host, sub)] += 1
+        return request
+
+    sent = []
+    for sub in (0, 1):
+        for index in range(depth - 2):
+            host = hosts[index % len(hosts)]
+            while used[(host, sub)] >= cap:
+                index += 1
+                host = hosts[index % len(hosts)]
+            sent.append(send(host, sub))
+    await env.wait_for(lambda: all(r.accept is not None for r in sent), 4000, "the filling reads taken")
+    await env.wait_cycles(SETTLE)
+    assert sum(await pending(env)) == 0, "filling reads still wait"
+
+    start = env.cycle + 8
+    contenders = []
+    order = [(host, sub) for host in hosts[-3:] for sub in (0, 1)]
+    for round_index in range(2):
+        for position, (host, sub) in enumerate(order):
+            if used[(host, sub)] < cap:
+                contenders.append(send(host, sub, start + round_index * len(order) + position))
+    await env.wait_for(lambda: all(r.accept is not None for r in contenders), 2000, "the contending reads taken")
+    await env.wait_cycles(SETTLE)
+    waiting = await pending(env)
+    figure(dut, "arb_last_two_entries", depth=depth, contenders=len(contenders), pending=waiting)
+    assert sum(waiting) == len(contenders) - 4, \
+        f"HOST_PENDING {waiting}: {sum(waiting)} of {len(contenders)} reads wait, expected " \
+        f"{len(contenders) - 4} with two entries free in each queue"
+    await check_answered(env, sent + contenders)
+
+
+async def watch_grant(env, host, request, limit):
+    """Poll HOST_PENDING[host] until the request is granted. Returns the done
+    cycle of the last read that still showed it waiting."""
+    await env.wait_for(lambda: request.accept is not None, limit, "the request taken")
+    last_waiting = request.accept
+    while True:
+        access = await env.apb.read(REG_HOST_PENDING + 4 * host)
+        if not access.rdata & PENDING_MASK:
+            return last_waiting
+        last_waiting = access.done_cycle
+        assert env.cycle - request.accept < limit, \
+            f"host {host} read of 0x{request.addr:x} not granted {limit} cycles after cycle {request.accept}"
+
+
+def age_bound(env, limit, older=0):
+    """Cycles from the accept of a request to its grant through the age rule,
+    with older requests of its host and subchannel still waiting, by the
+    Interface Specification, section Arbitration."""
+    return limit + 4 + 2 * env.num_hosts + older * (2 * env.num_hosts + 1)
+
+
+def start_others(env, others):
+    """2:1 reads and writes from the other hosts under the utilization map."""
+    half = 1 << 21
+    read_at = {host: host for host in others}
+    write_at = {host: half + host for host in others}
+    count = {host: 0 for host in others}
+
+    def make(host):
+        count[host] += 1
+        if count[host] % 3 == 0:
+            env.request(host, Op.WRITE, env.line_address(host, write_at[host]), data=bytes([host]) * LINE_BYTES)
+            write_at[host] += 1
+        else:
+            env.request(host, Op.READ, env.line_address(host, read_at[host]))
+            read_at[host] += 1
+
+    return Feeder(env, others, make, depth=6)
+
+
+async def age_run(env, limit, others_cap=None):
+    """The last host, with quantum 1, sends reads to subchannel 0 one at a
+    time while the others stream with quantum 255. Returns the cycles each
+    read was last seen waiting after its accept."""
+    hosts = list(range(env.num_hosts))
+    victim = hosts[-1]
+    others = hosts[:-1]
+    await env.program_map(streaming_map(env.num_channels))
+    await env.write(REG_ARB_AGE_LIMIT, limit)
+    cap_word = env.model.registers.reset_value(REG_HOST_CAP)
+    for index, host in enumerate(others):
+        await env.write(REG_HOST_QUANTUM + 4 * host, 0xFF)
+        if others_cap is not None:
+            await env.write(REG_HOST_CAP + 4 * host, cap_word & 0x3F00 | others_cap[index])
+    await env.write(REG_HOST_QUANTUM + 4 * victim, 1)
+
+    feeder = start_others(env, others)
+    await env.wait_cycles(600)
+    waited = []
+    for addr in lines_on_sub(env, victim, 0, 8, start=4096):
+        request = env.request(victim, Op.READ, addr)
+        last_waiting = await watch_grant(env, victim, request, 20 * limit)
+        waited.append(last_waiting - APB_SAMPLE - request.accept)
+        await env.wait_cycles(16)
+    feeder.stop()
+    await env.drain()
+    return victim, waited
+
+
+@cocotb.test()
+async def test_arb_age_bound(dut):
+    """The read caps of the other hosts add up to three entries less than
+    the queue, so the read queue of subchannel 0 always keeps the three free
+    entries under which the age bound holds, and each read of the last host
+    must be granted within that bound."""
+    env = await bring_up(dut, refresh=False)
+    assert env.num_hosts >= 2, "the age limit needs a second host to hold the first back"
+    limit = 64
+    others = env.num_hosts - 1
+    room = env.queue_depth - 3
+    caps = [min(room // others + (index < room % others), read_cap(env)) for index in range(others)]
+    assert min(caps) >= 1, f"{others} hosts cannot share {room} read entries"
+    victim, waited = await age_run(env, limit, caps)
+    bound = age_bound(env, limit)
+    figure(dut, "arb_age_bound", limit=limit, bound=bound, waited=waited)
+    late = [delay for delay in waited if delay > bound]
+    assert not late, f"host {victim} seen waiting {late} cycles after its read was taken, bound {bound}"
+    await env.finish()
+
+
+@cocotb.test()
+async def test_arb_age_behind_heavy_traffic(dut):
+    """The other hosts keep their reset caps, so the round robin holds the
+    last host back past ARB_AGE_LIMIT while the queues fill. Queue room is
+    not visible at the ports, so the bound is not judged here. The case
+    checks that the age limit is reached and that no read waits more than
+    20 age limits."""
+    env = await bring_up(dut, refresh=False)
+    assert env.num_hosts >= 2, "the age limit needs a second host to hold the first back"
+    limit = 128
+    victim, waited = await age_run(env, limit)
+    figure(dut, "arb_age_heavy", limit=limit, waited=waited)
+    assert max(waited) >= limit, \
+        f"host {victim} waited at most {max(waited)} cycles, so the round robin never held it to the age limit"
+    await env.finish()
