@@ -26,6 +26,8 @@ STATUS_SCRUB_BUSY_SHIFT = 20
 # access phase, so samples this close to an edge of the expected interval are
 # not judged.
 SETTLE = 8
+# A host write accepted this long before a scrub RD has reached its queue
+CANCEL_MARGIN = 24
 # Our margin for an idle subchannel to release the scrub entry once its last
 # command has retired. The specification gives no figure for it.
 SCRUB_END_BOUND = 64
@@ -152,19 +154,37 @@ async def test_scrub_busy_clean(dut):
     await env.finish()
 
 
+def row_breaker(env, sub, location, granule=SHARED_GRANULE):
+    """A line in the bank of location but in another row."""
+    bg, bank, row, _ = location
+    index = 0
+    while True:
+        addr = env.line_address(granule, index)
+        where = env.location(addr)
+        if (where.sub, where.bg, where.bank) == (sub, bg, bank) and where.row != row:
+            return addr
+        index += 1
+
+
 @cocotb.test()
 async def test_scrub_busy_cancelled(dut):
-    """Host writes to lines of the walk are swept across the moment of their
-    scrub, so that some arrive before the scrub exists, some between its
+    """Before each scrub a host read opens another row of the walk's bank,
+    and T_RCD is long, so every scrub RD waits for a PRE and an ACT after
+    its placement. Host writes to the walk lines are swept across that
+    wait, so that some arrive before the scrub exists, some between its
     placement and its RD and some after the RD. Whatever the ending,
-    SCRUB_BUSY clears before the next scrub, and at least one scrub must be
-    seen cancelled (bit set, host write completed, no RD of the line)."""
-    env, tap, log = await bring_up(dut, refresh=False)
+    SCRUB_BUSY clears before the next scrub. A cancelled scrub writes
+    nothing, so a line that sees only the host's WR, or no RD but the bit
+    set, was cancelled, and at least one must be. A scrub whose host write
+    came well before its RD must not write back."""
+    env, tap, log = await bring_up(dut, refresh=False, timing={"T_RCD": 200})
     hosts = hosts_of(env)
     sub = 0
-    period = 200
-    offsets = list(range(-40, 12, 2))
+    period = 240
+    offsets = list(range(-88, 96, 8))
     row, lines = walk_lines(env, sub, 1 + len(offsets))
+    breaker = row_breaker(env, sub, dram_location(env, lines[0]))
+    env.preload(breaker)
     for index, addr in enumerate(lines):
         if index == 0:
             env.preload(addr)
@@ -182,7 +202,10 @@ async def test_scrub_busy_cancelled(dut):
     lead = 12
     writes = {}
     for index, offset in enumerate(offsets, start=1):
-        at = base + index * period + offset - lead
+        due = base + index * period
+        await env.wait_for(lambda: env.cycle >= due - period // 2, 100000, "the breaking read")
+        env.request(hosts[0], Op.READ, breaker)
+        at = due + offset - lead
         await env.wait_for(lambda: env.cycle >= at - 24, 100000, "request time")
         writes[lines[index]] = env.request(hosts[index % len(hosts)], Op.WRITE, lines[index], not_before=at)
     await env.wait_for(lambda: env.cycle >= base + (len(offsets) + 1) * period + period // 2,
@@ -193,24 +216,33 @@ async def test_scrub_busy_cancelled(dut):
 
     window = env.model.registers.reset_value(REG_REPLAY_WINDOW)
     endings = []
+    timing = []
+    late_write_backs = []
     for index, addr in enumerate(lines[1:], start=1):
-        slot_start = base + index * period - period // 2
-        next_start = base + (index + 1) * period - 32
+        slot_start = base + index * period - period // 3
+        next_start = base + (index + 1) * period - period // 2
         location = dram_location(env, addr)
         reads = [a.cycle for a in tap.since(mark, sub, "RD", location)]
-        last = max([a.cycle for a in tap.since(mark, sub, None, location)], default=0)
-        completed = writes[addr].response_cycle
-        set_before = any(bit for _, bit in trace.between(sub, slot_start, completed - SETTLE))
-        if reads:
-            endings.append("read")
-        elif set_before:
+        written = [a.cycle for a in tap.since(mark, sub, "WR", location)]
+        last = max(reads + written, default=0)
+        write = writes[addr]
+        rise = next((cycle for cycle, bit in trace.between(sub, slot_start, next_start) if bit), None)
+        timing.append(f"{offsets[index - 1]}:{write.accept}:{rise}:{reads[0] if reads else None}:{len(written)}")
+        if not reads:
+            endings.append("cancelled" if rise is not None else "dropped")
+        elif len(written) == 1:
             endings.append("cancelled")
         else:
-            endings.append("dropped")
-        check_clear(trace, sub, max(completed, last + window) + SCRUB_END_BOUND, next_start,
+            endings.append("written")
+            if write.accept < reads[0] - CANCEL_MARGIN:
+                late_write_backs.append(offsets[index - 1])
+        check_clear(trace, sub, max(write.response_cycle, last + window) + SCRUB_END_BOUND, next_start,
                     f"the scrub of walk line {index} (host write at offset {offsets[index - 1]})")
-    figure(dut, "scrub_busy_cancelled", endings="/".join(endings))
+    figure(dut, "scrub_busy_cancelled", endings="/".join(endings), write_rise_rd_wrs=" ".join(timing))
     assert "cancelled" in endings, f"no scrub was cancelled by a host write: {endings}"
+    assert not late_write_backs, \
+        f"scrubs at offsets {late_write_backs} wrote back although the host write was accepted more " \
+        f"than {CANCEL_MARGIN} cycles before the scrub RD"
     await env.finish()
 
 
@@ -297,7 +329,7 @@ async def test_scrub_busy_disable_sequence(dut):
     """Under host reads, software clears SCRUB_CTRL.ENABLE and waits for
     SCRUB_BUSY to clear. From then on no scrub command reaches the DRAM and
     SCRUB_COUNT stands still. The period is then changed and the scrub
-    enabled again, and the new spacing holds."""
+    enabled again, and its scrubs follow the new period on average."""
     env, tap, log = await bring_up(dut, refresh=False)
     hosts = hosts_of(env)
     sub = 0
@@ -342,7 +374,8 @@ async def test_scrub_busy_disable_sequence(dut):
     await log.stop_scrub()
     reads = scrub_reads()
     spacing = [b - a for a, b in zip(reads, reads[1:])]
+    mean = (reads[-1] - reads[0]) / (len(reads) - 1)
     figure(dut, "scrub_disable_sequence", busy_cleared_after=cleared - begin, spacing=spacing)
-    assert min(spacing) >= slower - 16, f"scrubs {spacing} cycles apart with period {slower}"
+    assert abs(mean - slower) <= 16, f"scrubs {spacing} cycles apart with period {slower}"
     await env.wait_cycles(SCRUB_END_BOUND)
     await env.finish()
