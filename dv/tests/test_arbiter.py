@@ -165,19 +165,27 @@ def age_bound(env, limit, older=0):
     return limit + 4 + 2 * env.num_hosts + older * (2 * env.num_hosts + 1)
 
 
-def start_others(env, others):
-    """2:1 reads and writes from the other hosts under the utilization map."""
+def start_others(env, others, sub):
+    """2:1 reads and writes from the other hosts, every line on subchannel
+    sub, so that they meet the last host's reads in one queue."""
     half = 1 << 21
-    read_at = {host: host for host in others}
-    write_at = {host: half + host for host in others}
+    read_at = {host: 0 for host in others}
+    write_at = {host: half for host in others}
     count = {host: 0 for host in others}
+
+    def next_line(host, index):
+        while env.model.map.sub(env.line_address(host, index)) != sub:
+            index += 1
+        return index
 
     def make(host):
         count[host] += 1
         if count[host] % 3 == 0:
+            write_at[host] = next_line(host, write_at[host])
             env.request(host, Op.WRITE, env.line_address(host, write_at[host]), data=bytes([host]) * LINE_BYTES)
             write_at[host] += 1
         else:
+            read_at[host] = next_line(host, read_at[host])
             env.request(host, Op.READ, env.line_address(host, read_at[host]))
             read_at[host] += 1
 
@@ -186,8 +194,8 @@ def start_others(env, others):
 
 async def age_run(env, limit, others_cap=None):
     """The last host, with quantum 1, sends reads to subchannel 0 one at a
-    time while the others stream with quantum 255. Returns the cycles each
-    read was last seen waiting after its accept."""
+    time while the others stream to subchannel 0 with quantum 255. Returns
+    the cycles each read was last seen waiting after its accept."""
     hosts = list(range(env.num_hosts))
     victim = hosts[-1]
     others = hosts[:-1]
@@ -200,7 +208,7 @@ async def age_run(env, limit, others_cap=None):
             await env.write(REG_HOST_CAP + 4 * host, cap_word & 0x3F00 | others_cap[index])
     await env.write(REG_HOST_QUANTUM + 4 * victim, 1)
 
-    feeder = start_others(env, others)
+    feeder = start_others(env, others, 0)
     await env.wait_cycles(600)
     waited = []
     for addr in lines_on_sub(env, victim, 0, 8, start=4096):
