@@ -180,7 +180,7 @@ async def test_scrub_busy_cancelled(dut):
     env, tap, log = await bring_up(dut, refresh=False, timing={"T_RCD": 200})
     hosts = hosts_of(env)
     sub = 0
-    period = 240
+    period = 320
     offsets = list(range(-88, 96, 8))
     row, lines = walk_lines(env, sub, 1 + len(offsets))
     breaker = row_breaker(env, sub, dram_location(env, lines[0]))
@@ -200,6 +200,8 @@ async def test_scrub_busy_cancelled(dut):
 
     # Hosts take about this long from request to the queue
     lead = 12
+    # The next scrub is placed about this long before its RD on a switched row
+    next_placement = 70
     writes = {}
     for index, offset in enumerate(offsets, start=1):
         due = base + index * period
@@ -220,23 +222,26 @@ async def test_scrub_busy_cancelled(dut):
     late_write_backs = []
     for index, addr in enumerate(lines[1:], start=1):
         slot_start = base + index * period - period // 3
-        next_start = base + (index + 1) * period - period // 2
+        next_start = base + (index + 1) * period - next_placement
         location = dram_location(env, addr)
         reads = [a.cycle for a in tap.since(mark, sub, "RD", location)]
         written = [a.cycle for a in tap.since(mark, sub, "WR", location)]
-        last = max(reads + written, default=0)
         write = writes[addr]
         rise = next((cycle for cycle, bit in trace.between(sub, slot_start, next_start) if bit), None)
         timing.append(f"{offsets[index - 1]}:{write.accept}:{rise}:{reads[0] if reads else None}:{len(written)}")
+        # The scrub ends at its own last command, and the host WR may go much later
         if not reads:
             endings.append("cancelled" if rise is not None else "dropped")
+            ended = write.response_cycle
         elif len(written) == 1:
             endings.append("cancelled")
+            ended = max(write.response_cycle, reads[-1] + window)
         else:
             endings.append("written")
+            ended = written[0] + window
             if write.accept < reads[0] - CANCEL_MARGIN:
                 late_write_backs.append(offsets[index - 1])
-        check_clear(trace, sub, max(write.response_cycle, last + window) + SCRUB_END_BOUND, next_start,
+        check_clear(trace, sub, ended + SCRUB_END_BOUND, next_start,
                     f"the scrub of walk line {index} (host write at offset {offsets[index - 1]})")
     figure(dut, "scrub_busy_cancelled", endings="/".join(endings), write_rise_rd_wrs=" ".join(timing))
     assert "cancelled" in endings, f"no scrub was cancelled by a host write: {endings}"
