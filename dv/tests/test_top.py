@@ -7,6 +7,7 @@ import cocotb
 from mch_tb import rs
 from mch_tb.dimm import BANKS_PER_GROUP
 from mch_tb.env import SHARED_GRANULE, MchEnv, WatchdogError
+from mch_tb.errlog import REG_SCRUB_COUNT, REG_SCRUB_CTRL, REG_SCRUB_PERIOD
 from mch_tb.host_fields import FULL_MASK, LINE_BYTES, Op, Status
 from mch_tb.model import (
     CTRL_REFRESH_EN,
@@ -1389,7 +1390,24 @@ async def enable_row_hammer(env):
     assert not access.slverr, "RH_CTRL write answered with an error"
 
 
-async def utilization_run(dut, name, program_map):
+async def start_scrub(env, period):
+    """Patrol scrub over every row at the given period."""
+    await env.write(REG_SCRUB_PERIOD, period)
+    await env.write(REG_SCRUB_CTRL, 1)
+
+
+async def scrub_total(env):
+    return sum([await env.read(REG_SCRUB_COUNT + 4 * sub) for sub in range(env.num_subch)])
+
+
+async def stop_scrub(env):
+    """The scrub goes off before the end-of-test checks, because the
+    specification leaves open whether a waiting scrub keeps STATUS.IDLE clear."""
+    await env.write(REG_SCRUB_CTRL, 0)
+    await env.wait_cycles(200)
+
+
+async def utilization_run(dut, name, program_map, scrub_period=None):
     """2:1 read/write sequential streams from every host, same-bank refresh at
     debt limit 1. Host h starts its read stream at line h of its granule and
     its write stream at line h of the granule's upper half."""
@@ -1397,6 +1415,8 @@ async def utilization_run(dut, name, program_map):
     await enable_row_hammer(env)
     if program_map:
         await env.program_map(streaming_map(env.num_channels))
+    if scrub_period is not None:
+        await start_scrub(env, scrub_period)
     hosts = some_hosts(env)
     half = 1 << 21
     read_at = {host: host for host in hosts}
@@ -1418,10 +1438,12 @@ async def utilization_run(dut, name, program_map):
     for dimm in env.dimms:
         dimm.clear_stats()
     busy_before = dict(env.link.busy_cycles)
+    scrubs_before = await scrub_total(env)
     start = env.cycle
     await env.wait_cycles(4000)
     window = env.cycle - start
     per_sub = [dimm.utilization() for dimm in env.dimms]
+    scrubs = await scrub_total(env) - scrubs_before
     utilization = sum(per_sub) / len(per_sub)
     response_busy = {f"{kind}{port}": f"{(env.link.busy_cycles[(kind, port)] - busy_before[(kind, port)]) / window:.2f}"
                      for kind, port in env.link.busy_cycles}
@@ -1429,10 +1451,14 @@ async def utilization_run(dut, name, program_map):
     row_opens = sum(dimm.stats["ACT"] for dimm in env.dimms)
     feeder.stop()
     await env.drain()
+    if scrub_period is not None:
+        await stop_scrub(env)
     figure(dut, name, data_bus=f"{utilization:.3f}",
            per_subchannel="/".join(f"{u:.3f}" for u in per_sub), refreshes=refreshes,
-           activates=row_opens, window_cycles=window, **response_busy)
+           activates=row_opens, window_cycles=window, scrubs=scrubs, **response_busy)
     assert refreshes > 0, "no refresh in the window"
+    if scrub_period is not None:
+        assert scrubs >= env.num_subch, f"{scrubs} scrubs in the window at period {scrub_period}"
     await env.finish()
     return env, utilization
 
@@ -1459,8 +1485,14 @@ async def test_target_fairness(dut):
     read latency under 2 us. Every host streams from the start of its own
     granule, so all streams meet in the same banks and the DRAM, not the
     request ports, limits what is served."""
+    await fairness_run(dut, "fairness")
+
+
+async def fairness_run(dut, name, scrub_period=None):
     env = await bring_up(dut, refresh=True)
     await enable_row_hammer(env)
+    if scrub_period is not None:
+        await start_scrub(env, scrub_period)
     hosts = some_hosts(env)
     hog = hosts[0]
     capacity = 0.5 * env.num_subch
@@ -1479,13 +1511,17 @@ async def test_target_fairness(dut):
 
     env.drive_hooks.append(offer)
     await env.wait_cycles(600)
+    scrubs_before = await scrub_total(env)
     start = env.cycle
     await env.wait_cycles(4000)
     end = env.cycle
+    scrubs = await scrub_total(env) - scrubs_before
     env.drive_hooks.remove(offer)
     for queue in env.link.queues:
         queue.clear()
     await env.drain()
+    if scrub_period is not None:
+        await stop_scrub(env)
 
     window = [r for r in recorder.done if start <= r.response_cycle < end]
     total = len(window)
@@ -1495,10 +1531,12 @@ async def test_target_fairness(dut):
     others = [r for r in recorder.done if r.host != hog]
     worst = max((r.latency for r in others), default=0)
     rate = total / (end - start)
-    figure(dut, "fairness", lines_per_cycle=f"{rate:.3f}",
+    figure(dut, name, lines_per_cycle=f"{rate:.3f}",
            hog_share=f"{served[hog] / max(total, 1):.3f}",
            min_other_ratio=f"{min(ratios.values(), default=1.0):.3f}",
-           worst_other_latency=worst)
+           worst_other_latency=worst, scrubs=scrubs)
+    if scrub_period is not None:
+        assert scrubs >= env.num_subch, f"{scrubs} scrubs in the window at period {scrub_period}"
     if env.default_build:
         assert rate < 0.95 * env.num_ports, \
             f"{rate:.2f} lines per cycle: the request ports, not the controller, were the limit"
@@ -1506,3 +1544,24 @@ async def test_target_fairness(dut):
             f"a host got {min(ratios.values()):.1%} of its weighted bandwidth: {served}"
         assert worst < TARGET_LATENCY, f"worst read latency {worst} cycles, target {TARGET_LATENCY}"
     await env.finish()
+
+
+# Scrub at its reset period of 128 cycles, which covers the whole DRAM
+SCRUB_PERIOD_TARGETS = 128
+
+
+@cocotb.test()
+async def test_target_utilization_scrub(dut):
+    """The utilization target with the patrol scrub on at its reset period."""
+    env, utilization = await utilization_run(dut, "utilization_scrub", program_map=True,
+                                             scrub_period=SCRUB_PERIOD_TARGETS)
+    if env.default_build:
+        assert utilization >= TARGET_UTILIZATION, \
+            f"data buses busy {utilization:.1%} of the cycles with the scrub on, target {TARGET_UTILIZATION:.0%}"
+
+
+@cocotb.test()
+async def test_target_fairness_scrub(dut):
+    """The fairness target with the patrol scrub on at its reset period."""
+    await fairness_run(dut, "fairness_scrub", scrub_period=SCRUB_PERIOD_TARGETS)
+
