@@ -1,5 +1,7 @@
 """Top-level tests of the patrol scrubber, the error log and the interrupt."""
 
+import math
+
 import cocotb
 
 from mch_tb import rs
@@ -403,24 +405,22 @@ async def test_scrub_same_line_race(dut):
     await env.finish()
 
 
-async def check_scrub_rate(dut, period):
-    """2:1 read/write streams from every host, with the scrub off, at the
-    period and off again. The scrub rate follows the period and the hosts
-    keep their bandwidth."""
-    env, tap, log = await bring_up(dut, refresh=False)
-    hosts = hosts_of(env)
+def stream_hosts(env, hosts):
+    """2:1 read/write streams from every host, six requests deep. Returns
+    the feed hook, already installed, and the list of response cycles."""
     granule_lines = 1 << 22
     read_at = {host: env.rng.randrange(granule_lines // 2) for host in hosts}
     write_at = {host: env.rng.randrange(granule_lines // 2, granule_lines - 8192) for host in hosts}
     issued = {host: 0 for host in hosts}
     served = []
     env.scoreboard.listeners.append(lambda request: served.append(request.response_cycle))
+    queues = env.link.queues
+    fills = {host: bytes([host]) * LINE_BYTES for host in hosts}
 
     def make(host):
         issued[host] += 1
         if issued[host] % 3 == 0:
-            env.request(host, Op.WRITE, env.line_address(host, write_at[host]),
-                        data=bytes([host]) * LINE_BYTES)
+            env.request(host, Op.WRITE, env.line_address(host, write_at[host]), data=fills[host])
             write_at[host] += 1
         else:
             env.request(host, Op.READ, env.line_address(host, read_at[host]))
@@ -428,11 +428,28 @@ async def check_scrub_rate(dut, period):
 
     def feed(edge):
         for host in hosts:
-            while len(env.link.queues[host]) < 6:
+            while len(queues[host]) < 6:
                 make(host)
 
-    window = 2500
     env.drive_hooks.append(feed)
+    return feed, served
+
+
+async def stop_streams(env, feed, log):
+    env.drive_hooks.remove(feed)
+    for queue in env.link.queues:
+        queue.clear()
+    await log.stop_scrub()
+    await env.drain()
+
+
+async def check_scrub_rate(dut, period):
+    """2:1 read/write streams from every host, with the scrub off, at the
+    period and off again. The scrub rate follows the period and the hosts
+    keep their bandwidth."""
+    env, log = await bring_up_untapped(dut, refresh=False)
+    feed, served = stream_hosts(env, hosts_of(env))
+    window = 2500
     await env.wait_cycles(600)
     results = {}
     for name, scrub_period in (("off", None), ("on", period), ("off_again", None)):
@@ -448,11 +465,7 @@ async def check_scrub_rate(dut, period):
         span = env.cycle - start
         lines = sum(1 for cycle in served if start <= cycle < start + window)
         results[name] = (lines / window, [(b - a) & 0xFFFFFFFF for a, b in zip(before, after)], span)
-    env.drive_hooks.remove(feed)
-    for queue in env.link.queues:
-        queue.clear()
-    await log.stop_scrub()
-    await env.drain()
+    await stop_streams(env, feed, log)
 
     baseline = (results["off"][0] + results["off_again"][0]) / 2
     noise = abs(results["off"][0] - results["off_again"][0]) / baseline
@@ -476,6 +489,15 @@ async def check_scrub_rate(dut, period):
     await env.finish()
 
 
+async def bring_up_untapped(dut, **setup):
+    """As bring_up, without the DRAM tap, for cases that judge only counts
+    and responses."""
+    env = MchEnv(dut)
+    await env.start()
+    await env.setup(**setup)
+    return env, LogReader(env)
+
+
 # The two periods run as cases of their own, so that they can run side by side
 @cocotb.test()
 async def test_scrub_rate_period_64(dut):
@@ -487,6 +509,32 @@ async def test_scrub_rate_period_64(dut):
 async def test_scrub_rate_period_1024(dut):
     """Scrub rate and host bandwidth at the large scrub period."""
     await check_scrub_rate(dut, 1024)
+
+
+@cocotb.test()
+async def test_scrub_period_under_load(dut):
+    """The same streams with the scrub at period 64. A scrub that has waited
+    one full period goes ahead of host requests, so every subchannel must
+    finish at least 2,500 / 64 - 1 scrubs in 2,500 cycles."""
+    env, log = await bring_up_untapped(dut, refresh=False)
+    feed, _ = stream_hosts(env, hosts_of(env))
+    period = 64
+    window = 2500
+    await env.wait_cycles(600)
+    await log.start_scrub(period, 0, 0xFFFF)
+    await env.wait_cycles(100)
+    before = await log.scrub_counts()
+    await env.wait_cycles(window)
+    after = await log.scrub_counts()
+    await stop_streams(env, feed, log)
+    counts = [(b - a) & 0xFFFFFFFF for a, b in zip(before, after)]
+    least = math.ceil(window / period - 1)
+    figure(dut, "scrub_period_under_load", period=period, window=window, scrubs="/".join(map(str, counts)),
+           least=least)
+    short = {sub: count for sub, count in enumerate(counts) if count < least}
+    assert not short, f"scrubs per subchannel {counts} in {window} cycles at period {period}, expected " \
+        f"at least {least} each"
+    await env.finish()
 
 
 # Error log
