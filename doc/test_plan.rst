@@ -297,6 +297,12 @@ while work is outstanding.
        figure is printed for comparison and has no target.
    * - ``test_target_fairness``
      - The fairness target, see Targets.
+   * - ``test_target_utilization_scrub``, ``test_target_fairness_scrub``
+     - The two targets again with the patrol scrub on over every row at
+       ``SCRUB_PERIOD`` 128, its reset value, with which a subchannel's whole
+       DRAM is covered. Each must still meet its target and must count at
+       least one scrub per subchannel in its window. The scrub is turned off
+       before the end-of-test checks.
 
 Targets
 -------
@@ -537,7 +543,13 @@ checks, because the specification does not say whether a waiting scrub keeps
        ``SCHED_AGE_CAP``) less one, and none in the first window. The hosts'
        lines per cycle must be at least the mean of the two windows with the
        scrub off times (1 - 2 / period - 0.03). The two periods are two
-       cases, so that they can run side by side.
+       cases, so that they can run side by side. These cases and the next
+       build no DRAM tap, because they judge only counts and responses.
+   * - ``test_scrub_period_under_load``
+     - The same streams with the scrub at period 64 for one window of
+       2,500 cycles. A scrub that has waited a full period goes ahead of
+       host requests, so every subchannel must count at least
+       2,500 / 64 - 1 scrubs, rounded up to 39.
    * - ``test_chip_threshold``
      - Chip 5 of subchannel 0 is stuck and ``ERROR_THRESHOLD`` is 6. Host
        reads, one at a time, and the scrub of one row reach it. After each
@@ -640,6 +652,115 @@ unselected bits and with the channel field of a one-channel build, the
 classification of clean, corrected, erased, poisoned and two-chip bursts, the
 record fields, the reader's line check on a stub register file and the DIMM
 tap.
+
+Scrub status tests
+------------------
+
+``STATUS.SCRUB_BUSY[S]`` is set while the write entry reserved for the scrub
+is occupied, from the placement of a line until the entry is released. The
+tests in ``dv/tests/test_scrub_status.py`` read ``STATUS`` back to back, one
+read every two or three cycles, and keep the bit with the cycle of each
+access phase. Samples within 8 cycles of an edge of an expected interval are
+not judged, because a read returns what the register held a cycle or two
+earlier. The cycle of the release is not seen at the ports, so once the
+scrub's last command has retired we allow 64 cycles on an idle subchannel
+for the bit to clear. ``REPLAY_WINDOW`` is at
+its reset value of 16 and refresh is off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``test_scrub_busy_write_back``
+     - A corrected line at period 400. The bit is set from the scrub's RD
+       until its WR has retired (WR plus ``REPLAY_WINDOW``), then clear until
+       the next scrub, and the line holds its corrected burst.
+   * - ``test_scrub_busy_clean``
+     - A clean line. No WR, and the bit is set from the RD until the RD has
+       retired, then clear until the next scrub.
+   * - ``test_scrub_busy_cancelled``
+     - ``T_RCD`` is 200 nCK and, half a period before each scrub, a host
+       read opens another row of the walk's bank, so every scrub RD waits
+       about 60 cycles for a PRE and an ACT after its placement. Full host
+       writes to 23 walk lines, one per scrub at period 320, are swept from
+       88 cycles before to 88 after the scrub's due point in steps of eight.
+       Each line holds a single-bit error, so a scrub that goes on writes it
+       back. A line with only the host's WR, or with no RD but the bit seen
+       set, was cancelled (a scrub dropped at its placement never sets the
+       bit), and at least one must be. A scrub whose host write was accepted
+       more than 24 cycles before its RD must not write back. Whatever the
+       ending, the bit must be clear from 64 cycles after the scrub's own
+       last command has retired (after the host write has completed, for a
+       scrub without a RD) until 70 cycles before the next due point, when
+       the next scrub is placed. The host's WR may go much later, because
+       the write queue drains by its watermarks.
+   * - ``test_scrub_busy_failed_subchannel``
+     - ``REPLAY_RETRY_LIMIT`` 2 and a parity error on the scrub's RD and on
+       its replay, so the subchannel fails with the scrub in progress. The
+       bit must be seen set between the first alert and the failure and
+       must be clear from ``QUEUE_DEPTH`` + 16 cycles after the first
+       ``STATUS`` read that shows the failure, for four periods, while
+       subchannel 0 keeps scrubbing.
+   * - ``test_scrub_busy_replayed_write_back``
+     - A parity error on the write-back WR of a corrected line. The WR must
+       be driven again, the bit must stay set until the replayed WR has
+       retired and then clear, and the line must hold its corrected burst.
+   * - ``test_scrub_busy_disable_sequence``
+     - Host reads run while the scrub walks one row at period 64 with
+       corrected lines on it. Software clears ``SCRUB_CTRL.ENABLE`` and
+       polls until the bit clears, which must take under 2,000 cycles. For
+       four periods after that no RD or WR may reach the walk row and
+       ``SCRUB_COUNT`` must stand still. The period is then set to 96 and the
+       scrub enabled again, and its next five RDs must be 96 cycles apart on
+       average, within 16.
+
+Arbiter tests
+-------------
+
+The tests in ``dv/tests/test_arbiter.py`` run at the default build and at a
+build with four hosts, one channel and ``QUEUE_DEPTH`` 8 (entry
+``arbiter_d8``), where one free entry is easy to reach. A grant is seen at
+the ports through ``HOST_PENDING[h]``, which counts the host's requests that
+are accepted and not yet granted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``test_arb_last_free_entry``
+     - ``T_RCD`` is at its largest (1,000 nCK), so every RD waits about 250
+       cycles for its row and the read entries stay taken. The read queue of
+       subchannel 0 is filled to one free entry by hosts outside the
+       contending groups, and ``HOST_PENDING`` must then read zero for all.
+       Three hosts then send reads to subchannel 0 in consecutive cycles,
+       two rounds. After 40 cycles the sum of ``HOST_PENDING`` must be
+       exactly the contending reads less one, so nothing was granted past
+       the last entry. Every read must then be answered once with its own
+       data.
+   * - ``test_arb_last_two_entries_both_subchannels``
+     - The same with both read queues of channel 0 at two free entries and
+       contending reads alternating between the subchannels. Exactly two
+       per queue may be granted.
+   * - ``test_arb_age_bound``
+     - ``ARB_AGE_LIMIT`` 64. Every host but the last streams 2:1 reads and
+       writes to subchannel 0 under the utilization map with
+       ``HOST_QUANTUM`` 255, and their read caps add up to ``QUEUE_DEPTH`` -
+       3, so the read queue always keeps the three free entries under which
+       the age bound holds. The last host, with quantum 1, sends eight reads
+       to subchannel 0 one at a time. Each must be granted within ``ARB_AGE_LIMIT`` + 4 + 2 x
+       ``NUM_HOSTS`` cycles of its accept (100 at the default build, 76 with
+       four hosts). The last ``HOST_PENDING`` read that still shows the
+       request waiting is judged, less two cycles for the read's own lag,
+       so polling never makes a late grant look early.
+   * - ``test_arb_age_behind_heavy_traffic``
+     - The same traffic with ``ARB_AGE_LIMIT`` 128 and the reset caps, so
+       the queues fill and the round robin holds the last host back. Queue
+       room is not seen at the ports, so the bound is not judged. At least
+       one read must wait the age limit, and none may wait 20 limits.
 
 Row-hammer tests
 ----------------
