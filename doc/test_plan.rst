@@ -746,18 +746,18 @@ are accepted and not yet granted.
        contending reads alternating between the subchannels. Exactly two
        per queue may be granted.
    * - ``test_arb_age_bound``
-     - ``ARB_AGE_LIMIT`` 64. Every host but the last streams 2:1 reads and
+     - ``ARB_AGE_LIMIT`` 8. Every host but the last streams 2:1 reads and
        writes to subchannel 0 under the utilization map with
        ``HOST_QUANTUM`` 255, and their read caps add up to ``QUEUE_DEPTH`` -
        3, so the read queue always keeps the three free entries under which
        the age bound holds. The last host, with quantum 1, sends eight reads
        to subchannel 0 one at a time. Each must be granted within ``ARB_AGE_LIMIT`` + 4 + 2 x
-       ``NUM_HOSTS`` cycles of its accept (100 at the default build, 76 with
+       ``NUM_HOSTS`` cycles of its accept (44 at the default build, 20 with
        four hosts). The last ``HOST_PENDING`` read that still shows the
        request waiting is judged, less two cycles for the read's own lag,
        so polling never makes a late grant look early.
    * - ``test_arb_age_behind_heavy_traffic``
-     - The same traffic with ``ARB_AGE_LIMIT`` 128 and the reset caps, so
+     - The same traffic with ``ARB_AGE_LIMIT`` 16 and the reset caps, so
        the queues fill and the round robin holds the last host back. Queue
        room is not seen at the ports, so the bound is not judged. At least
        one read must wait the age limit, and none may wait 20 limits.

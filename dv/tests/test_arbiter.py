@@ -229,7 +229,7 @@ async def test_arb_age_bound(dut):
     must be granted within that bound."""
     env = await bring_up(dut, refresh=False)
     assert env.num_hosts >= 2, "the age limit needs a second host to hold the first back"
-    limit = 64
+    limit = 8
     others = env.num_hosts - 1
     room = env.queue_depth - 3
     caps = [min(room // others + (index < room % others), read_cap(env)) for index in range(others)]
@@ -251,7 +251,7 @@ async def test_arb_age_behind_heavy_traffic(dut):
     20 age limits."""
     env = await bring_up(dut, refresh=False)
     assert env.num_hosts >= 2, "the age limit needs a second host to hold the first back"
-    limit = 128
+    limit = 16
     victim, waited = await age_run(env, limit)
     figure(dut, "arb_age_heavy", limit=limit, waited=waited)
     assert max(waited) >= limit, \
