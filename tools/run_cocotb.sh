@@ -2,8 +2,10 @@
 # Runs one cocotb test module on the team simulator.
 # usage: run_cocotb.sh BUILD_DIR TOPLEVEL TEST_MODULE SEED [simulator source arguments...]
 #        run_cocotb.sh --env    (prints the cocotb settings as NAME=VALUE lines)
-# PYTHONPATH must already hold the test module's folder. Exits 1 when a test
-# failed or none ran, and 2 when the simulator itself failed.
+# PYTHONPATH must already hold the test module's folder. RANDOM_START_SEED,
+# when set, starts every flop of TOPLEVEL from a random value drawn with that
+# seed. Exits 1 when a test failed or none ran, and 2 when the simulator
+# itself failed.
 set -euo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 
@@ -37,11 +39,23 @@ export COCOTB_RESULTS_FILE=$build/results.xml
 export COCOTB_REWRITE_ASSERTION_FILES=${COCOTB_REWRITE_ASSERTION_FILES:-test_*.py}
 export TMPDIR=${TMPDIR:-/tmp}
 cd "$build"
+
+# Random start state
+# The two-state part starts from values drawn with the seed, so logic that
+# relies on an initial value goes wrong. It also runs about twice as fast as
+# the four-state simulation.
+start_state=()
+rm -f "$build/random_start_seed"
+if [ -n "${RANDOM_START_SEED:-}" ]; then
+  start_state=(--two-state="random:$RANDOM_START_SEED" --two-state-module "$top")
+  echo "$RANDOM_START_SEED" > "$build/random_start_seed"
+fi
+
 sim_status=0
 # One thread each: the tests run side by side, and the simulator was slower
 # when it spread one run over the cores.
 poppy sim "$@" --top "$top" --timescale 1ns/1ps --seed "$seed" --threads 1 \
-  -vpi "$COCOTB_VPI_LIBRARY" > "$build/sim.log" 2>&1 || sim_status=$?
+  "${start_state[@]}" -vpi "$COCOTB_VPI_LIBRARY" > "$build/sim.log" 2>&1 || sim_status=$?
 results_status=0
 python3 "$here/../scripts/cocotb_results.py" "$build/results.xml" || results_status=$?
 
