@@ -7,6 +7,7 @@ import subprocess
 import sys
 import threading
 import time
+import zlib
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
@@ -26,6 +27,17 @@ PACK_CPU = 240
 START_UP_CPU = 25
 # Exit status of run_cocotb.sh when the simulator itself failed
 SIM_FAILED = 2
+# Top-level cases start from random flop values before reset. The values are
+# drawn once per simulator run, so each such case runs alone.
+RANDOM_START_TOPS = {"mch_top"}
+
+
+def random_start(entry):
+    return entry["kind"] == "cocotb" and entry["top"] in RANDOM_START_TOPS
+
+
+def random_start_seed(entry, case):
+    return zlib.crc32(f"{entry['name']}.{case}".encode()) % 1000000 + 1
 
 
 def cocotb_cases(module_file):
@@ -50,7 +62,7 @@ def start_up_cost(costs, entry):
     return costs.get(f"{entry['name']} (start-up)", START_UP_CPU)
 
 
-def pack(entry, cases, costs):
+def pack(entry, cases, costs, random):
     """Group the cases of a split entry into simulator runs of about PACK_CPU.
 
     A case with no recorded cost, one over PACK_CPU and one that the entry
@@ -61,7 +73,7 @@ def pack(entry, cases, costs):
     single, packed = [], []
     for case in cases:
         cost = case_cost(costs, entry, case)
-        if case in alone or cost is None or cost > PACK_CPU:
+        if random or case in alone or cost is None or cost > PACK_CPU:
             single.append(case)
         else:
             packed.append((cost, case))
@@ -89,20 +101,28 @@ def cocotb_job(entry, cases, name=None):
                 timeout=entry.get("timeout", 1200) * len(cases))
 
 
-def expand(entry, cases, costs):
+def expand(entry, cases, costs, random):
     """Simulator runs of an entry: packs of cases for split cocotb entries, one
-    run per case with --case, else one run of the whole entry."""
+    run per case with --case or a random start, else one run of the whole
+    entry."""
     if entry["kind"] != "cocotb":
         return [] if cases else [dict(entry, job=entry["name"])]
     found = [case for path in module_files(entry) for case in cocotb_cases(path)]
+    random = random and random_start(entry)
     if cases:
-        wanted = [case for case in found if case in cases]
-        if entry.get("split"):
-            return [cocotb_job(entry, [case]) for case in wanted]
-        return [cocotb_job(entry, wanted, entry["name"])] if wanted else []
-    if entry.get("split"):
-        return [cocotb_job(entry, run) for run in pack(entry, found, costs)]
-    return [dict(entry, cases=found, job=entry["name"])]
+        found = [case for case in found if case in cases]
+        if not found:
+            return []
+        if not entry.get("split") and not random:
+            return [cocotb_job(entry, found, entry["name"])]
+    if entry.get("split") or random:
+        jobs = [cocotb_job(entry, run) for run in pack(entry, found, costs, random or cases)]
+    else:
+        jobs = [dict(entry, cases=found, job=entry["name"])]
+    for job in jobs:
+        if random:
+            job["random_start_seed"] = random_start_seed(entry, job["cases"][0])
+    return jobs
 
 
 def job_cost(job, costs):
@@ -196,6 +216,9 @@ def command_for(job, build, env):
         params.append(f"-G{name}={value}")
         env[f"MCH_{name}"] = str(value)
     sources = [s if s.startswith("-") else str(ROOT / s) for s in job["sources"]]
+    env.pop("RANDOM_START_SEED", None)
+    if "random_start_seed" in job:
+        env["RANDOM_START_SEED"] = str(job["random_start_seed"])
     cmd = [str(RUN_COCOTB), str(build / "sim"), job["top"],
            job["module"], str(job.get("seed", 1))] + sources + params
     return cmd, build / "sim" / "results.xml"
@@ -364,6 +387,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--fail-fast", action="store_true",
                         help="start no further job once one has failed")
+    parser.add_argument("--no-random-start", action="store_true",
+                        help="start the top-level cases from the simulator's own initial values")
     parser.add_argument("--record-costs", action="store_true",
                         help=f"store the CPU time of every case in {COSTS.relative_to(ROOT)}")
     args = parser.parse_args()
@@ -373,7 +398,8 @@ def main():
     if args.only:
         entries = [e for e in entries if e["name"] in args.only]
     costs = read_costs()
-    jobs = [job for entry in entries for job in expand(entry, args.case, costs)]
+    jobs = [job for entry in entries
+            for job in expand(entry, args.case, costs, not args.no_random_start)]
     if not jobs:
         print("no test matches", args.only, args.case)
         return 1
@@ -387,9 +413,10 @@ def main():
     results = {}
     for job, outcome, log, wall, cpu, times in finished:
         results.update(outcome)
-    print(f"{'job':60s} {'wall s':>7s} {'CPU s':>7s}")
+    print(f"{'job':60s} {'wall s':>7s} {'CPU s':>7s} {'start seed':>10s}")
     for job, outcome, log, wall, cpu, times in sorted(finished, key=lambda item: -item[4]):
-        print(f"{job['job']:60s} {wall:7.0f} {cpu:7.0f}")
+        seed = job.get("random_start_seed", "")
+        print(f"{job['job']:60s} {wall:7.0f} {cpu:7.0f} {seed:>10}")
     total_cpu = sum(item[4] for item in finished)
     print(f"{len(finished)} jobs, {elapsed:.0f} s wall, {total_cpu:.0f} CPU s")
     if args.record_costs:
