@@ -2,14 +2,16 @@
 # Run every SymbiYosys job in formal/ and pass only if every task passes.
 set -uo pipefail
 
-if [ $# -ne 1 ]; then
-  echo "usage: $0 BUILD_DIR" >&2
+if [ $# -lt 1 ]; then
+  echo "usage: $0 BUILD_DIR [JOB...]" >&2
   exit 2
 fi
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 mkdir -p "$1"
 build=$(cd "$1" && pwd)
+shift
+selected=("$@")
 
 # Yosys's abc can hang under a long TMPDIR
 export TMPDIR=/tmp
@@ -40,12 +42,12 @@ describe_depth() {
   case "$mode" in
     prove)
       case "$engine" in
-        abc\ pdr*) echo "unbounded proof" ;;
-        smtbmc*) echo "unbounded proof, k-induction depth $depth" ;;
+        abc\ pdr*) echo "full proof (PDR)" ;;
+        smtbmc*) echo "full proof, k-induction depth $depth" ;;
         *) echo "proof, depth $depth" ;;
       esac
       ;;
-    bmc) echo "bounded, depth $depth" ;;
+    bmc) echo "bounded to depth $depth, not a full proof" ;;
     cover)
       steps=$(grep -io 'reached cover statement in step [0-9]*' "$log" | awk '{print $NF}' | sort -n | tail -1)
       if [ "$result" = PASS ]; then
@@ -58,11 +60,31 @@ describe_depth() {
   esac
 }
 
+# Size of the model that the solver saw: cells, flop bits and assertions
+model_size() {
+  local netlist=$1/model/design_prep.il
+  [ -f "$netlist" ] || { echo "-"; return; }
+  awk '$1 == "cell" { cells++; type = $2; if (type == "$assert") asserts++ }
+       $1 == "parameter" && $2 == "\\WIDTH" && (type == "$ff" || type == "$anyinit") { bits += $3 }
+       $1 == "end" { type = "" }
+       END { printf "%d cells, %d flop bits, %d asserts\n", cells, bits, asserts }' "$netlist"
+}
+
 status=0
-printf '%-28s %-8s %-18s %-8s %s\n' "proof" "result" "engine" "time" "depth"
+printf '%-28s %-8s %-18s %-8s %-36s %s\n' "proof" "result" "engine" "time" "size" "depth"
 
 cd "$root/formal" || exit 1
-for job in *.sby; do
+jobs_to_run=()
+if [ ${#selected[@]} -eq 0 ]; then
+  jobs_to_run=(*.sby)
+else
+  for name in "${selected[@]}"; do
+    [ -f "${name%.sby}.sby" ] || { echo "no job formal/${name%.sby}.sby"; exit 2; }
+    jobs_to_run+=("${name%.sby}.sby")
+  done
+fi
+
+for job in "${jobs_to_run[@]}"; do
   name=${job%.sby}
   tasks=$(sby --dumptasks "$job")
   if [ -z "$tasks" ]; then
@@ -82,6 +104,7 @@ for job in *.sby; do
     engine="-"
     seconds="-"
     depth="-"
+    size=$(model_size "$workdir")
     if [ -f "$workdir/status" ]; then
       result=$(awk '{print $1; exit}' "$workdir/status")
     fi
@@ -92,7 +115,8 @@ for job in *.sby; do
     if [ -f "$workdir/logfile.txt" ]; then
       seconds=$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1 s/p' "$workdir/logfile.txt" | tail -1)
     fi
-    printf '%-28s %-8s %-18s %-8s %s\n' "$proof" "$result" "$engine" "${seconds:--}" "$depth"
+    printf '%-28s %-8s %-18s %-8s %-36s %s\n' "$proof" "$result" "$engine" "${seconds:--}" \
+      "$size" "$depth"
     if [ "$result" != "PASS" ]; then
       status=1
       grep -h 'failed assertion\|failed cover\|unreached cover' "$workdir/logfile.txt" 2>/dev/null | sed 's/.*\] /    /'
