@@ -24,6 +24,15 @@ class ApbMaster:
 
     def __init__(self, dut):
         self.dut = dut
+        self.psel = dut.apb_psel_i
+        self.penable = dut.apb_penable_i
+        self.pwrite = dut.apb_pwrite_i
+        self.paddr = dut.apb_paddr_i
+        self.pwdata = dut.apb_pwdata_i
+        self.pready = dut.apb_pready_o
+        self.prdata = dut.apb_prdata_o
+        self.pslverr = dut.apb_pslverr_o
+        self.driven = {}
         self.queue = deque()
         self.current = None
         self.phase = "idle"
@@ -32,11 +41,18 @@ class ApbMaster:
         self._drive_idle()
 
     def _drive_idle(self):
-        self.dut.apb_psel_i.value = 0
-        self.dut.apb_penable_i.value = 0
-        self.dut.apb_pwrite_i.value = 0
-        self.dut.apb_paddr_i.value = 0
-        self.dut.apb_pwdata_i.value = 0
+        self.driven.clear()
+        for handle in (self.psel, self.penable, self.pwrite, self.paddr, self.pwdata):
+            self._set(handle, 0)
+
+    def forget_driven(self):
+        self.driven.clear()
+
+    def _set(self, handle, value):
+        """Write an input only when it changes, as HostLink does."""
+        if self.driven.get(handle) != value:
+            self.driven[handle] = value
+            handle.value = value
 
     def reset(self):
         self.queue.clear()
@@ -68,11 +84,11 @@ class ApbMaster:
         """Called before the edge that closes the cycle; cycle is that edge."""
         if self.phase != "access" or in_reset:
             return None
-        if not int(self.dut.apb_pready_o.value):
+        if not int(self.pready.value):
             return None
         access = self.current
-        access.rdata = self.dut.apb_prdata_o.value.to_unsigned()
-        access.slverr = bool(int(self.dut.apb_pslverr_o.value))
+        access.rdata = self.prdata.value.to_unsigned()
+        access.slverr = bool(int(self.pslverr.value))
         access.done_cycle = cycle
         self.done_count += 1
         for listener in self.listeners:
@@ -85,19 +101,19 @@ class ApbMaster:
     def drive(self, cycle):
         """Called just after edge cycle, sets the inputs of the next cycle."""
         if self.phase == "setup":
-            self.dut.apb_penable_i.value = 1
+            self._set(self.penable, 1)
             self.phase = "access"
             return
         if self.phase == "idle":
             if not self.queue:
-                self.dut.apb_psel_i.value = 0
-                self.dut.apb_penable_i.value = 0
+                self._set(self.psel, 0)
+                self._set(self.penable, 0)
                 return
             access = self.current = self.queue.popleft()
             access.setup_cycle = cycle + 1
-            self.dut.apb_psel_i.value = 1
-            self.dut.apb_penable_i.value = 0
-            self.dut.apb_pwrite_i.value = int(access.write)
-            self.dut.apb_paddr_i.value = access.offset & 0xFFFF
-            self.dut.apb_pwdata_i.value = access.wdata
+            self._set(self.psel, 1)
+            self._set(self.penable, 0)
+            self._set(self.pwrite, int(access.write))
+            self._set(self.paddr, access.offset & 0xFFFF)
+            self._set(self.pwdata, access.wdata)
             self.phase = "setup"

@@ -48,6 +48,21 @@ class HostLink:
 
     def __init__(self, dut, num_hosts, num_ports, scoreboard, rng):
         self.dut = dut
+        # Handles are looked up once, because a lookup through the top costs
+        # about as much as reading the signal
+        self.req_valid = dut.host_mc_req_valid_i
+        self.req = dut.host_mc_req_i
+        self.req_data = dut.host_mc_req_data_i
+        self.req_byte_en = dut.host_mc_req_byte_en_i
+        self.rsp_data_ready = dut.host_mc_rsp_data_ready_i
+        self.rsp_nodata_ready = dut.host_mc_rsp_nodata_ready_i
+        self.credit = dut.mc_host_credit_o
+        self.rsp_data_valid = dut.mc_host_rsp_data_valid_o
+        self.rsp_data = dut.mc_host_rsp_data_o
+        self.rsp_data_line = dut.mc_host_rsp_data_line_o
+        self.rsp_nodata_valid = dut.mc_host_rsp_nodata_valid_o
+        self.rsp_nodata = dut.mc_host_rsp_nodata_o
+        self.driven = {}
         self.num_hosts = num_hosts
         self.num_ports = num_ports
         self.scoreboard = scoreboard
@@ -105,12 +120,22 @@ class HostLink:
         self._drive_idle()
 
     def _drive_idle(self):
-        self.dut.host_mc_req_valid_i.value = 0
-        self.dut.host_mc_req_i.value = 0
-        self.dut.host_mc_req_data_i.value = 0
-        self.dut.host_mc_req_byte_en_i.value = 0
-        self.dut.host_mc_rsp_data_ready_i.value = 0
-        self.dut.host_mc_rsp_nodata_ready_i.value = 0
+        self.driven.clear()
+        for handle in (self.req_valid, self.req, self.req_data, self.req_byte_en,
+                       self.rsp_data_ready, self.rsp_nodata_ready):
+            self._set(handle, 0)
+
+    def forget_driven(self):
+        self.driven.clear()
+
+    def _set(self, handle, value):
+        """Write an input only when it changes. Outside reset the link is the
+        only driver of these inputs, so the last value written is still in
+        place. A test may drive them in reset, so the environment calls
+        forget_driven when reset ends."""
+        if self.driven.get(handle) != value:
+            self.driven[handle] = value
+            handle.value = value
 
     def _answered(self, request):
         self.open_tags[request.host].discard(request.tag)
@@ -141,11 +166,11 @@ class HostLink:
                                    request.poison)
             lines[port] = line_to_int(request.data)
             masks[port] = request.byte_en
-        self.dut.host_mc_req_valid_i.value = valid
+        self._set(self.req_valid, valid)
         if valid:
-            self.dut.host_mc_req_i.value = join_elements(words, REQ_W)
-            self.dut.host_mc_req_data_i.value = join_elements(lines, LINE_W)
-            self.dut.host_mc_req_byte_en_i.value = join_elements(masks, MASK_W)
+            self._set(self.req, join_elements(words, REQ_W))
+            self._set(self.req_data, join_elements(lines, LINE_W))
+            self._set(self.req_byte_en, join_elements(masks, MASK_W))
 
         ready = {"data": 0, "nodata": 0}
         for (kind, port), probability in self.ready_probability.items():
@@ -157,8 +182,8 @@ class HostLink:
                 bit = int(self.rng.random() < probability)
             self.ready_now[(kind, port)] = bit
             ready[kind] |= bit << port
-        self.dut.host_mc_rsp_data_ready_i.value = ready["data"]
-        self.dut.host_mc_rsp_nodata_ready_i.value = ready["nodata"]
+        self._set(self.rsp_data_ready, ready["data"])
+        self._set(self.rsp_nodata_ready, ready["nodata"])
 
     def _choose(self, port, cycle):
         """Round robin over the hosts that hold a credit and have a request
@@ -187,12 +212,11 @@ class HostLink:
 
     def sample(self, cycle, in_reset):
         """Everything that the edge closing this cycle will see."""
-        dut = self.dut
         if in_reset:
             self._check_quiet(cycle)
             return
 
-        credit_vector = read_int(dut.mc_host_credit_o)
+        credit_vector = read_int(self.credit)
         if credit_vector is None:
             self.scoreboard.error(f"cycle {cycle}: mc_host_credit_o holds X or Z")
             credit_vector = 0
@@ -223,8 +247,8 @@ class HostLink:
                 self.scoreboard.accept(request, port, cycle)
                 self.presented[port] = None
 
-        self._take("data", dut.mc_host_rsp_data_valid_o, dut.mc_host_rsp_data_o, cycle)
-        self._take("nodata", dut.mc_host_rsp_nodata_valid_o, dut.mc_host_rsp_nodata_o, cycle)
+        self._take("data", self.rsp_data_valid, self.rsp_data, cycle)
+        self._take("nodata", self.rsp_nodata_valid, self.rsp_nodata, cycle)
 
     def _take(self, kind, valid_handle, payload_handle, cycle):
         valids = read_int(valid_handle)
@@ -247,7 +271,7 @@ class HostLink:
                 return
             line = None
             if kind == "data":
-                line_word = read_element(self.dut.mc_host_rsp_data_line_o, port, LINE_W)
+                line_word = read_element(self.rsp_data_line, port, LINE_W)
                 line = None if line_word is None else int_to_line(line_word)
             if previous is not None and (previous[0] != word or previous[1] != line):
                 self.scoreboard.error(f"cycle {cycle}: {kind} response on port {port} changed "
@@ -266,9 +290,10 @@ class HostLink:
             self.scoreboard.response(port, kind, fields, line, cycle)
 
     def _check_quiet(self, cycle):
-        dut = self.dut
-        for name in ("mc_host_credit_o", "mc_host_rsp_data_valid_o", "mc_host_rsp_nodata_valid_o"):
-            value = read_int(getattr(dut, name))
+        for name, handle in (("mc_host_credit_o", self.credit),
+                             ("mc_host_rsp_data_valid_o", self.rsp_data_valid),
+                             ("mc_host_rsp_nodata_valid_o", self.rsp_nodata_valid)):
+            value = read_int(handle)
             if value is None and cycle > 2:
                 self.scoreboard.error(f"cycle {cycle}: {name} holds X or Z in reset")
             elif value:
