@@ -6,6 +6,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import Event, FallingEdge, RisingEdge
 
 from . import rs
@@ -110,6 +111,11 @@ class MchEnv:
         self.last_progress_cycle = 0
         self.task = None
 
+        # Reset goes low through a falling edge, so that the flops with an
+        # asynchronous reset clear at time zero. A reset held low from the
+        # start has no edge, and those flops would keep their random start
+        # values until the first rising clock edge.
+        dut.rst_n.value = Immediate(1)
         dut.rst_n.value = 0
 
     # Start and reset
@@ -152,6 +158,8 @@ class MchEnv:
         self.model.faults = [[] for _ in range(self.num_subch)]
 
     def _release_reset(self):
+        self.apb.forget_driven()
+        self.link.forget_driven()
         self.dut.rst_n.value = 1
         self.in_reset = False
         self.reset_release_cycle = self.cycle
@@ -192,8 +200,8 @@ class MchEnv:
 
     def _watchdog(self, edge):
         progress = (self.link.progress, self.apb.done_count)
-        busy = self.scoreboard.outstanding or self.link.pending()
-        if progress != self.last_progress or not busy or self.in_reset:
+        if progress != self.last_progress or self.in_reset \
+                or not (self.scoreboard.outstanding or self.link.pending()):
             self.last_progress = progress
             self.last_progress_cycle = edge
             return
