@@ -56,14 +56,15 @@ UNIT_TESTS = {
     "mch_sched_lookup.sv": "scheduler_d32",
     "mch_sched_pick.sv": "scheduler_d32",
     "mch_sched_flight.sv": "scheduler_d32",
+    "mch_rh_tracker.sv": "rh_tracker_e16",
 }
 DEFAULT_TEST = "top_default"
 
 
-def candidate_lines():
+def candidate_lines(files=None):
     rows = []
     for path in sorted((ROOT / "rtl").glob("mch_*.sv")):
-        if path.name in SKIP_FILES:
+        if path.name in SKIP_FILES or (files is not None and path.name not in files):
             continue
         for number, text in enumerate(path.read_text().splitlines(), 1):
             code = text.split("//")[0]
@@ -92,28 +93,61 @@ def mutate(text):
 
 def draw(args):
     existing = read_table() if TABLE.exists() else []
-    if existing and not args.add:
-        print("table exists; use --add N to draw more rows")
+    if existing and not (args.add or args.files):
+        print("table exists; use --add N or --files to draw more rows")
         return 1
     taken = {(Path(r["file"]).name, int(r["line"])) for r in existing}
-    pool = [c for c in candidate_lines() if (c[0], c[1]) not in taken]
-    wanted = args.add or args.count
-    picked = []
-    for kind, count in (("control", wanted - wanted // 2), ("data", wanted // 2)):
-        keys = [f"{f}:{n}" for f, n, k, _ in pool if k == kind]
-        picked += shuf(keys, count, f"{args.seed}-{kind}-{len(existing)}")
-    by_key = {f"{f}:{n}": (f, n, k, t) for f, n, k, t in pool}
+    if args.files:
+        names = [Path(name).name for name in args.files]
+        missing = [name for name in names if not (ROOT / "rtl" / name).exists()]
+        if missing:
+            print(f"no such RTL file: {' '.join(missing)}")
+            return 1
+        picked = draw_per_file(names, taken, args.seed, len(existing))
+        if picked is None:
+            return 1
+    else:
+        pool = [c for c in candidate_lines() if (c[0], c[1]) not in taken]
+        wanted = args.add or args.count
+        picked = []
+        for kind, count in (("control", wanted - wanted // 2), ("data", wanted // 2)):
+            keys = [f"{f}:{n}" for f, n, k, _ in pool if k == kind]
+            picked += [by_key(pool)[key] for key in shuf(keys, count, f"{args.seed}-{kind}-{len(existing)}")]
     rows = list(existing)
-    for key in picked:
-        name, number, kind, text = by_key[key]
-        old, new, _ = mutate(text)
+    for name, number, kind, text in picked:
         next_id = max([int(r["id"][1:]) for r in rows], default=0) + 1
         rows.append({"id": f"M{next_id:02d}", "file": f"rtl/{name}", "line": number,
                      "kind": kind, "old": text.strip(), "new": mutate(text)[2].strip(),
                      "test": UNIT_TESTS.get(name, DEFAULT_TEST), "in_ci": "no"})
+        print(f"M{next_id:02d} rtl/{name}:{number} ({kind})")
     write_table(rows)
     print(f"{len(rows)} rows in {TABLE.relative_to(ROOT)}")
     return 0
+
+
+def by_key(pool):
+    return {f"{f}:{n}": (f, n, k, t) for f, n, k, t in pool}
+
+
+def draw_per_file(names, taken, seed, drawn_before):
+    """One line from each named file, control and data in turn over the
+    files in the order given, so that about half are control lines. A file
+    with no line of its turn's kind gives one of the other kind."""
+    picked = []
+    for position, name in enumerate(names):
+        pool = [c for c in candidate_lines({name}) if (c[0], c[1]) not in taken]
+        if not pool:
+            print(f"{name}: no line that an operator applies to")
+            return None
+        first = "control" if position % 2 == 0 else "data"
+        second = "data" if first == "control" else "control"
+        for kind in (first, second):
+            keys = [f"{f}:{n}" for f, n, k, _ in pool if k == kind]
+            if keys:
+                key = shuf(keys, 1, f"{seed}-{kind}-{drawn_before}-{name}")[0]
+                picked.append(by_key(pool)[key])
+                break
+    return picked
 
 
 def read_table():
@@ -148,9 +182,7 @@ def run_one(row, case=None):
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    build = subprocess.run(["slang", "--quiet", "-F", "rtl/mch.f", "--top", "mch_top"],
-                           cwd=work, capture_output=True, text=True)
-    if build.returncode != 0:
+    if build_errors(work) - build_errors(ROOT):
         return row, "does not build"
     if row["test"].partition(":")[0] == "eqy":
         return row, prove_equivalent(row, work)
@@ -165,6 +197,24 @@ def run_one(row, case=None):
     if "wall-clock time-out" in "".join(p.read_text() for p in work.glob("build/test/*/run.log")):
         return row, "survived (wall-clock time-out is no kill)"
     return row, "killed" if test.returncode != 0 else "survived"
+
+
+_build_errors = {}
+
+
+def build_errors(tree):
+    """The compiler's error lines for a tree. A mutant fails to build only when
+    it adds errors, so that a fault of the tree itself, which the simulator
+    may accept, does not hide every mutant."""
+    if tree not in _build_errors:
+        build = subprocess.run(["slang", "--quiet", "-F", "rtl/mch.f", "--top", "mch_top"],
+                               cwd=tree, capture_output=True, text=True)
+        errors = set()
+        if build.returncode != 0:
+            errors = {line for line in (build.stdout + build.stderr).splitlines()
+                      if ": error:" in line} or {"slang failed without an error line"}
+        _build_errors[tree] = errors
+    return _build_errors[tree]
 
 
 EQY_CONFIG = """[gold]
@@ -347,6 +397,8 @@ def main():
     d.add_argument("--count", type=int, default=30)
     d.add_argument("--add", type=int, default=0)
     d.add_argument("--seed", default="machala")
+    d.add_argument("--files", nargs="+", metavar="FILE",
+                   help="draw one row on each of these RTL files and append them")
     r = sub.add_parser("run")
     r.add_argument("--jobs", type=int, default=os.cpu_count())
     r.add_argument("--all", action="store_true")
