@@ -103,7 +103,8 @@ def draw(args):
         if missing:
             print(f"no such RTL file: {' '.join(missing)}")
             return 1
-        picked = draw_per_file(names, taken, args.seed, len(existing))
+        kinds = [row["kind"] for row in existing]
+        picked = draw_per_file(names, taken, args.seed, len(existing), kinds)
         if picked is None:
             return 1
     else:
@@ -129,23 +130,26 @@ def by_key(pool):
     return {f"{f}:{n}": (f, n, k, t) for f, n, k, t in pool}
 
 
-def draw_per_file(names, taken, seed, drawn_before):
-    """One line from each named file, control and data in turn over the
-    files in the order given, so that about half are control lines. A file
-    with no line of its turn's kind gives one of the other kind."""
+def draw_per_file(names, taken, seed, drawn_before, kinds):
+    """One line from each named file, in the order given. Each file's line is
+    of the kind that the table then holds fewer of (control on a tie), so the
+    table stays about half control. A file with no line of that kind gives
+    one of the other kind."""
     picked = []
-    for position, name in enumerate(names):
+    kinds = list(kinds)
+    for name in names:
         pool = [c for c in candidate_lines({name}) if (c[0], c[1]) not in taken]
         if not pool:
             print(f"{name}: no line that an operator applies to")
             return None
-        first = "control" if position % 2 == 0 else "data"
+        first = "control" if kinds.count("control") <= kinds.count("data") else "data"
         second = "data" if first == "control" else "control"
         for kind in (first, second):
             keys = [f"{f}:{n}" for f, n, k, _ in pool if k == kind]
             if keys:
                 key = shuf(keys, 1, f"{seed}-{kind}-{drawn_before}-{name}")[0]
                 picked.append(by_key(pool)[key])
+                kinds.append(kind)
                 break
     return picked
 
