@@ -71,7 +71,7 @@ model_size() {
 }
 
 status=0
-printf '%-28s %-8s %-18s %-8s %-36s %s\n' "proof" "result" "engine" "time" "size" "depth"
+printf '%-28s %-8s %-18s %-14s %-36s %s\n' "proof" "result" "engine" "wall (CPU)" "size" "depth"
 
 cd "$root/formal" || exit 1
 jobs_to_run=()
@@ -113,9 +113,11 @@ for job in "${jobs_to_run[@]}"; do
       depth=$(describe_depth "$workdir/config.sby" "$workdir/logfile.txt" "$result")
     fi
     if [ -f "$workdir/logfile.txt" ]; then
-      seconds=$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1 s/p' "$workdir/logfile.txt" | tail -1)
+      seconds=$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' "$workdir/logfile.txt" | tail -1)
+      cpu=$(sed -n 's/.*Elapsed process time.*(\([0-9]*\)).*/\1/p' "$workdir/logfile.txt" | tail -1)
+      [ -n "$seconds" ] && seconds="$seconds s (${cpu:-?})"
     fi
-    printf '%-28s %-8s %-18s %-8s %-36s %s\n' "$proof" "$result" "$engine" "${seconds:--}" \
+    printf '%-28s %-8s %-18s %-14s %-36s %s\n' "$proof" "$result" "$engine" "${seconds:--}" \
       "$size" "$depth"
     if [ "$result" != "PASS" ]; then
       status=1
