@@ -259,6 +259,9 @@ def run_job(job, cocotb_env):
                 time.sleep(0.2)
         process.returncode = status
     wall = time.monotonic() - start
+    seed = job.get("random_start_seed", "")
+    (build / "job.tsv").write_text(f"wall_s\tcpu_s\tstatus\trandom_start_seed\n"
+                                   f"{wall:.1f}\t{cpu:.1f}\t{status}\t{seed}\n")
     times = {}
     if job["kind"] == "command":
         outcome = {job["name"]: "pass" if status == 0 else "fail"}
