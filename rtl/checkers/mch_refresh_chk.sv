@@ -203,11 +203,12 @@ module mch_refresh_chk
       debt_limit
   ))));
 
+  // A failure drops a forced refresh that is still waiting
   force_held_until_done :
   assert property (@(posedge clk) disable iff (!rst_n)
     (ref_sched_req_o.force_now && !rfm_request && !sched_ref_done_i && active && $stable(
       debt_limit
-  )) |=> (ref_sched_req_o.force_now && !ref_sched_req_o.rfm));
+  )) |=> (phy_ref_failed_i || (ref_sched_req_o.force_now && !ref_sched_req_o.rfm)));
 
   all_bank_follows_mode :
   assert property (@(posedge clk) disable iff (!rst_n)
