@@ -586,9 +586,14 @@ module mch_scheduler_chk
       rh_sched_hot_full_i, 2
   ));
 
+  // The bank is taken from the ACT placed now, so it is indexed outside $past
+  function automatic logic bank_blocked(logic [NUM_BANKS-1:0] blocked, mch_dfi_cmd_t command);
+    return blocked[{command.bg, command.bank}];
+  endfunction
+
   a_no_act_to_blocked_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) placed_act |-> !$past(
-      ref_sched_act_block_i[{other.cmd.bg, other.cmd.bank}], 2
+  assert property (@(posedge clk) disable iff (!rst_n) placed_act |-> !bank_blocked(
+      $past(ref_sched_act_block_i, 2), other.cmd
   ));
 
   // While a refresh is forced, nothing may reopen or keep busy its banks
