@@ -43,3 +43,11 @@ synth:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# Line, branch and cover-point coverage in Verilator, outside CI
+COVERAGE_JOBS ?= 4
+
+.PHONY: coverage
+
+coverage:
+	scripts/coverage.py --jobs $(COVERAGE_JOBS)

@@ -1,0 +1,324 @@
+#!/usr/bin/env python3
+"""Line, branch and cover-point coverage of rtl/ over every cocotb case of the test list."""
+import argparse
+import os
+import re
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ET
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+import yaml
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import run_tests  # noqa: E402
+
+ROOT = run_tests.ROOT
+BUILD = ROOT / "build" / "coverage"
+EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.vlt"
+COVERS = ROOT / "rtl" / "checkers" / "covers.f"
+TARGET = 90.0
+
+# Files measured for lines and branches: rtl/ without the bound checkers, the
+# cover modules and the macros' simulation models
+MEASURED = re.compile(r"^rtl/(?!checkers/|macros/).*\.sv$")
+
+
+def cocotb_settings():
+    def config(*args):
+        return subprocess.run(["cocotb-config", *args], check=True, capture_output=True,
+                              text=True).stdout.strip()
+    return {
+        "PYGPI_PYTHON_BIN": config("--python-bin"),
+        "GPI_USERS": f"{config('--libpython')};{config('--pygpi-entry-point')}",
+        "LIB_DIR": config("--lib-dir"),
+        "MAIN": str(Path(config("--share")) / "lib" / "verilator" / "verilator.cpp"),
+    }
+
+
+def configurations(entries):
+    """One build per top level, source list and parameter set, named after its first entry."""
+    builds = {}
+    for entry in entries:
+        if entry["kind"] != "cocotb":
+            continue
+        params = entry.get("params", {})
+        key = (entry["top"], tuple(entry["sources"]), tuple(sorted(params.items())))
+        if key not in builds:
+            top_level = entry["top"] == "mch_top"
+            name = ("top_small" if params else "top_default") if top_level else entry["name"]
+            builds[key] = dict(name=name, top=entry["top"], sources=entry["sources"],
+                               params=params, covers=top_level, entries=[])
+        builds[key]["entries"].append(entry)
+    return list(builds.values())
+
+
+def build(config, settings, jobs):
+    folder = BUILD / config["name"]
+    folder.mkdir(parents=True, exist_ok=True)
+    sources = [s if s.startswith("-") else str(ROOT / s) for s in config["sources"]]
+    if config["covers"]:
+        sources += ["-F", str(COVERS)]
+    lib = settings["LIB_DIR"]
+    verilate = [
+        "verilator", "-cc", "--exe", "-Mdir", str(folder), "--top-module", config["top"],
+        "--prefix", "Vtop", "-o", "Vtop", "--timescale", "1ns/1ps", "--vpi", "--public-flat-rw",
+        "-LDFLAGS", f"-Wl,-rpath,{lib} -L{lib} -lcocotbvpi_verilator",
+        "--coverage-line", "--coverage-user", "--assert", "--stats", "-j", str(jobs),
+        "--output-split", "20000", "--output-split-cfuncs", "20000",
+        "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-SIDEEFFECT", f"-I{ROOT / 'rtl'}",
+        str(EXCLUSIONS), *sources, settings["MAIN"],
+    ] + [f"-G{name}={value}" for name, value in config["params"].items()]
+    # Low optimization, since compile time is most of a build and the runs are short
+    compile_cxx = ["make", "-j", str(jobs), "-C", str(folder), "-f", "Vtop.mk",
+                   "OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+    log = folder / "build.log"
+    start = time.monotonic()
+    with open(log, "w") as out:
+        for command in (verilate, compile_cxx):
+            if subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT).returncode:
+                raise SystemExit(f"FAIL: build of {config['name']}, see {log.relative_to(ROOT)}")
+    return time.monotonic() - start
+
+
+def runs_of(config, costs):
+    runs = []
+    for entry in config["entries"]:
+        cases = [c for path in run_tests.module_files(entry) for c in run_tests.cocotb_cases(path)]
+        packs = run_tests.pack(entry, cases, costs) if entry.get("split") else [cases]
+        for index, pack in enumerate(packs):
+            runs.append(dict(entry=entry, cases=pack, name=f"{entry['name']}.{index:02d}"))
+    return runs
+
+
+def run_cost(job, costs):
+    """CPU seconds that the test list records for the cases of a run, longest first."""
+    name = job["entry"]["name"]
+    known = [costs.get(f"{name}.{case}", costs.get(name)) for case in job["cases"]]
+    return run_tests.UNKNOWN_COST if None in known else sum(known)
+
+
+def run(config, job, settings):
+    entry = job["entry"]
+    folder = BUILD / config["name"] / "runs" / job["name"]
+    folder.mkdir(parents=True, exist_ok=True)
+    for stale in ("results.xml", "coverage.dat"):
+        (folder / stale).unlink(missing_ok=True)
+    env = dict(os.environ)
+    env.update({name: settings[name] for name in ("PYGPI_PYTHON_BIN", "GPI_USERS")})
+    env.update({
+        "COCOTB_TEST_MODULES": entry["module"], "COCOTB_TOPLEVEL": entry["top"],
+        "COCOTB_RANDOM_SEED": str(entry.get("seed", 1)),
+        "COCOTB_RESULTS_FILE": str(folder / "results.xml"),
+        "COCOTB_TEST_FILTER": f"(^|\\.)({'|'.join(job['cases'])})$",
+        "PYTHONPATH": os.pathsep.join(str(ROOT / p) for p in entry.get("pythonpath", [])),
+        "TMPDIR": env.get("TMPDIR", "/tmp"),
+    })
+    env.update({f"MCH_{name}": str(value) for name, value in entry.get("params", {}).items()})
+    env.update({name: str(value) for name, value in entry.get("env", {}).items()})
+    binary = BUILD / config["name"] / "Vtop"
+    start = time.monotonic()
+    with open(folder / "sim.log", "w") as out:
+        try:
+            status = subprocess.run([str(binary), f"+verilator+coverage+file+{folder}/coverage.dat"],
+                                    cwd=folder, env=env, stdout=out, stderr=subprocess.STDOUT,
+                                    timeout=entry.get("timeout", 1200) * len(job["cases"])).returncode
+        except subprocess.TimeoutExpired:
+            status = "time-out"
+    outcome = {}
+    try:
+        reported = {c.get("name"): c for c in ET.parse(folder / "results.xml").getroot().iter("testcase")}
+    except (OSError, ET.ParseError):
+        reported = {}
+    for case in job["cases"]:
+        node = reported.get(case)
+        good = node is not None and all(node.find(tag) is None for tag in ("failure", "error", "skipped"))
+        outcome[f"{entry['name']}.{case}"] = "pass" if good and status == 0 else "fail"
+    return dict(job, folder=folder, status=status, outcome=outcome, wall=time.monotonic() - start)
+
+
+def merge(data_files):
+    merged = BUILD / "merged.dat"
+    info = BUILD / "merged.info"
+    subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, data_files)], check=True)
+    subprocess.run(["verilator_coverage", "--write-info", str(info), str(merged)], check=True)
+    return merged, info
+
+
+def line_branch(info):
+    """Per measured file: {line: count} and {(line, block, branch): count} from the lcov file."""
+    files, current = {}, None
+    for text in info.read_text().splitlines():
+        if text.startswith("SF:"):
+            path = os.path.relpath(text[3:], ROOT)
+            current = files.setdefault(path, ({}, {})) if MEASURED.match(path) else None
+        elif current is None:
+            continue
+        elif text.startswith("DA:"):
+            line, count = text[3:].split(",")[:2]
+            current[0][int(line)] = max(current[0].get(int(line), 0), int(count))
+        elif text.startswith("BRDA:"):
+            line, block, branch, count = text[5:].split(",")
+            key = (int(line), block, branch)
+            current[1][key] = max(current[1].get(key, 0), 0 if count == "-" else int(count))
+    return files
+
+
+def cover_points(merged):
+    """Hit count of every cover property, keyed by file and line, from the merged data."""
+    points = {}
+    for text in merged.read_text(errors="replace").splitlines():
+        if not text.startswith("C '"):
+            continue
+        body, count = text[3:].rsplit("' ", 1)
+        fields = dict(item.split("\x02", 1) for item in body.split("\x01") if "\x02" in item)
+        if fields.get("page", "").startswith("v_user"):
+            key = (os.path.basename(fields.get("f", "")), int(fields.get("l", 0)))
+            points[key] = points.get(key, 0) + int(count)
+    return points
+
+
+def declared_cover_points():
+    """Every cover property of the cover modules: (file, line of 'cover') -> label."""
+    declared = {}
+    for name in COVERS.read_text().split():
+        if name.startswith("//") or not name.endswith(".sv"):
+            continue
+        label, block = None, ""
+        for number, text in enumerate((COVERS.parent / name).read_text().splitlines(), 1):
+            opened = re.search(r"begin\s*:\s*(\w+)", text)
+            if opened and re.search(r"^\s*if\b", text):
+                block = opened.group(1) + "."
+            if re.match(r"^\s*end\b", text):
+                block = ""
+            found = re.match(r"^\s*(c_\w+)\s*:", text)
+            if found:
+                label = found.group(1)
+            if re.search(r"\bcover property\b", text):
+                declared[(name, number)] = f"{name[:-3]}.{block}{label}"
+    return declared
+
+
+def holes(files, count=12):
+    """Files with the most uncovered lines, each with its uncovered line ranges."""
+    ranked = []
+    for path, (lines, _) in files.items():
+        missed = sorted(line for line, hits in lines.items() if hits == 0)
+        if missed:
+            spans, start = [], missed[0]
+            for previous, line in zip(missed, missed[1:] + [None]):
+                if line != previous + 1:
+                    spans.append(f"{start}" if start == previous else f"{start}-{previous}")
+                    start = line
+            ranked.append((len(missed), path, spans))
+    return sorted(ranked, reverse=True)[:count]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--only", action="append", default=[], help="builds to run")
+    parser.add_argument("--report-only", action="store_true", help="merge the data already there")
+    args = parser.parse_args()
+
+    started = time.monotonic()
+    entries = yaml.safe_load((ROOT / "dv" / "tests.yaml").read_text())
+    known = yaml.safe_load((ROOT / "dv" / "known_failures.yaml").read_text()) or {}
+    configs = [c for c in configurations(entries) if not args.only or c["name"] in args.only]
+    settings = cocotb_settings()
+    costs = run_tests.read_costs()
+    BUILD.mkdir(parents=True, exist_ok=True)
+    lines_out = []
+
+    def say(text=""):
+        print(text, flush=True)
+        lines_out.append(text)
+
+    finished = []
+    if not args.report_only:
+        # Every build first, each on all the jobs, so that no more than --jobs
+        # processes run at any time
+        for config in configs:
+            seconds = build(config, settings, args.jobs)
+            say(f"built {config['name']} in {seconds:.0f} s")
+        jobs = [(config, job) for config in configs for job in runs_of(config, costs)]
+        jobs.sort(key=lambda item: -run_cost(item[1], costs))
+        with ThreadPoolExecutor(args.jobs) as pool:
+            finished = list(pool.map(lambda item: run(item[0], item[1], settings), jobs))
+    else:
+        for config in configs:
+            for job in runs_of(config, costs):
+                folder = BUILD / config["name"] / "runs" / job["name"]
+                finished.append(dict(job, folder=folder, status=0, wall=0.0, outcome={}))
+
+    # Test outcome
+    failed = []
+    for job in finished:
+        for name, state in job["outcome"].items():
+            if state == "fail" and name not in known:
+                failed.append(f"{name} (status {job['status']}, {job['folder'].relative_to(ROOT)})")
+    missing = [job["folder"] / "coverage.dat" for job in finished
+               if not (job["folder"] / "coverage.dat").is_file()]
+    data_files = [job["folder"] / "coverage.dat" for job in finished if job["folder"] / "coverage.dat" not in missing]
+    say(f"{len(finished)} simulator runs in {len(configs)} builds, "
+        f"{sum(len(j['outcome']) for j in finished)} cases, {len(failed)} failed")
+    for name in failed:
+        say(f"FAIL {name}")
+    for path in missing:
+        say(f"FAIL no coverage data: {path.relative_to(ROOT)}")
+    if not data_files:
+        say("FAIL no coverage data at all")
+        return 1
+
+    merged, info = merge(data_files)
+    files = line_branch(info)
+    line_total = sum(len(lines) for lines, _ in files.values())
+    line_hit = sum(1 for lines, _ in files.values() for hits in lines.values() if hits)
+    branch_total = sum(len(branches) for _, branches in files.values())
+    branch_hit = sum(1 for _, branches in files.values() for hits in branches.values() if hits)
+    if not line_total or not branch_total:
+        say(f"FAIL no measured lines or branches in {info.relative_to(ROOT)}")
+        return 1
+    line_pct = 100.0 * line_hit / line_total
+    branch_pct = 100.0 * branch_hit / branch_total
+
+    say()
+    say(f"Coverage of rtl/ over {len(files)} files (bound checkers, cover modules and the "
+        f"macros' simulation models excluded, exclusions in {EXCLUSIONS.relative_to(ROOT)})")
+    say(f"lines    {line_hit}/{line_total} = {line_pct:.1f}% (target {TARGET:.0f}%)")
+    say(f"branches {branch_hit}/{branch_total} = {branch_pct:.1f}% (target {TARGET:.0f}%)")
+    say()
+    say("Largest holes (uncovered lines):")
+    for missed, path, spans in holes(files):
+        say(f"  {path}: {missed} lines, {', '.join(spans[:12])}{' ...' if len(spans) > 12 else ''}")
+
+    # Cover points
+    declared = declared_cover_points()
+    counts = cover_points(merged)
+    by_name = {}
+    for key, name in declared.items():
+        if key in counts:
+            by_name[name] = by_name.get(name, 0) + counts[key]
+        else:
+            by_name.setdefault(name, None)
+    say()
+    say("Cover points:")
+    unhit = []
+    for name, hits in sorted(by_name.items()):
+        state = "not built" if hits is None else ("hit" if hits else "NOT HIT")
+        say(f"  {name:60s} {state}{'' if not hits else f' ({hits})'}")
+        if not hits:
+            unhit.append(name)
+    say(f"{len(by_name) - len(unhit)} of {len(by_name)} cover points hit")
+    say(f"wall time {time.monotonic() - started:.0f} s with {args.jobs} jobs")
+    (BUILD / "report.txt").write_text("\n".join(lines_out) + "\n")
+
+    ok = not failed and not missing and not unhit and line_pct >= TARGET and branch_pct >= TARGET
+    say("coverage: " + ("pass" if ok else "FAIL"))
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
