@@ -21,6 +21,12 @@ EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.vlt"
 COVERS = ROOT / "rtl" / "checkers" / "covers.f"
 TARGET = 90.0
 
+# Units whose inner signals the top-level tests read or force. Only these are
+# made visible to cocotb, because making every signal public kept the top's
+# generated C++ from compiling in reasonable time.
+PEEKED = ["mch_top", "mch_subchannel", "mch_queues", "mch_scrubber", "mch_regs_status",
+          "mch_phy_seq", "mch_phy_recovery"]
+
 # Files measured for lines and branches: rtl/ without the bound checkers, the
 # cover modules and the macros' simulation models
 MEASURED = re.compile(r"^rtl/(?!checkers/|macros/).*\.sv$")
@@ -61,10 +67,17 @@ def build(config, settings, jobs):
     sources = [s if s.startswith("-") else str(ROOT / s) for s in config["sources"]]
     if config["covers"]:
         sources += ["-F", str(COVERS)]
+    if config["covers"]:
+        public = folder / "public.vlt"
+        public.write_text("`verilator_config\n" + "".join(
+            f'public_flat_rw -module "{name}" -var "*"\n' for name in PEEKED))
+        visibility = [str(public)]
+    else:
+        visibility = ["--public-flat-rw"]
     lib = settings["LIB_DIR"]
     verilate = [
         "verilator", "-cc", "--exe", "-Mdir", str(folder), "--top-module", config["top"],
-        "--prefix", "Vtop", "-o", "Vtop", "--timescale", "1ns/1ps", "--vpi", "--public-flat-rw",
+        "--prefix", "Vtop", "-o", "Vtop", "--timescale", "1ns/1ps", "--vpi", *visibility,
         "-LDFLAGS", f"-Wl,-rpath,{lib} -L{lib} -lcocotbvpi_verilator",
         "--coverage-line", "--coverage-user", "--assert", "--stats", "-j", str(jobs),
         "--output-split", "20000", "--output-split-cfuncs", "20000",
