@@ -135,11 +135,17 @@ def run(config, job, settings):
     start = time.monotonic()
     with open(folder / "sim.log", "w") as out:
         try:
-            status = subprocess.run([str(binary), f"+verilator+coverage+file+{folder}/coverage.dat"],
+            # A failed assertion would stop the run and lose the cases after it,
+            # so the run goes on and its log is searched for errors instead
+            status = subprocess.run([str(binary), "+verilator+error+limit+100000",
+                                     f"+verilator+coverage+file+{folder}/coverage.dat"],
                                     cwd=folder, env=env, stdout=out, stderr=subprocess.STDOUT,
                                     timeout=entry.get("timeout", 1200) * len(job["cases"])).returncode
         except subprocess.TimeoutExpired:
             status = "time-out"
+    log = (folder / "sim.log").read_text(errors="replace")
+    if status == 0 and re.search(r"%Error|Assertion failed", log):
+        status = "assertion"
     outcome = {}
     try:
         reported = {c.get("name"): c for c in ET.parse(folder / "results.xml").getroot().iter("testcase")}

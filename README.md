@@ -86,6 +86,7 @@ The interface is specified in `doc/interface.rst`, the inner design in
 | `make model` | The Murphi ordering models (outside CI, needs `rumur`) |
 | `make formal` | The SymbiYosys proofs of `formal/` (outside CI), see `formal/README.rst` |
 | `make synth` | Synthesis of the full default build with its timing report |
+| `make coverage` | Every cocotb case of `make test` in Verilator with line, branch and cover-point coverage of `rtl/` (outside CI) |
 
 `.ci/run` installs the Python packages and runs lint, elab, mutants and test.
 The simulator, synthesis and equivalence tools are called only from
