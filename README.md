@@ -117,6 +117,59 @@ tree. The RAM wrapper builds the ingress copies
 and the write buffers from the PDK's 1R1W register-file macros. Layout
 (`make pnr`) has not been run.
 
+## Coverage
+
+`make coverage` runs the cocotb cases of `make test` in Verilator with line
+and branch coverage, because the team's simulator counts neither (see
+`tools/README.rst`). Each configuration is built once in `build/coverage/`
+(the top level at both builds and each unit testbench), and its cases run in
+packs on four jobs. The results are merged with `verilator_coverage`, and
+`build/coverage/report.txt` lists the line and branch figures of `rtl/`, the
+largest holes and every cover point with its count. The bound checkers, the
+cover modules and the macros' simulation models are left out of the figures,
+and the exclusions are listed with their reasons in
+`dv/coverage_exclusions.vlt`. The run fails below 90% of lines or of
+branches (each on its own), on a cover point that was not hit, on a failed
+case and on a missing coverage file.
+
+The cover points are cover properties in the modules of
+`rtl/checkers/covers.f`, bound like the checkers to the top level, the pool
+check, the subchannel, the refresh engine, the decoder and the alert
+recovery. There is one for each corner case of the requirements, recovery
+step, same-line rule and error-response kind, and one for each end of each
+parameter.
+
+| Build | Lines | Branches | Cover points hit | Wall time, 4 jobs |
+| --- | --- | --- | --- | --- |
+| Small top level only (6 entries, 81 cases) | 3,410 of 3,548 (96.1%) | 1,462 of 1,563 (93.5%) | 40 of 64 | 1,658 s (build 938 s) |
+
+Only the small build of the top level has been measured so far, on a tree
+that still lacked the scrub busy status, and the default build and the unit
+testbenches have not been merged in. That run fails: 24 cover points were
+not hit (6 of them belong to the default build), and 72 of its 81 cases
+were marked failed, most of them because a failed assertion stopped their
+run. The script now lets a run go on after a failed assertion and fails its
+cases from the log. The error log checker's
+`count_follows_events_a` fails in Verilator early in the scrub and alert
+cases, which pass in the simulator, and the cases that read or force
+signals inside the generate blocks (`sub_failed_small` and some alert cases)
+cannot reach them in this build. Both disagreements are open. On this
+machine a full run is estimated at about 100 minutes with four jobs, most of
+it the C++ compile of the default top level, and at about three and a half
+hours on two cores, so `make coverage` stays outside CI.
+
+Most of the generated C++ comes from the scheduler. Verilated alone at depth
+32 with line coverage, Verilator's statistics give it 869,000 instructions
+of evaluation code and 27 MB of C++. The queues follow with 242,000 (write
+queue 152,000, read queue 99,000), then the read path with 140,000, and no
+other unit of a subchannel passes 61,000. Inside the scheduler the page
+logic (138,000), the in-flight table (123,000), the bank tracker (77,000)
+and the column stage (70,000) lead, all of them logic per entry or per bank
+that unrolls over 32 entries or 32 banks. The default build has four
+subchannels. Making every signal visible to cocotb multiplied the size, so
+the top-level coverage build makes public only the units whose signals the
+tests read or force.
+
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_failures.yaml`,
