@@ -142,10 +142,12 @@ parameter.
 | Build | Lines | Branches | Cover points hit | Wall time, 4 jobs |
 | --- | --- | --- | --- | --- |
 | Small top level only (6 entries, 81 cases) | 3,410 of 3,548 (96.1%) | 1,462 of 1,563 (93.5%) | 40 of 64 | 1,658 s (build 938 s) |
+| Unit testbenches only (5 builds, 73 cases, all passed) | 1,123 of 1,134 (99.0%) | 1,109 of 1,129 (98.2%) | none built | 1,040 s on 2 jobs |
+| Small top level and unit testbenches merged | 3,436 of 3,548 (96.8%) | 2,336 of 2,431 (96.1%) | 40 of 64 | |
 
-Only the small build of the top level has been measured so far, on a tree
-that still lacked the scrub busy status, and the default build and the unit
-testbenches have not been merged in. That run fails: 24 cover points were
+The default build of the top level has not been run, so no figure above
+covers all of `make coverage`. The runs were made on a tree that still
+lacked the scrub busy status. The small top-level run fails: 24 cover points were
 not hit (6 of them belong to the default build), and 72 of its 81 cases
 were marked failed, most of them because a failed assertion stopped their
 run. The script now lets a run go on after a failed assertion and fails its
