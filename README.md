@@ -142,7 +142,7 @@ parameter.
 | Build | Lines | Branches | Cover points hit | Wall time, 4 jobs |
 | --- | --- | --- | --- | --- |
 | Small top level only (6 entries, 81 cases) | 3,410 of 3,548 (96.1%) | 1,462 of 1,563 (93.5%) | 40 of 64 | 1,658 s (build 938 s) |
-| Unit testbenches only (5 builds, 73 cases, all passed) | 1,123 of 1,134 (99.0%) | 1,109 of 1,129 (98.2%) | none built | 1,040 s on 2 jobs |
+| Unit testbenches only (5 builds, 73 cases, all passed) | 1,123 of 1,134 (99.0%) | 1,109 of 1,129 (98.2%) | none built | 1,119 s on 2 jobs |
 | Small top level and unit testbenches merged | 3,436 of 3,548 (96.8%) | 2,336 of 2,431 (96.1%) | 40 of 64 | |
 
 The default build of the top level has not been run, so no figure above
