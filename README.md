@@ -148,7 +148,7 @@ parameter.
 The default build of the top level has not been run, so no figure above
 covers all of `make coverage`. The runs were made on a tree that still
 lacked the scrub busy status. The small top-level run fails: 24 cover points were
-not hit (6 of them belong to the default build), and 72 of its 81 cases
+not hit (5 of them belong to the default build), and 72 of its 81 cases
 were marked failed, most of them because a failed assertion stopped their
 run. The script now lets a run go on after a failed assertion and fails its
 cases from the log. The error log checker's
