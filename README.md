@@ -86,6 +86,7 @@ The interface is specified in `doc/interface.rst`, the inner design in
 | `make model` | The Murphi ordering models (outside CI, needs `rumur`) |
 | `make formal` | The SymbiYosys proofs of `formal/` (outside CI), see `formal/README.rst` |
 | `make synth` | Synthesis of the full default build with its timing report |
+| `make coverage` | Every cocotb case of `make test` in Verilator with line, branch and cover-point coverage of `rtl/` (outside CI) |
 
 `.ci/run` installs the Python packages and runs lint, elab, mutants and test.
 The simulator, synthesis and equivalence tools are called only from
@@ -115,6 +116,61 @@ The figures come from `make test` at seed 1 and `make synth`, both on this
 tree. The RAM wrapper builds the ingress copies
 and the write buffers from the PDK's 1R1W register-file macros. Layout
 (`make pnr`) has not been run.
+
+## Coverage
+
+`make coverage` runs the cocotb cases of `make test` in Verilator with line
+and branch coverage, because the team's simulator counts neither (see
+`tools/README.rst`). Each configuration is built once in `build/coverage/`
+(the top level at both builds and each unit testbench), and its cases run in
+packs on four jobs. The results are merged with `verilator_coverage`, and
+`build/coverage/report.txt` lists the line and branch figures of `rtl/`, the
+largest holes and every cover point with its count. The bound checkers, the
+cover modules and the macros' simulation models are left out of the figures,
+and the exclusions are listed with their reasons in
+`dv/coverage_exclusions.vlt`. The run fails below 90% of lines or of
+branches (each on its own), on a cover point that was not hit, on a failed
+case and on a missing coverage file.
+
+The cover points are cover properties in the modules of
+`rtl/checkers/covers.f`, bound like the checkers to the top level, the pool
+check, the subchannel, the refresh engine, the decoder and the alert
+recovery. There is one for each corner case of the requirements, recovery
+step, same-line rule and error-response kind, and one for each end of each
+parameter.
+
+| Build | Lines | Branches | Cover points hit | Wall time, 4 jobs |
+| --- | --- | --- | --- | --- |
+| Small top level only (6 entries, 81 cases) | 3,410 of 3,548 (96.1%) | 1,462 of 1,563 (93.5%) | 40 of 64 | 1,658 s (build 938 s) |
+| Unit testbenches only (5 builds, 73 cases, all passed) | 1,123 of 1,134 (99.0%) | 1,109 of 1,129 (98.2%) | none built | 1,119 s on 2 jobs |
+| Small top level and unit testbenches merged | 3,436 of 3,548 (96.8%) | 2,336 of 2,431 (96.1%) | 40 of 64 | |
+
+The default build of the top level has not been run, so no figure above
+covers all of `make coverage`. The runs were made on a tree that still
+lacked the scrub busy status. The small top-level run fails: 24 cover points were
+not hit (5 of them belong to the default build), and 72 of its 81 cases
+were marked failed, most of them because a failed assertion stopped their
+run. The script now lets a run go on after a failed assertion and fails its
+cases from the log. The error log checker's
+`count_follows_events_a` fails in Verilator early in the scrub and alert
+cases, which pass in the simulator, and the cases that read or force
+signals inside the generate blocks (`sub_failed_small` and some alert cases)
+cannot reach them in this build. Both disagreements are open. On this
+machine a full run is estimated at about 100 minutes with four jobs, most of
+it the C++ compile of the default top level, and at about three and a half
+hours on two cores, so `make coverage` stays outside CI.
+
+Most of the generated C++ comes from the scheduler. Verilated alone at depth
+32 with line coverage, Verilator's statistics give it 869,000 instructions
+of evaluation code and 27 MB of C++. The queues follow with 242,000 (write
+queue 152,000, read queue 99,000), then the read path with 140,000, and no
+other unit of a subchannel passes 61,000. Inside the scheduler the page
+logic (138,000), the in-flight table (123,000), the bank tracker (77,000)
+and the column stage (70,000) lead, all of them logic per entry or per bank
+that unrolls over 32 entries or 32 banks. The default build has four
+subchannels. Making every signal visible to cocotb multiplied the size, so
+the top-level coverage build makes public only the units whose signals the
+tests read or force.
 
 ## Known issues
 
