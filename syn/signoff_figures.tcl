@@ -1,0 +1,55 @@
+# Figures of the finished layout for the report reader, one "name value" line each
+
+set out [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+set block [ord::get_db_block]
+
+# Cells and macros
+set cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set type [[$inst getMaster] getType]
+  if {$type eq "CORE"} {
+    incr cells
+  } elseif {$type eq "BLOCK"} {
+    incr macros
+  }
+}
+puts $out "cells $cells"
+puts $out "macros $macros"
+
+# Area and utilization
+set core [$block getCoreArea]
+set dbu [$block getDbUnitsPerMicron]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+set cell_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master getType] in {CORE BLOCK}} {
+    set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  }
+}
+puts $out [format "area_um2 %.1f" $cell_area]
+puts $out [format "utilization_pct %.1f" [expr {100.0 * $cell_area / $core_area}]]
+
+# Worst slack per corner, in ps
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
+  puts $out [format "setup_ws_%s %.1f" $corner [sta::worst_slack_scene $scene max]]
+  puts $out [format "hold_ws_%s %.1f" $corner [sta::worst_slack_scene $scene min]]
+}
+
+# Signal nets with two or more pins and no wire
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $out "unrouted_nets $unrouted"
+close $out
