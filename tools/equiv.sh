@@ -1,0 +1,32 @@
+#!/usr/bin/env bash
+# Proves the routed netlist of one unit equal to its RTL with eqcheck
+# usage: equiv.sh PNR_UNIT_DIR EQUIV_UNIT_DIR DESIGN_NAME
+# Exits with eqcheck's own status: 0 equal, 1 unequal, 2 no answer, 3 to 5 refused or failed.
+set -euo pipefail
+repo=$(cd "$(dirname "$0")/.." && pwd)
+
+pnr=$(cd "$1" && pwd) work=$2 top=$3
+# shellcheck disable=SC1090
+source "$pnr/objects/asap7/machala/$top/vars.sh"
+[ -f "$RESULTS_DIR/6_final.v" ] || { echo "no routed netlist in $RESULTS_DIR"; exit 5; }
+rm -rf "$work"
+mkdir -p "$work/golden" "$work/routed"
+work=$(cd "$work" && pwd)
+
+# Reference from the same sources and parameters as the layout
+export SYNTH_GATESYN_TCL=$repo/tools/synth_rules.tcl
+gatesyn --orfs -ref "$work/golden/ref.v" > "$work/golden/ref.log" 2>&1 \
+  || { tail -20 "$work/golden/ref.log"; exit 4; }
+cp "$RESULTS_DIR/6_final.v" "$work/routed/"
+cp -r "$pnr/stages" "$work/hints"
+
+# eqcheck refuses inputs in its own folder, so they sit one folder below
+libs=$(printf "'%s', " $LIB_FILES)
+sed -e "s|@TOP@|$top|g" -e "s|@LIBS@|${libs%, }|" "$repo/tools/equiv_job.yaml" > "$work/job.yaml"
+cd "$work"
+status=0
+start=$(date +%s)
+eqcheck --config job.yaml > eqcheck.log 2>&1 || status=$?
+echo "eqcheck $top: exit $status after $(( $(date +%s) - start )) s"
+tail -5 eqcheck.log
+exit $status

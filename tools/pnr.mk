@@ -1,0 +1,12 @@
+# Layout, equivalence and gate-level commands used by the Makefile
+
+PNR_TOOLS_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+
+# One unit: gatesyn, then laypnr in the OpenROAD flow scripts
+PNR_UNIT_RUN := $(PNR_TOOLS_DIR)pnr_unit.sh
+
+# Routed netlist of one unit against its RTL, by eqcheck
+EQUIV_RUN := $(PNR_TOOLS_DIR)equiv.sh
+
+# gatesyn netlist of the small top, cocotb on Poppy
+GATE_RUN := $(PNR_TOOLS_DIR)gate.sh
