@@ -1,11 +1,13 @@
 # Machala-MC build and check targets
 
 include tools/tools.mk
+include tools/pnr.mk
 
 BUILD_DIR ?= build
 JOBS ?= $(shell nproc)
 
-.PHONY: all ci lint test elab mutants mutants-draw model formal synth clean
+.PHONY: all ci lint test elab mutants mutants-draw model formal synth clean \
+  pnr pnr-units equiv gate
 
 all: lint test elab
 
@@ -40,6 +42,34 @@ synth:
 	mkdir -p $(BUILD_DIR)/synth
 	$(SYNTH_RUN) $(SYNTH_SCRIPT) $(BUILD_DIR)/synth > $(BUILD_DIR)/synth/synth.log 2>&1 || { tail -20 $(BUILD_DIR)/synth/synth.log; exit 1; }
 	@grep -E "slack" $(BUILD_DIR)/synth/worst_path.rpt
+
+# Layout unit by unit, two at a time, each on NUM_CORES cores
+# PNR_PARAMS_<unit> gives a unit's parameters as "NAME VALUE ..." pairs.
+PNR_UNITS ?= mch_subchannel mch_ingress mch_host_arbiter mch_response mch_regs mch_error_log
+NUM_CORES ?= 3
+export NUM_CORES
+
+pnr:
+	-$(MAKE) -k -j2 pnr-units
+	scripts/pnr_report.py $(addprefix $(BUILD_DIR)/pnr/,$(PNR_UNITS))
+
+pnr-units: $(addprefix pnr-,$(PNR_UNITS))
+
+pnr-%:
+	mkdir -p $(BUILD_DIR)/pnr
+	$(PNR_UNIT_RUN) $(BUILD_DIR)/pnr/$* $* "$(PNR_PARAMS_$*)" > $(BUILD_DIR)/pnr/$*.log 2>&1 \
+	  || { tail -30 $(BUILD_DIR)/pnr/$*.log; exit 1; }
+	cat $(BUILD_DIR)/pnr/$*.log
+
+# Each routed netlist against its RTL, at the parameters it was laid out at
+equiv:
+	status=0; for unit in $(PNR_UNITS); do \
+	  $(EQUIV_RUN) $(BUILD_DIR)/pnr/$$unit $(BUILD_DIR)/equiv/$$unit $$unit || { status=1; echo "FAIL equivalence: $$unit"; }; \
+	done; exit $$status
+
+# Gate-level test and reset from X on the small top
+gate:
+	$(GATE_RUN) $(BUILD_DIR)/gate
 
 clean:
 	rm -rf $(BUILD_DIR)
