@@ -53,6 +53,16 @@ def count_drc(path):
     return count
 
 
+def router_violations(path):
+    """The router's own count after its last iteration, from its log."""
+    if not path.exists():
+        raise ReportError(f"{path}: missing")
+    counts = re.findall(r"Number of violations = (\d+)\.", path.read_text())
+    if not counts:
+        raise ReportError(f"{path}: no violation count")
+    return int(counts[-1])
+
+
 def worst_path(path, kind):
     """Start and end of the first path under the named section of the final report."""
     text = path.read_text()
@@ -71,6 +81,10 @@ def check_unit(unit_dir):
     rpt = reports_dir(unit_dir)
     figures = read_figures(rpt / "6_signoff.rpt")
     figures["drc"] = count_drc(rpt / "5_route_drc.rpt")
+    logged = router_violations(Path(str(rpt).replace("/reports/", "/logs/")) / "5_2_route.log")
+    if logged != figures["drc"]:
+        raise ReportError(f"{rpt}: the DRC report lists {figures['drc']} violations "
+                          f"and the router's log {logged}")
     failures = []
     if figures["unrouted_nets"]:
         failures.append(f"{figures['unrouted_nets']:.0f} unrouted nets")

@@ -44,3 +44,9 @@ export PRE_CTS_TCL = $(abspath $(SYN_DIR)/time_reset.tcl)
 
 # Figures for the report reader
 export POST_FINAL_REPORT_TCL = $(abspath $(SYN_DIR)/signoff_figures.tcl)
+
+# Port clock and timing repair
+# Repair waits for the port clock to take the tree's latency after global
+# routing, since hold repair against an ideal port clock pads every input.
+export PRE_GLOBAL_ROUTE_TCL = $(abspath $(SYN_DIR)/align_port_clock.tcl)
+export SKIP_CTS_REPAIR_TIMING = 1

@@ -24,18 +24,21 @@ set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
 set cell_area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if {[$master getType] in {CORE BLOCK}} {
+  if {[$master getType] ne "CORE_SPACER"} {
     set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
   }
 }
 puts $out [format "area_um2 %.1f" $cell_area]
 puts $out [format "utilization_pct %.1f" [expr {100.0 * $cell_area / $core_area}]]
 
-# Worst slack per corner, in ps
+# Worst slack per corner
+# The scene queries answer in seconds, and the report gives picoseconds.
 foreach corner $::env(CORNERS) {
   set scene [sta::find_scene $corner]
-  puts $out [format "setup_ws_%s %.1f" $corner [sta::worst_slack_scene $scene max]]
-  puts $out [format "hold_ws_%s %.1f" $corner [sta::worst_slack_scene $scene min]]
+  foreach {kind min_max} {setup max hold min} {
+    set slack [sta::worst_slack_scene $scene $min_max]
+    puts $out [format "%s_ws_%s %.1f" $kind $corner [expr {$slack * 1e12}]]
+  }
 }
 
 # Signal nets with two or more pins and no wire
