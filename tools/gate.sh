@@ -41,8 +41,13 @@ netlist=("$build/mch_top_small.v" "$rtl/macros/fakeregfile_32x46.sv" "$rtl/macro
 export PYTHONPATH=$repo/dv/tb:$repo/dv/tests
 export MCH_QUEUE_DEPTH=8 MCH_RH_ENTRIES=4 MCH_NUM_HOSTS=1 MCH_NUM_CHANNELS=1
 export MCH_GALOIS_COMPILE=python-calculate
-start=$(date +%s)
+# Each case runs in a simulation of its own, so that the reset test really
+# starts from X.
 status=0
-"$repo/tools/run_cocotb.sh" "$build/sim" mch_top test_gate 1 "${netlist[@]}" || status=$?
-echo "simulation: $(( $(date +%s) - start )) s"
+for case in test_reset_from_x test_stuck_chip_correction; do
+  start=$(date +%s)
+  COCOTB_TEST_FILTER="(^|\\.)$case\$" \
+    "$repo/tools/run_cocotb.sh" "$build/$case" mch_top test_gate 1 "${netlist[@]}" || status=1
+  echo "$case: $(( $(date +%s) - start )) s"
+done
 exit $status
