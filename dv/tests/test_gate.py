@@ -25,7 +25,7 @@ def control_outputs(dut):
     }
     found = [(name, str(handle.value)) for name, handle in values.items()]
 
-    # The command code of each slot is its valid: NOP is code 0
+    # A slot has no valid bit, so its command code stands for one (NOP is 0)
     cmd = str(dut.mc_phy_cmd_o.value)
     slots = len(cmd) // CMD_W
     for slot in range(slots):
