@@ -95,7 +95,7 @@ def check_unit(unit_dir):
         if negative:
             start, end = worst_path(rpt / "6_finish.rpt", kind)
             slacks = ", ".join(f"{c} {figures[f'{kind}_ws_{c}']:.1f} ps" for c in negative)
-            failures.append(f"{kind} slack {slacks}, worst path at the steering corner "
+            failures.append(f"{kind} slack {slacks}, worst path "
                             f"from {start} to {end}")
     return figures, failures
 

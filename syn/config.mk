@@ -50,3 +50,4 @@ export POST_FINAL_REPORT_TCL = $(abspath $(SYN_DIR)/signoff_figures.tcl)
 # routing, since hold repair against an ideal port clock pads every input.
 export PRE_GLOBAL_ROUTE_TCL = $(abspath $(SYN_DIR)/align_port_clock.tcl)
 export SKIP_CTS_REPAIR_TIMING = 1
+export POST_GLOBAL_ROUTE_TCL = $(abspath $(SYN_DIR)/repair_hold.tcl)
