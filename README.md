@@ -113,8 +113,78 @@ Figures from the default build (16 hosts, two channels, depth 32, tracker
 
 The figures come from `make test` at seed 1 and `make synth`, both on this
 tree. The RAM wrapper builds the ingress copies
-and the write buffers from the PDK's 1R1W register-file macros. Layout
-(`make pnr`) has not been run.
+and the write buffers from the PDK's 1R1W register-file macros.
+
+## Layout and sign-off
+
+The default build is about 1.37 million cells, far too large to lay out in
+one piece here, so we lay it out unit by unit. Every unit comes from the same
+`syn/config.mk` and `syn/mch_top.sdc`, with the top module and its parameters
+as variables. We chose single units over a hand-written wrapper of the
+channel logic because it needs no new RTL and survives changes to the
+arbiter's ports.
+
+| Command | What it does | Time here |
+| --- | --- | --- |
+| `make pnr` | Synthesis and layout of each unit on ASAP7, two units at a time on `NUM_CORES` (3) cores each, then `scripts/pnr_report.py` | about 20 minutes for the response unit (synthesis 15 s), on a shared machine at a load of 60 |
+| `make equiv` | Each routed netlist against its RTL at the parameters it was laid out at | under a minute a unit (47 s for the response unit) |
+| `make gate` | Synthesis of the small top, then the reset-from-X test and the stuck-chip test on the netlist | synthesis 10 minutes, the reset test 5 minutes |
+
+`make pnr PNR_UNITS=mch_response` lays out one unit, and
+`PNR_PARAMS_<unit>` sets a unit's parameters (for example
+`PNR_PARAMS_mch_subchannel="QUEUE_DEPTH 32 RH_ENTRIES 16"`). None of these
+runs in CI. `tools/README.rst` tells which tool runs each step.
+
+The units are the subchannel, the ingress, the host arbiter, the response
+unit, the register file and the error log, each at the default build's
+parameters except the subchannel. The subchannel is laid out at
+`QUEUE_DEPTH` 8 and `RH_ENTRIES` 4, because at depth 32 and tracker 16 it is
+about 290,000 cells and its synthesis alone had not finished after 18
+minutes on the shared machine.
+
+The clock is 400 MHz with 100 ps of uncertainty. Ports are timed against a
+virtual copy of the clock, 40% of the cycle outside for setup and 50 ps for
+hold. Once the clock tree is built, the virtual clock takes the tree's own
+earliest and latest insertion delay, since a neighbouring unit sits on the
+same tree. The reset net is unbuffered until placement, so the SDC cuts the
+reset's recovery and removal checks, and the layout removes that exception
+before clock tree synthesis. From then on the reset is timed like the data
+pins. A unit passes when every net is routed, the router reports no DRC
+violation and neither corner (WC and BC) has negative setup or hold slack.
+
+### Results
+
+These runs used the RTL of the tree before the scrub busy status was added
+to the subchannel status, since the present `mch_subchannel` does not yet
+assign that field and does not synthesize. Only the response unit had
+finished its layout when these figures were taken.
+
+| Unit | Parameters | Cells | Area | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `mch_response` | none | 21,377 | 2,171.9 um² | 95.7% | +190.8 ps | +51.9 ps | +275.9 ps | -4.3 ps | 0 | 0 | fails hold at BC |
+
+The response unit misses hold at the fast corner by 4.3 ps, on the reset's
+removal check from `rst_n` to `u_nodata_out.count_q[0]`. Hold repair added
+about 10,300 buffers, mostly on the 1,000-odd bits of line data that enter
+the unit straight into registers, because the 100 ps of clock uncertainty
+also counts against hold. This is why the unit is 96% full.
+
+The subchannel (`QUEUE_DEPTH` 8, `RH_ENTRIES` 4, 148,947 cells after
+synthesis) and the host arbiter were still being laid out. The ingress, the
+register file and the error log have not been laid out yet.
+
+`make equiv` proved the routed response unit equal to its RTL (exit 0, in
+47 s). The pass is in eqcheck's mode `replace` with registers free, so it
+holds for every power-up state of the netlist against some state of the RTL.
+
+The small top (one host, one channel, depth 8, tracker 4) is 365,414 cells
+after synthesis. Started from X in the simulator, it leaves reset with
+every control output known in its first cycle (`test_gate.test_reset_from_x`
+passes, with 15 of those outputs unknown before reset). The top has no
+init or status pins, since those are read through APB. The stuck-chip test
+on the same netlist (`test_top.test_stuck_chip_correction`, imported into
+`test_gate`) was killed by the machine running out of memory in its first
+run and had not finished again when these figures were taken.
 
 ## Known issues
 
@@ -150,8 +220,11 @@ so they are reported but do not fail `make test`.
   hot, and the reads of other hosts can then wait well past 2 us (2,470
   cycles at a limit of 4). The specification gives no floor for the limit.
   A row-hammer record gives source 3 (command) also for a scrub's ACT.
-- Not run yet: layout (`make pnr`), equivalence of the netlists, the
-  gate-level test, line and branch coverage, and the formal proofs in CI.
+- Layout: `make pnr` does not pass. Of the six units only the response
+  unit has finished, and it misses hold at the fast corner by 4.3 ps (see
+  Layout and sign-off). The subchannel is laid out at depth 8 and tracker 4
+  only. The gate-level stuck-chip test has not completed.
+- Not run yet: line and branch coverage, and the formal proofs in CI.
   `make formal` runs outside CI, and it does not pass as a whole. The
   refresh and queue proofs pass with the failed-subchannel inputs free, but
   the host arbiter's age bound of `ARB_AGE_LIMIT` + 12 cycles is undecided
