@@ -126,7 +126,7 @@ arbiter's ports.
 
 | Command | What it does | Time here |
 | --- | --- | --- |
-| `make pnr` | Synthesis and layout of each unit on ASAP7, two units at a time on `NUM_CORES` (3) cores each, then `scripts/pnr_report.py` | about 20 minutes for the response unit (synthesis 15 s), on a shared machine at a load of 60 |
+| `make pnr` | Synthesis and layout of each unit on ASAP7, two units at a time on `NUM_CORES` (3) cores each, then `scripts/pnr_report.py` | 22 minutes for the response unit (synthesis 15 s, layout 1,281 s) on a shared machine at a load of about 60 |
 | `make equiv` | Each routed netlist against its RTL at the parameters it was laid out at | under a minute a unit (47 s for the response unit) |
 | `make gate` | Synthesis of the small top, then the reset-from-X test and the stuck-chip test on the netlist | synthesis 10 minutes, the reset test 5 minutes |
 
@@ -156,7 +156,8 @@ violation and neither corner (WC and BC) has negative setup or hold slack.
 
 These runs used the RTL of the tree before the scrub busy status was added
 to the subchannel status, since the present `mch_subchannel` does not yet
-assign that field and does not synthesize. Only the response unit had
+assign that field and does not synthesize. The three targets take
+`RTL_DIR=<folder>` to build from such a copy instead of `rtl/`. Only the response unit had
 finished its layout when these figures were taken.
 
 | Unit | Parameters | Cells | Area | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Result |
@@ -170,7 +171,9 @@ the unit straight into registers, because the 100 ps of clock uncertainty
 also counts against hold. This is why the unit is 96% full.
 
 The subchannel (`QUEUE_DEPTH` 8, `RH_ENTRIES` 4, 148,947 cells after
-synthesis) and the host arbiter were still being laid out. The ingress, the
+synthesis) had reached timing repair after global routing after 46 minutes,
+and the host arbiter (81,388 cells after synthesis) was in placement. Both
+were still running. The ingress, the
 register file and the error log have not been laid out yet.
 
 `make equiv` proved the routed response unit equal to its RTL (exit 0, in
