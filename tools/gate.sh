@@ -6,7 +6,7 @@ repo=$(cd "$(dirname "$0")/.." && pwd)
 build=$1
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
-rtl=${RTL_DIR:-$repo/rtl}
+rtl=$(cd "${RTL_DIR:-$repo/rtl}" && pwd)
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 cell_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
 

@@ -12,7 +12,7 @@ flow=(-C "$FLOW_HOME" "DESIGN_CONFIG=$repo/syn/config.mk"
   "WORK_HOME=$work" "FLOW_VARIANT=$top" "DESIGN_NAME=$top"
   "VERILOG_TOP_PARAMS=$params" "NUM_CORES=${NUM_CORES:-3}"
   "OPENROAD_EXE=$(command -v laypnr)")
-[ -n "${RTL_DIR:-}" ] && flow+=("RTL_DIR=$RTL_DIR")
+[ -n "${RTL_DIR:-}" ] && flow+=("RTL_DIR=$(cd "$RTL_DIR" && pwd)")
 
 make "${flow[@]}" vars > /dev/null
 # shellcheck disable=SC1090
