@@ -268,6 +268,13 @@ module mch_write_queue_chk
   failed_insert_unlinked_a :
   assert property (@(posedge clk) disable iff (!rst_n) phy_queue_failed_i |-> tail_hit == '0);
 
+  // Failed subchannel frees every write entry within QUEUE_DEPTH + 16 cycles
+  for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_failed_free
+    failed_entry_freed_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (phy_queue_failed_i && valid[k]) |-> ##[0:QUEUE_DEPTH+16] !valid[k]);
+  end
+
   // Scrub entry
   scrub_offered_when_free_a :
   assert property (@(posedge clk) disable iff (!rst_n)
