@@ -171,9 +171,10 @@ the unit straight into registers, because the 100 ps of clock uncertainty
 also counts against hold. This is why the unit is 96% full.
 
 The subchannel (`QUEUE_DEPTH` 8, `RH_ENTRIES` 4, 148,947 cells after
-synthesis) had reached timing repair after global routing after 46 minutes,
-and the host arbiter (81,388 cells after synthesis) was in placement. Both
-were still running. The ingress, the
+synthesis) and the host arbiter (81,388 cells after synthesis) were still
+running, both in hold repair after global routing. By the estimate there,
+the subchannel met setup at the slow corner with 139 ps to spare after
+repair, and 34,044 of its end points missed hold before repair. The ingress, the
 register file and the error log have not been laid out yet.
 
 `make equiv` proved the routed response unit equal to its RTL (exit 0, in
