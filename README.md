@@ -178,7 +178,7 @@ repair, and 34,044 of its end points missed hold before repair. The ingress, the
 register file and the error log have not been laid out yet.
 
 `make equiv` proved the routed response unit equal to its RTL (exit 0, in
-47 s). The pass is in eqcheck's mode `replace` with registers free, so it
+47 s). The pass is in the equivalence tool's mode `replace` with registers free, so it
 holds for every power-up state of the netlist against some state of the RTL.
 
 The small top (one host, one channel, depth 8, tracker 4) is 365,414 cells
