@@ -347,11 +347,11 @@ class DramTap:
             tap.accesses.append(access)
             column(clock, command, record)
 
-        def tapped_read(clock, text, burst):
+        def tapped_read(clock, text, burst, fault=None):
             access = pending.pop("access", None)
             if access is not None:
                 access.burst = tuple(burst)
-            schedule_read(clock, text, burst)
+            schedule_read(clock, text, burst, fault)
 
         dimm._column = tapped_column
         dimm._schedule_read = tapped_read
