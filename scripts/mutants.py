@@ -262,6 +262,7 @@ EQY_SETUPS = {
         "u_age_matrix.valid_q", "u_age_matrix.older_o", "u_select.entry_older_i",
         "u_select.entry_same_host_i"]),
     "M38": {"cut": (["release_valid", "release_host"], ["grant_lag_host_q"])},
+    "M48": {"cut": ([], ["read_wait_next"])},
 }
 
 
@@ -271,8 +272,9 @@ def eqy_side(rtl, module, setup):
     if "cut" in setup:
         inputs, kept = setup["cut"]
         lines += [f"select -assert-min 1 w:{name}" for name in inputs + kept]
-        lines += ["expose -cut " + " ".join(f"w:{name}" for name in inputs),
-                  "delete -output o:*",
+        if inputs:
+            lines += ["expose -cut " + " ".join(f"w:{name}" for name in inputs)]
+        lines += ["delete -output o:*",
                   "expose " + " ".join(f"w:{name}" for name in kept),
                   "opt_clean",
                   "delete -input i:* i:* c:* %ci1 %i %d",
