@@ -10,7 +10,7 @@ ROW_LINES = COLUMNS * BANK_GROUPS * BANKS
 async def test_scrub_walk_wraps_to_first_row(dut):
     """With SCRUB_ROWS.FIRST equal to LAST the walk covers that one row and
     then starts it again at column 0, bank group 0, bank 0. We check that
-    every scrub RD of one pass and the first RD of the next stay in the row."""
+    every scrub RD of one pass and the first two of the next follow the walk."""
     env, tap, log = await bring_up(dut, refresh=False)
     sub = 0
     row = walk_row(env)
@@ -19,7 +19,7 @@ async def test_scrub_walk_wraps_to_first_row(dut):
     mark = tap.mark()
     await log.start_scrub(1, row, row)
     start = env.cycle
-    # Poll the tap in large steps, a per-cycle look at the whole list costs too much
+    # The tap is polled every 2000 cycles because scanning its list each cycle is too slow
     while len(tap.since(mark, sub, "RD")) < wanted:
         assert env.cycle - start < 200 * wanted, \
             f"{len(tap.since(mark, sub, 'RD'))} scrub RDs on subchannel {sub} " \
