@@ -23,7 +23,7 @@ jobs=${FORMAL_JOBS:-3}
 engine_of() {
   awk '/^\[engines\]/ { in_section = 1; next }
        /^\[/ { in_section = 0 }
-       in_section && NF { print; exit }' "$1"
+       in_section && NF && $1 !~ /^#/ { print; exit }' "$1"
 }
 
 option_of() {
