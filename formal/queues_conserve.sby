@@ -12,7 +12,9 @@ cover: depth 14
 
 [engines]
 prove: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+# Yices reaches every cover point in under a minute of CPU time, where
+# Bitwuzla needs about 500 s and ran past 48 minutes on a loaded machine
+cover: smtbmc yices
 
 [script]
 read_slang mch_pkg.sv mch_rr_pick.sv mch_queue_release.sv mch_age_matrix.sv mch_read_queue.sv mch_write_queue.sv mch_queues.sv mch_queues_conserve_props.sv mch_queues_formal.sv --top mch_queues_formal
