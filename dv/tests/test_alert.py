@@ -169,12 +169,27 @@ def rise_of(dimm, fall):
     return cycle
 
 
+def whole_cycle(env, record):
+    """First cycle after the last beat of a RD driven as record."""
+    return (record.clock + env.timing["T_CL"] + BURST_CLOCKS - 1) // 4 + 1
+
+
 def unretired_at(env, sub, fall):
     """Commands still in the window of subchannel sub when its alert falls,
     for an alert with no recovery in the window before it."""
     dimm = env.dimms[sub]
     before = [r for r in dimm.commands if r.cycle <= fall + 2]
-    unretired = [r for r in before if r.cycle > fall - env.window]
+
+    # Retire in order, a RD once it is due and whole
+    retire = 0
+    unretired = []
+    for record in before:
+        retire = max(retire, record.cycle + env.window)
+        if record.command.cmd == Cmd.RD:
+            retire = max(retire, whole_cycle(env, record))
+        if retire > fall:
+            unretired = before[before.index(record):]
+            break
     if unretired:
         opened = open_rows(before[:before.index(unretired[0])])
     else:
@@ -685,10 +700,12 @@ async def test_alert_merge_and_scrub_reads(dut):
 @cocotb.test()
 async def test_alert_replayed_read_retires_first(dut):
     """T_CL at 100 (T_RTW raised to match) and REPLAY_WINDOW at 12, so a RD
-    retires before its line arrives. Parity error on the command after a RD
-    of X, then reads of other lines right after the resume reuse the return
-    slots, and the same with the merge RD of a partial write. Every read and
-    the merged line are right."""
+    falls due long before its line arrives and retires only once it is whole.
+    Parity error on the command after a RD of X, so the RD of X is still in
+    the window and is replayed with the dropped commands. Reads of other
+    lines right after the resume then reuse the return slots, and the same
+    is done with the merge RD of a partial write. Every read and the merged
+    line are right."""
     await alert_after_read(dut, (Op.READ, Op.WRITE_PARTIAL), timing=LATE_READ, window=12, reuse_slots=True)
 
 
