@@ -977,11 +977,13 @@ timing or bank-state error, that ``STATUS.PHY_ERROR`` stays clear, and that
        drain, with two writes of one line in the window. DRAM ends with the
        younger write's data.
    * - ``test_alert_replayed_read_retires_first``
-     - Model finding: ``T_CL`` at 100 and ``REPLAY_WINDOW`` at 12, so a RD
-       retires before its line arrives. Parity error on the command after a
-       RD of X, and reads of other lines right after the resume so that every
-       return slot is reused. Each read returns its own line. Repeated with
-       the merge RD of a partial write, whose merged line must be right.
+     - Review case C-3. ``T_CL`` at 100 and ``REPLAY_WINDOW`` at 12, so a RD
+       falls due long before its line arrives and retires only once its burst
+       is whole. Parity error on the command after a RD of X, so the RD of X
+       is still in the window at the alert and must be replayed with the
+       dropped commands. Reads of other lines right after the resume reuse
+       every return slot. Each read returns its own line. Repeated with the
+       merge RD of a partial write, whose merged line must be right.
    * - ``test_alert_line_in_flight``
      - Model finding: ``T_CL`` at 100 and a pulse of 3 cycles, parity error
        on the command after a partial write's merge RD, so the alert ends
@@ -1165,21 +1167,29 @@ with ``STATUS.PHY_ERROR`` set, so they replace the end check of a clear
        ``PHY_ERROR`` must stay clear.
    * - ``test_replay_window_hold``
      - Review case C-2. ``REPLAY_WINDOW`` at 24, ``REPLAY_RETRY_LIMIT`` at
-       15, and short row and write recovery timing (``T_RCD`` and ``T_RP``
-       16, ``T_RAS`` 32, ``T_RC`` 48, ``T_RRD_S`` and ``T_RRD_L`` 4,
-       ``T_FAW`` 16, ``T_RTP`` 8, ``T_CWL`` 16, ``T_RTW`` 20, ``T_WR`` 8), so
-       that the closing PREab follows the replay closely. Every host sends
-       70% reads, 20% writes and 10% partial writes to 64 lines in two rows
-       of each bank of subchannel 0, four requests queued at all times. The
-       DIMM model holds the alert low for 16 cycles eight times, each four
-       cycles after the resume of the recovery before. The window is rebuilt
-       from the commands driven and the alerts by the retirement rule of the
-       Interface Specification, and every recovery must reopen the banks that
-       were open when its oldest entry was last driven, replay the window in
-       order and resume ``T_RP`` after its closing PREab. The window must
-       pass 56 entries and never hold more than 64, no new command may be
-       driven once it has held more than 56 for four cycles in a row, and
-       every request must complete with its data.
+       15, ``T_CL`` at 120 with ``T_RTW`` at 114 to match, and short row and
+       write recovery timing (``T_RCD`` and ``T_RP`` 16, ``T_RAS`` 32,
+       ``T_RC`` 48, ``T_RRD_S`` and ``T_RRD_L`` 4, ``T_FAW`` 16, ``T_RTP`` 8,
+       ``T_CWL`` 16, ``T_WR`` 8). A RD then stays in the window until its
+       burst is whole, some 32 cycles, and the closing PREab follows the
+       replay closely. Every host sends 70% reads, 20% writes and 10% partial
+       writes to 64 lines in two rows of each bank of subchannel 0, four
+       requests queued at all times. The DIMM model holds the alert low for
+       16 cycles eight times, each four cycles after the resume of the
+       recovery before. The window is rebuilt from the commands driven, their
+       bursts and the alerts by the retirement rule of the Interface
+       Specification, and every recovery must reopen the banks that were open
+       when its oldest entry was last driven, replay the window in order and
+       resume ``T_RP`` after its closing PREab. The window must pass 56
+       entries and never hold more than 61. No new command may be driven in
+       cycle c + 2 when the window held more than 56 in cycle c, and new
+       commands must come again after each hold. Every request must complete
+       with its data.
+   * - ``test_replay_window_hold_settled``
+     - The same, with each alert at least four cycles after the resume and
+       only once the rebuilt window shows that every command that fell due
+       during the recovery has retired. The recoveries then start from a
+       window without a retirement backlog.
 
 Initialization tests
 ~~~~~~~~~~~~~~~~~~~~

@@ -7,25 +7,32 @@ import cocotb
 from mch_tb.env import WatchdogError
 from mch_tb.host_fields import LINE_BYTES, Op
 from mch_tb.phy_fields import Cmd
-from test_alert import bring_up, finish, find_lines, open_rows
+from test_alert import BURST_CLOCKS, bring_up, finish, find_lines, open_rows, whole_cycle
 from test_top import Feeder, figure, some_hosts
 
 SUB = 0
 WINDOW = 24
-WINDOW_ENTRIES = 64
+MOST_HELD = 61
 HOLD_LEVEL = 56
-# Commands may still be driven in the two cycles after the level is seen
+HOLD_DELAY = 2
+# Commands may still be driven in the two cycles after the alert is seen
 STOP_CYCLES = 3
 ALERTS = 8
 RETRY_LIMIT = 15
 ALERT_WIDTH = 16
 AFTER_RESUME = 4
 LINES = 64
-# Short row and write recovery timing. The closing PREab then follows the
-# replay closely, so the replayed commands are not yet due at the resume and
-# stay in the window while new traffic enters behind them.
+REPLAY_SHOWN = 80
+# Short row and write recovery timing, so that the replayed commands are not
+# yet due at the resume and stay in the window while new traffic enters.
+# A long read latency keeps every RD in the window until its burst is whole,
+# some 32 cycles, so the window fills well past what REPLAY_WINDOW alone
+# allows. T_RTW is raised with it to keep WR beats off the read bursts.
+READ_LATENCY = 120
+WRITE_LATENCY = 16
 FAST_ROWS = {"T_RCD": 16, "T_RP": 16, "T_RAS": 32, "T_RC": 48, "T_RRD_S": 4, "T_RRD_L": 4, "T_FAW": 16, "T_RTP": 8,
-             "T_CWL": 16, "T_RTW": 20, "T_WR": 8}
+             "T_WR": 8, "T_CWL": WRITE_LATENCY, "T_CL": READ_LATENCY,
+             "T_RTW": READ_LATENCY + BURST_CLOCKS + 2 - WRITE_LATENCY}
 ROW_STEP = 40000
 
 
@@ -41,12 +48,21 @@ def mixed_request(env, host, addresses):
 
 
 class Entry:
-    def __init__(self, command, slot, cycle, index, closing=False):
-        self.command = command
-        self.slot = slot
-        self.last = cycle
-        self.index = index
+    def __init__(self, env, record, index, closing=False):
+        self.env = env
+        self.command = record.command
+        self.slot = record.slot
         self.closing = closing
+        self.driven(record, index)
+
+    def driven(self, record, index):
+        self.last = record.cycle
+        self.index = index
+
+        # A dropped RD waits for its replay
+        self.whole = 0
+        if self.command.cmd == Cmd.RD:
+            self.whole = whole_cycle(self.env, record) if record.executed else math.inf
 
     def matches(self, command, slot):
         return command == self.command and slot == self.slot
@@ -55,10 +71,11 @@ class Entry:
 class WindowMonitor:
     """The replay window of one subchannel rebuilt from the commands that it
     drives and the alerts of its DIMM model, by the retirement rule of the
-    Interface Specification, section Replay window. Each new command of normal
-    traffic and each closing PREab enters, a replay refreshes its entry, and
-    the oldest entries retire once due, one column command a cycle, except
-    from the cycle after an alert until the resume."""
+    Interface Specification, sections Replay window and Lost read beats. Each
+    new command of normal traffic and each closing PREab enters, a replay
+    refreshes its entry, and the oldest entries retire in order once due, a
+    RD only once its burst is whole, one column command a cycle, except from
+    the cycle after an alert until the resume."""
 
     def __init__(self, env, sub, start, window, rp_cycles):
         self.env = env
@@ -87,6 +104,8 @@ class WindowMonitor:
         self.resume_cycles = []
         self.new_commands = []
         self.modes = []
+        self.at_falls = {}
+        self.backlog = {}
 
         for cycle in range(self.start, end + 1):
             if cycle in falls:
@@ -101,7 +120,7 @@ class WindowMonitor:
             for index, record in sorted(by_cycle.get(cycle, []), key=lambda r: r[1].slot):
                 command, slot = record.command, record.slot
                 if mode == "normal":
-                    entries.append(Entry(command, slot, cycle, index))
+                    entries.append(Entry(self.env, record, index))
                     self.new_commands.append(cycle)
                 elif mode == "stopped":
                     if command.cmd == Cmd.PREAB and slot == 0:
@@ -118,15 +137,14 @@ class WindowMonitor:
                         self.problems.append(f"{record} where the reopening ACT of {wanted} was due, "
                                              f"oldest entry {oldest}, alerts {sorted(falls)[:3]}")
                 elif pointer < len(entries) and entries[pointer].matches(command, slot):
-                    entries[pointer].last = cycle
-                    entries[pointer].index = index
+                    entries[pointer].driven(record, index)
                     pointer += 1
                     mode = "replay"
                     if pointer == len(entries) and entries[-1].closing:
                         mode, resume = "resume", cycle + self.rp_cycles
                         self.resume_cycles.append(resume)
                 elif pointer == len(entries) and command.cmd == Cmd.PREAB and slot == 0:
-                    entries.append(Entry(command, slot, cycle, index, closing=True))
+                    entries.append(Entry(self.env, record, index, closing=True))
                     mode, resume = "resume", cycle + self.rp_cycles
                     self.resume_cycles.append(resume)
                 else:
@@ -136,7 +154,7 @@ class WindowMonitor:
 
             if not frozen and mode == "normal":
                 column = False
-                while entries and entries[0].last + self.window <= cycle:
+                while entries and entries[0].last + self.window <= cycle and entries[0].whole <= cycle:
                     is_column = entries[0].command.cmd in (Cmd.RD, Cmd.WR)
                     if is_column and column:
                         break
@@ -145,31 +163,35 @@ class WindowMonitor:
             # Retirement stops from the cycle after the alert is first low
             if cycle in falls:
                 frozen = True
+                self.at_falls[cycle] = [(str(e.command), e.slot, e.last, e.whole) for e in entries]
             self.levels[cycle] = len(entries)
+            self.backlog[cycle] = bool(entries) and entries[0].last + self.window <= cycle \
+                and entries[0].whole <= cycle
             if not self.modes or self.modes[-1][1] != mode:
                 self.modes.append((cycle, mode, len(entries)))
         return self
 
     def stall_breaches(self):
-        """New commands driven although the window had held more than 56
-        entries for the STOP_CYCLES cycles and more before them."""
-        breaches = []
-        for cycle in self.new_commands:
-            before = [self.levels.get(c, 0) for c in range(cycle - STOP_CYCLES - 1, cycle)]
-            if all(level > HOLD_LEVEL for level in before):
-                breaches.append((cycle, before))
-        return breaches
+        """New commands driven in a cycle c + 2 although N(c) was over 56."""
+        return [(cycle, self.levels.get(cycle - HOLD_DELAY, 0)) for cycle in self.new_commands
+                if self.levels.get(cycle - HOLD_DELAY, 0) > HOLD_LEVEL]
+
+    def holds(self):
+        """Each hold as the cycle in which N first went over 56, the cycle in
+        which it was back at 56, and the first new command after that."""
+        found = []
+        start = None
+        for cycle in sorted(self.levels):
+            if self.levels[cycle] > HOLD_LEVEL and start is None:
+                start = cycle
+            elif self.levels[cycle] <= HOLD_LEVEL and start is not None:
+                after = next((c for c in self.new_commands if c > cycle), None)
+                found.append((start, cycle, after))
+                start = None
+        return found
 
 
-@cocotb.test()
-async def test_replay_window_hold(dut):
-    """REPLAY_WINDOW at 24, REPLAY_RETRY_LIMIT at 15, and every host reading
-    and writing lines of subchannel 0 as fast as it can. Eight alerts come,
-    each four cycles after the previous recovery resumes, so that the
-    replayed commands and new traffic fill the window past 56. The window never holds more than 64, no new
-    command is driven once it has held more than 56 past the stop, traffic
-    resumes T_RP after each closing PREab, and every request completes with
-    its data."""
+async def hold_under_alerts(dut, settled):
     # Nothing may retire between two of these alerts, so the retry limit is
     # set above their number
     env = await bring_up(dut, refresh=False, window=WINDOW, retry_limit=RETRY_LIMIT, timing=FAST_ROWS)
@@ -194,19 +216,36 @@ async def test_replay_window_hold(dut):
     for index in range(ALERTS):
         dimm.hold_alert(fall, ALERT_WIDTH)
 
-        # The window is rebuilt as the test goes, to place the next alert
-        # just after the resume that it predicts
+        # Rebuild the window to place the next alert after its resume
         limit = env.cycle + 2000
         while True:
             monitor = WindowMonitor(env, SUB, start, WINDOW, rp_cycles).run(dimm.cycle - 1)
             if len(monitor.resume_cycles) > index:
                 break
             if monitor.problems or env.cycle > limit:
+                # Let the replay start, so the log shows where the design begins it
+                await env.wait_cycles(REPLAY_SHOWN)
+                for fall_cycle, held in monitor.at_falls.items():
+                    env.log.info(f"window at the alert of cycle {fall_cycle}: {held}")
+                for record in dimm.commands:
+                    if record.cycle >= start:
+                        env.log.info(f"driven {record}")
                 raise WatchdogError(f"no resume after the alert of cycle {fall} by cycle {env.cycle}, "
                                     f"recovery steps {monitor.modes[-6:]}, problems {monitor.problems[:3]}")
             await env.wait_cycles(2)
         fall = monitor.resume_cycles[index] + AFTER_RESUME
         await env.wait_for(lambda: dimm.cycle >= fall - 1, 100, "the resume")
+
+        # Wait for the commands that fell due during the recovery to retire
+        while settled:
+            monitor = WindowMonitor(env, SUB, start, WINDOW, rp_cycles).run(dimm.cycle - 1)
+            if not monitor.backlog.get(dimm.cycle - 1, True):
+                break
+            if env.cycle > limit:
+                raise WatchdogError(f"commands due at the resume of cycle {monitor.resume_cycles[index]} "
+                                    f"still not retired by cycle {env.cycle}")
+            await env.wait_cycles(1)
+        fall = dimm.cycle + 1
     await env.wait_cycles(300)
     feeder.stop()
     await env.drain()
@@ -216,19 +255,45 @@ async def test_replay_window_hold(dut):
     highest = max(monitor.levels.values())
     over = sum(1 for level in monitor.levels.values() if level > HOLD_LEVEL)
     breaches = monitor.stall_breaches()
-    figure(dut, "replay_hold", highest=highest, cycles_over_56=over, resumes=len(monitor.resumes),
+    holds = monitor.holds()
+    figure(dut, "replay_hold", highest=highest, cycles_over_56=over, holds=len(holds), resumes=len(monitor.resumes),
            new_commands=len(monitor.new_commands), stall_breaches=len(breaches))
     env.log.info(f"alerts {dimm.alert_falls()}, recovery steps {monitor.modes}")
-    high = [(cycle, level) for cycle, level in monitor.levels.items() if level > HOLD_LEVEL]
-    env.log.info(f"window levels over {HOLD_LEVEL}: {high[:20]}")
+    env.log.info(f"holds (over 56, back at 56, next new command): {holds[:20]}")
     env.scoreboard.raise_if_errors()
     assert not monitor.problems, f"recoveries not as specified: {monitor.problems[:4]}"
     assert len(monitor.resumes) == ALERTS, f"{len(monitor.resumes)} resumes for {ALERTS} alerts"
-    assert highest <= WINDOW_ENTRIES, f"the window held {highest} commands"
+    assert highest <= MOST_HELD, f"the window held {highest} commands"
     assert highest > HOLD_LEVEL, f"the window held at most {highest} commands, the test never reached the hold"
-    assert not breaches, f"commands driven during the hold, first in cycle {breaches[0][0]} " \
-                         f"after levels {breaches[0][1]}"
+    assert not breaches, f"new commands driven during the hold, first in cycle {breaches[0][0]} " \
+                         f"two cycles after the window held {breaches[0][1]}"
+
+    # Traffic must come back after each hold, no earlier than the rule allows
+    for first, back, after in holds:
+        assert after is not None and after >= back + HOLD_DELAY, \
+            f"hold from cycle {first} to {back}: next new command in cycle {after}"
+
     for host, host_lines in lines.items():
         for addr in host_lines:
             env.request(host, Op.READ, addr)
     await finish(env)
+
+
+@cocotb.test()
+async def test_replay_window_hold(dut):
+    """REPLAY_WINDOW at 24, T_CL at 120, REPLAY_RETRY_LIMIT at 15, and every
+    host reading and writing lines of subchannel 0 as fast as it can. Eight
+    alerts come, each four cycles after the previous recovery resumes, so
+    that the replayed commands and new traffic fill the window past 56. The
+    window never holds more than 61, no new command goes out two cycles after
+    it held more than 56, traffic comes back after each hold and resumes T_RP
+    after each closing PREab, and every request completes with its data."""
+    await hold_under_alerts(dut, settled=False)
+
+
+@cocotb.test()
+async def test_replay_window_hold_settled(dut):
+    """As test_replay_window_hold, with each alert at least four cycles after
+    the resume and only once the commands that fell due during the recovery
+    have retired."""
+    await hold_under_alerts(dut, settled=True)
