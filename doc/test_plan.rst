@@ -1190,6 +1190,10 @@ with ``STATUS.PHY_ERROR`` set, so they replace the end check of a clear
        only once the rebuilt window shows that every command that fell due
        during the recovery has retired. The recoveries then start from a
        window without a retirement backlog.
+   * - ``test_replay_window_hold_no_alerts``
+     - The same traffic with ``T_CL`` at 160 (``T_RTW`` 154) and no alert.
+       The RDs that wait for their bursts fill the window past 56 in normal
+       traffic, and the same checks of the hold apply.
 
 Initialization tests
 ~~~~~~~~~~~~~~~~~~~~

@@ -29,10 +29,14 @@ REPLAY_SHOWN = 80
 # some 32 cycles, so the window fills well past what REPLAY_WINDOW alone
 # allows. T_RTW is raised with it to keep WR beats off the read bursts.
 READ_LATENCY = 120
+LONGEST_READ = 160
 WRITE_LATENCY = 16
 FAST_ROWS = {"T_RCD": 16, "T_RP": 16, "T_RAS": 32, "T_RC": 48, "T_RRD_S": 4, "T_RRD_L": 4, "T_FAW": 16, "T_RTP": 8,
-             "T_WR": 8, "T_CWL": WRITE_LATENCY, "T_CL": READ_LATENCY,
-             "T_RTW": READ_LATENCY + BURST_CLOCKS + 2 - WRITE_LATENCY}
+             "T_WR": 8, "T_CWL": WRITE_LATENCY}
+
+
+def fast_rows(read_latency):
+    return dict(FAST_ROWS, T_CL=read_latency, T_RTW=read_latency + BURST_CLOCKS + 2 - WRITE_LATENCY)
 ROW_STEP = 40000
 
 
@@ -191,10 +195,11 @@ class WindowMonitor:
         return found
 
 
-async def hold_under_alerts(dut, settled):
+async def hold_under_alerts(dut, settled=False, alerts=ALERTS, read_latency=READ_LATENCY):
     # Nothing may retire between two of these alerts, so the retry limit is
     # set above their number
-    env = await bring_up(dut, refresh=False, window=WINDOW, retry_limit=RETRY_LIMIT, timing=FAST_ROWS)
+    env = await bring_up(dut, refresh=False, window=WINDOW, retry_limit=RETRY_LIMIT,
+                         timing=fast_rows(read_latency))
     # Wrong answers are collected rather than raised at once, so that the
     # window's levels are still reported with them
     env.scoreboard.fail_fast = False
@@ -213,7 +218,7 @@ async def hold_under_alerts(dut, settled):
     feeder = Feeder(env, hosts, lambda host: mixed_request(env, host, lines[host]), depth=4)
     await env.wait_cycles(200)
     fall = env.cycle + 1
-    for index in range(ALERTS):
+    for index in range(alerts):
         dimm.hold_alert(fall, ALERT_WIDTH)
 
         # Rebuild the window to place the next alert after its resume
@@ -262,7 +267,7 @@ async def hold_under_alerts(dut, settled):
     env.log.info(f"holds (over 56, back at 56, next new command): {holds[:20]}")
     env.scoreboard.raise_if_errors()
     assert not monitor.problems, f"recoveries not as specified: {monitor.problems[:4]}"
-    assert len(monitor.resumes) == ALERTS, f"{len(monitor.resumes)} resumes for {ALERTS} alerts"
+    assert len(monitor.resumes) == alerts, f"{len(monitor.resumes)} resumes for {alerts} alerts"
     assert highest <= MOST_HELD, f"the window held {highest} commands"
     assert highest > HOLD_LEVEL, f"the window held at most {highest} commands, the test never reached the hold"
     assert not breaches, f"new commands driven during the hold, first in cycle {breaches[0][0]} " \
@@ -297,3 +302,10 @@ async def test_replay_window_hold_settled(dut):
     the resume and only once the commands that fell due during the recovery
     have retired."""
     await hold_under_alerts(dut, settled=True)
+
+
+@cocotb.test()
+async def test_replay_window_hold_no_alerts(dut):
+    """T_CL at 160 and no alert, so that RDs waiting for their bursts alone
+    fill the window past 56 and normal traffic meets the hold."""
+    await hold_under_alerts(dut, alerts=0, read_latency=LONGEST_READ)
