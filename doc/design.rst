@@ -54,8 +54,8 @@ into the slot's entry of the RAM copy for the request's channel and drives
 it, and only the arbiter of ``channel`` keeps it. From the next cycle on the
 arbiter may grant the slot.
 
-The arbiter's select stage picks at most one entry per cycle. We call that
-cycle the grant cycle *t*. The select finishes late in the cycle, so the
+The arbiter's second stage picks at most one request per cycle. We call that
+cycle the grant cycle *t*. The pick finishes late in the cycle, so the
 arbiter registers the grant and drives it as ``arb_ingress_grant_o[port]``
 (``mch_slot_sel_t``), valid for one cycle in *t* + 1. The ingress reads its
 RAM copy for that channel in *t* + 1 and drives ``ingress_arb_hdr_o``,
@@ -72,10 +72,11 @@ same slot twice.
      - Arbiter
      - Ingress
    * - *t*
-     - select picks the entry, every count of the arbiter moves
+     - stage 2 picks a group's head, the grant is registered
      -
    * - *t* + 1
-     - ``arb_ingress_grant_o`` valid
+     - ``arb_ingress_grant_o`` valid, counts, deficits and the group's list
+       take the grant
      - RAM read, slot freed, credit returned
    * - *t* + 2
      - header, line and mask sampled
@@ -97,36 +98,250 @@ and the entries each host holds, and increments its counts on
 ``sub_arb_release_i`` (``mch_release_t``). A subchannel releases at most one
 read entry and one write entry per cycle. The write queue keeps one entry for
 the scrubber, so the arbiter starts from ``QUEUE_DEPTH`` free read entries and
-``QUEUE_DEPTH - 1`` free write entries.
-
-The select's grant drives only the arbiter's own state and the register
-towards the ingress. The arbiter's counts of free entries, host caps,
-completion places and deficits all move in the grant cycle, so a request in
-the pipeline towards its queue is already counted, and the longer way to the
-queue only holds each reservation one cycle longer. A request is granted two
-cycles after its new-request event at the earliest. Stage one of the arbiter
-registers per entry whether it heads its host and subchannel order, whether
-its queue and host cap have room, and whether it has aged. The select stage
-corrects these flags for the grant still in flight and picks one. The oldest
-aged request wins outright. Otherwise each host offers only its oldest
-candidate, to that candidate's queue, and each of the four queues (read and
-write of two subchannels) runs its own deficit round robin with its own
-pointer and deficits, with a round robin among the queues on top. A shared
-pointer let a host that waited right behind another host on a full queue lose
-almost every time an entry freed.
+``QUEUE_DEPTH - 1`` free write entries. Releases are registered before they
+count, which only holds an entry one cycle longer.
 
 ``sub_arb_wr_block_i`` high in cycle *t* bars a write insert to that
 subchannel in cycle *t* + ``WR_BLOCK_LEAD`` (4). The write path raises it for
 the cycle in which a merge write-back owns the write buffer's write port. The
-arbiter registers the block and applies it to the select of *t* + 1, whose
-insert follows ``ARB_INSERT_LAT`` cycles later, so the lead is one more than
-that latency.
+arbiter registers the block and stage 2 applies it directly to the pick of
+*t* + 1, whose insert follows ``ARB_INSERT_LAT`` cycles later, so the lead is
+one more than that latency.
 
 At the insert of a write the arbiter also pushes its completion
 (``arb_rsp_cpl_o``, status OK) into the response unit of its port. The
 response unit holds ``NODATA_POOL`` (32) completions, and the arbiter counts
 reserved places, grants a write only while one is free, and frees one on
 ``rsp_arb_cpl_release_i``.
+
+Host arbiter
+~~~~~~~~~~~~
+
+The arbiter keeps the requests of each host and subchannel (a group) as a
+linked list over the channel's ingress slots, in arrival order, so the slot of
+every group's oldest request sits in a register. A pick looks only at the
+``G`` = 2 x ``NUM_HOSTS`` group heads (32 at the default), in two registered
+stages. Stage 1 registers per group whether its head could go. Stage 2
+masks what the grants still in flight would use up and picks one head. Every
+count, deficit and list moves from the registered grant, one cycle after the
+pick, so no path runs from the pick into a count.
+
+We number the channel's slots *e* = 32 x port + slot (64 with two ports) and
+the groups *g* = 2 x host + subchannel. A queue *q* is one subchannel and kind
+(read 0, write 1), four per channel.
+
+State
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Per
+     - Contents
+   * - ``next_q``
+     - slot
+     - slot index of the next younger request of the group
+   * - ``write_q``, ``age_left_q``
+     - slot
+     - kind, cycles left to the age limit
+   * - ``head_q``, ``tail_q``, ``count_q``
+     - group
+     - oldest and youngest slot, requests in the list (0 to 64)
+   * - ``queue_free_q``
+     - queue
+     - free entries
+   * - ``held_q``
+     - host, subchannel, kind
+     - entries the host holds in the queue
+   * - ``pool_free_q``
+     - channel
+     - free completion places of the port
+   * - ``deficit_q``
+     - queue, host
+     - lines left in the host's turn (9 bits)
+   * - ``turn_valid_q``, ``turn_host_q``
+     - queue
+     - host whose turn runs
+   * - ``aged_last_q``, ``queue_last_q``
+     - channel
+     - last group of an aged pick, last queue of a round-robin pick
+   * - ``grant_q``
+     - channel
+     - valid, group, slot, kind, round-robin pick, turn start
+   * - ``grant_d_q``
+     - channel
+     - ``grant_q`` one cycle later (valid, group, kind)
+
+A slot needs no valid bit or host. Its age counter is loaded with
+``ARB_AGE_LIMIT`` on arrival and counts down to zero, and an idle slot's
+counter does no harm because the next arrival loads it again.
+
+Arrivals and grants
+^^^^^^^^^^^^^^^^^^^
+
+Each cycle every group applies the registered grant first and then the
+arrivals of that cycle, port 0 before port 1 (cycle first, port index second).
+A grant that hits group *g* unlinks the head: ``head_q`` takes
+``next_q[head_q]`` and ``count_q`` drops by one. An arrival is appended:
+``next_q[tail_q]`` takes its slot unless the list is empty after the unlink,
+in which case ``head_q`` takes it, and ``tail_q`` takes it. Two arrivals to
+one group in the same cycle are chained as port 0, then port 1. The count
+moves by the arrivals minus the grant.
+
+The same registered grant decrements ``queue_free_q`` and ``held_q`` of its
+queue and, for a write, ``pool_free_q``. A registered release or completion
+release adds one back. For a round-robin pick it also updates its queue's
+turn and deficit as described below.
+
+Stage 1
+^^^^^^^
+
+Stage 1 corrects each group for the registered grant, so that a group can be
+picked again two cycles after its last pick. With *hit* set when ``grant_q``
+names *g*, the effective head is ``next_q[head_q]`` on a hit and ``head_q``
+otherwise, and the effective count is ``count_q`` - *hit*. Stage 1 registers
+per group: valid (effective count not zero), the head's slot, its kind,
+aged (``age_left_q`` zero), and whether the queue and the host cap of its
+kind have room for one, two and three more entries. Per channel it registers
+the same three flags of the completion pool.
+
+The free flags are not corrected for ``grant_q``. They come from counts that
+include every pick up to *t* - 3, so stage 2 in cycle *t* must still account
+for the picks of *t* - 1 (``grant_q``) and *t* - 2 (``grant_d_q``).
+
+Stage 2
+^^^^^^^
+
+For each group stage 2 counts the in-flight picks (0 to 2) that use the
+head's queue, its host cap and, for a write, the pool. A group is eligible
+when its stage-1 entry is valid, it was not picked in *t* - 1, each of these
+resources has at least one more free place than its in-flight picks use, and
+for a write the subchannel is not write-blocked. Note that a host cap belongs
+to one group only, so only ``grant_d_q`` can count against it.
+
+If any eligible head is aged, we pick the first aged eligible group after
+``aged_last_q`` in group order and load ``aged_last_q`` with it. Otherwise
+the four queues take turns: a queue is a candidate when an eligible head of
+its kind waits in one of its subchannel's groups and it was not the queue of
+a round-robin pick in *t* - 1. The first candidate queue after
+``queue_last_q`` wins, and its deficit round robin picks the host. The host
+whose turn runs stays while it has a candidate and a deficit above zero.
+Otherwise a new turn starts with the next candidate host after the current
+one. The pointers ``aged_last_q`` and ``queue_last_q`` are loaded in the pick
+cycle, like ``grant_q``.
+
+A new turn sets the host's deficit to its carry, capped at one quantum, plus
+``HOST_QUANTUM[h]`` minus the line just granted (a quantum of zero counts as
+one). A pick within a turn takes one line off. Aged picks leave turns and
+deficits alone. A deficit is cleared while its group is empty.
+
+Because a queue is never picked by the round robin in two consecutive cycles,
+its turn and deficits always hold every earlier pick of that queue when they
+are read, so a deficit is never overdrawn and stays unsigned. This costs no
+bandwidth, since a subchannel serves at most one line every two cycles. The
+group skip is needed for aged picks too, because stage 1 has not yet seen the
+pick of *t* - 1.
+
+The pick registers into ``grant_q`` the group, the head's slot index taken
+from stage 1 and the kind. The grant to the ingress is ``grant_q`` as it
+stands: port ``slot[5]``, slot ``slot[4:0]``.
+
+Pipeline
+^^^^^^^^
+
+A request whose new-request event is in cycle *n* is linked at the end of
+*n*, seen by stage 1 in *n* + 1 and picked in *n* + 2 at the earliest, as
+before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Group *g*
+     - Shared counts
+   * - *t*
+     - stage 2 picks the head of *g*
+     - in-flight picks masked
+   * - *t* + 1
+     - ``grant_q`` valid, stage 1 uses the next head, *g* not eligible,
+       head and count move at the end
+     - counts and deficit move at the end
+   * - *t* + 2
+     - *g* eligible again with its next head
+     - the pick is in ``grant_d_q`` and still masked
+   * - *t* + 3
+     - insert
+     - the pick is in the stage-1 flags
+
+Age bound
+^^^^^^^^^
+
+Let cycle *a* be the first in which request *r* of group *g* has
+``age_left_q`` zero, and *k* the number of older requests that stage 1 still
+holds in *g* in that cycle. The bound holds while, in every cycle from *a* on
+until *r* is picked, the registered counts leave at least three free entries
+in its queue and room for three more under its host cap, and for a write
+three free completion places and no registered write block for its
+subchannel. Then *r* is picked by cycle *a* + ``G`` + *k* (``G`` + 1), which
+is *a* + ``G`` when *r* heads its group.
+
+Take *k* = 0 first. Three free places cover the two in-flight picks, so from
+*a* + 1 on *g* is eligible in every cycle unless *r* itself was picked. An
+aged head is then waiting, so every cycle has an aged pick. Say *d* groups
+lie between ``aged_last_q`` and *g* in group order, with *d* at most
+``G`` - 1. An aged pick of another group *h* must come from that stretch,
+because *g* is eligible, and it moves ``aged_last_q`` to *h*, so *d* falls by
+at least one. Hence at most ``G`` - 1 other groups go before *g*, which is
+picked in *a* + ``G`` at the latest. The bound checker tracks this as a run
+of cycles in which *g* is ready and not picked. The run plus *d* never
+exceeds ``G`` - 1, which is also the induction invariant for the proof.
+
+For *k* > 0 the older requests go first. They arrived earlier with the same
+limit, so they are aged too, provided ``ARB_AGE_LIMIT`` was not changed while
+they waited. After each pick of *g*, ``aged_last_q`` points at *g*, so *g* is
+last in the order. It sits out one cycle and at most ``G`` - 1 other groups go
+before it, so *g* is picked again within ``G`` + 1 cycles.
+
+A queue that is full because its entries wait for the DRAM holds every grant
+to it, so the bound is conditional. Once the conditions hold again we count
+from that cycle, because the argument starts from any cycle in which the
+head is aged.
+
+Fairness
+^^^^^^^^
+
+Within a queue the deficit round robin is the same rule as before, and the
+skip after a round-robin pick keeps it exact: every deficit that is read
+includes every grant of its queue, so no deficit is overdrawn and no turn is
+cut short by a stale pointer. A backlogged host gets its quantum per turn,
+plus at most one quantum carried, whatever another host offers, and the host
+that offers eight times its share only stays backlogged. The skip limits a
+queue to one round-robin grant every two cycles, which the subchannel cannot
+drain faster than anyway. The grant lag therefore adds no error term, and
+the other hosts keep at least 90% of their weighted bandwidth as before.
+Aged grants bypass the deficits as before and are rare under this load.
+
+Bound checker
+^^^^^^^^^^^^^
+
+``mch_host_arbiter_chk`` carries these concurrent assertions:
+
+* Age bound: no group is ready (aged head, room for three, no write block)
+  for ``G`` cycles in a row without a pick.
+* Group order: every grant names the oldest waiting request of its group,
+  checked against the checker's own arrival order.
+* At most one grant per cycle over the ports of the channel.
+* No slot is granted twice, or granted without a request in it.
+* Count conservation: per queue, free entries plus entries granted and not
+  released equal ``QUEUE_DEPTH`` (reads) or ``QUEUE_DEPTH`` - 1 (writes).
+  The same holds for the held entries per host cap, the completion pool
+  against ``NODATA_POOL``, and each group's count against its arrivals less
+  its grants.
+* No free count below zero: a registered grant never meets a queue, cap or
+  pool without a free place, and a deficit never wraps.
+* No group is picked in two consecutive cycles, and no queue by the round
+  robin.
 
 Subchannel
 ----------

@@ -302,9 +302,35 @@ it is its host's oldest waiting request for its subchannel, its subchannel
 queue of the right kind has room, and its host holds fewer entries of that
 kind in that subchannel than ``HOST_CAP`` allows. Among eligible hosts the
 grant follows deficit-weighted round robin with ``HOST_QUANTUM[h]`` lines per
-round. A request that has waited more than ``ARB_AGE_LIMIT`` cycles is granted
-ahead of the round-robin order, oldest first. With every host backlogged,
-each host receives a share of the grants proportional to its quantum.
+round, run for each of the channel's four queues (read and write of each
+subchannel) with the queues taking turns. With every host backlogged, each
+host receives a share of the grants proportional to its quantum.
+
+A request that has waited more than ``ARB_AGE_LIMIT`` cycles is aged and is
+granted ahead of the round-robin order. Aged requests of different hosts or
+subchannels are granted in round robin over the pairs of host and
+subchannel, not oldest first, because the arbiter compares only the oldest
+request of each pair.
+
+One host and subchannel pair is never granted in two consecutive cycles, and
+one queue is never granted by the round-robin order in two consecutive
+cycles. A grant reaches the arbiter's counts one cycle late, and a subchannel
+serves at most one line every two cycles anyway, so no bandwidth is lost.
+
+A request accepted at its port in cycle *x* is aged from cycle
+*x* + ``ARB_AGE_LIMIT`` + 4. If it is then the only waiting request of its
+host for its subchannel, it is granted by cycle
+*x* + ``ARB_AGE_LIMIT`` + 4 + 2 x ``NUM_HOSTS`` (*x* + 1,060 with the
+defaults). With *k* older requests of its host for its subchannel still
+waiting, add *k* (2 x ``NUM_HOSTS`` + 1). The bound holds while, up to the
+grant, its queue has at least three free entries, its host holds at most
+``HOST_CAP`` - 3 entries of that kind in that subchannel, and for a write at
+least three of the port's 32 completion places are free and no merge
+write-back blocks the subchannel's write buffer. A full queue holds the grant
+back, and the bound then counts from the cycle in which these conditions hold
+again. The bound assumes that ``ARB_AGE_LIMIT`` is not changed while the
+requests wait. The granted request's slot is freed in the cycle after its
+grant.
 
 Responses
 ---------
