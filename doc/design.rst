@@ -202,9 +202,11 @@ picked again two cycles after its last pick. With *hit* set when ``grant_q``
 names *g*, the effective head is ``next_q[head_q]`` on a hit and ``head_q``
 otherwise, and the effective count is ``count_q`` - *hit*. Stage 1 registers
 per group: valid (effective count not zero), the head's slot, its kind,
-aged (``age_left_q`` zero), and whether the queue and the host cap of its
-kind have room for one, two and three more entries. Per channel it registers
-the same three flags of the completion pool.
+aged (``age_left_q`` zero), and whether the host cap of its kind has room for
+one and two more entries. Per queue it registers whether one, two and three
+entries are free, and per channel the same three flags of the completion pool.
+A cap of 0 counts as 1, as the quantum does, so that an accepted request is
+never held forever by its own host's setting.
 
 The free flags are not corrected for ``grant_q``. They come from counts that
 include every pick up to *t* - 3, so stage 2 in cycle *t* must still account
@@ -279,34 +281,53 @@ Age bound
 
 Let cycle *a* be the first in which request *r* of group *g* has
 ``age_left_q`` zero, and *k* the number of older requests that stage 1 still
-holds in *g* in that cycle. The bound holds while, in every cycle from *a* on
-until *r* is picked, the registered counts leave at least three free entries
-in its queue and room for three more under its host cap, and for a write
-three free completion places and no registered write block for its
-subchannel. Then *r* is picked by cycle *a* + ``G`` + *k* (``G`` + 1), which
-is *a* + ``G`` when *r* heads its group.
+holds in *g* in that cycle. The bound needs these conditions in every cycle
+from *a* until *r* is picked, for *r* and for every older request of *g*,
+each for its own kind:
 
-Take *k* = 0 first. Three free places cover the two in-flight picks, so from
-*a* + 1 on *g* is eligible in every cycle unless *r* itself was picked. An
-aged head is then waiting, so every cycle has an aged pick. Say *d* groups
-lie between ``aged_last_q`` and *g* in group order, with *d* at most
-``G`` - 1. An aged pick of another group *h* must come from that stretch,
-because *g* is eligible, and it moves ``aged_last_q`` to *h*, so *d* falls by
-at least one. Hence at most ``G`` - 1 other groups go before *g*, which is
-picked in *a* + ``G`` at the latest. The bound checker tracks this as a run
-of cycles in which *g* is ready and not picked. The run plus *d* never
-exceeds ``G`` - 1, which is also the induction invariant for the proof.
+* the registered count of its queue shows at least three free entries,
+* its host holds at most ``HOST_CAP`` - 2 entries of its kind in the
+  subchannel,
+* for a write, at least three completion places are free and the registered
+  write block of the subchannel is low.
+
+Then *r* is picked by cycle *a* + ``G`` + *k* (``G`` + 1), which is
+*a* + ``G`` when *r* heads its group. The older requests count because they
+block *r*. For example, a read behind a write that waits for a completion
+place waits as long as the write does.
+
+Take *k* = 0 first. Three free places cover the two in-flight picks of a
+queue or of the pool, and room for two covers the one pick of *t* - 2 that
+can use the cap, because the group sits out the cycle after its own pick.
+So from *a* + 1 on *g* is eligible in every cycle unless *r* itself was
+picked. An aged head is then waiting, so every cycle has an aged pick. Say
+*d* groups lie between ``aged_last_q`` and *g* in group order, with *d* at
+most ``G`` - 1. An aged pick of another group *h* must come from that
+stretch, because *g* is eligible, and it moves ``aged_last_q`` to *h*, so *d*
+falls by at least one. Hence at most ``G`` - 1 other groups go before *g*,
+which is picked in *a* + ``G`` at the latest.
 
 For *k* > 0 the older requests go first. They arrived earlier with the same
 limit, so they are aged too, provided ``ARB_AGE_LIMIT`` was not changed while
-they waited. After each pick of *g*, ``aged_last_q`` points at *g*, so *g* is
-last in the order. It sits out one cycle and at most ``G`` - 1 other groups go
-before it, so *g* is picked again within ``G`` + 1 cycles.
+they waited. After any pick of *g* in cycle *t*, *g* sits out *t* + 1, and
+from *t* + 2 on the argument above applies with *d* at most ``G`` - 1, so
+the next head of *g* is picked by *t* + ``G`` + 1.
 
 A queue that is full because its entries wait for the DRAM holds every grant
-to it, so the bound is conditional. Once the conditions hold again we count
-from that cycle, because the argument starts from any cycle in which the
-head is aged.
+to it, so the bound is conditional. When a condition fails we start again
+from the next cycle in which all of them hold, with *k* taken in that cycle,
+because the argument starts from any cycle in which the head is aged.
+
+The bound checker tracks the argument per group. It calls *g* ready in a
+cycle when its stage-1 entry is valid and aged, the stage-1 flags show three
+free queue entries, room for two under the cap and, for a write, three free
+completion places, the registered write block is low, and ``grant_q`` does
+not name *g*. A ready group is eligible. A run is a stretch of consecutive
+cycles in which *g* is ready and not picked. The run plus *d* never exceeds
+``G`` - 1, so no run reaches ``G`` cycles, and this is also the invariant of
+the proof. Note that ready uses the registered stage-1 flags, not the state
+of the current cycle, which would see an aged head one cycle before stage 2
+can pick it.
 
 Fairness
 ^^^^^^^^
@@ -327,8 +348,8 @@ Bound checker
 
 ``mch_host_arbiter_chk`` carries these concurrent assertions:
 
-* Age bound: no group is ready (aged head, room for three, no write block)
-  for ``G`` cycles in a row without a pick.
+* Age bound: no group is ready, as defined under Age bound, for ``G``
+  cycles in a row without a pick.
 * Group order: every grant names the oldest waiting request of its group,
   checked against the checker's own arrival order.
 * At most one grant per cycle over the ports of the channel.

@@ -7,7 +7,8 @@ added the R-cases. Later changes were reviewed the same way before their RTL:
 the pairing of an ACT and a PRE in the scheduler (S-cases), the registered
 grant between the arbiter and the ingress (T-1), the alert recovery
 design and its settled faults (A-cases), and row-hammer tracking with its
-refresh management (H-cases). Each finding below held for the plan or change, and its fix
+refresh management (H-cases), and the host arbiter over per-group request
+lists (C-cases, of which C-2 to C-5 belong to other units). Each finding below held for the plan or change, and its fix
 is in the design or, for a part not built yet, in the Interface
 Specification, except where the row says it is open. The last column names
 the test or run that covers it, or says that none does yet.
@@ -454,3 +455,47 @@ the test or run that covers it, or says that none does yet.
        from its list of unbuilt parts before their RTL existed.
      - The RTL and the documents landed together.
      - ``rowhammer_default`` and ``rowhammer_small``
+   * - C-1
+     - high
+     - With counts updated from the registered grant, two grants are in
+       flight that the pick does not see. At ``QUEUE_DEPTH`` 8 with one free
+       read entry, groups (host 2, subchannel 0) and (host 5, subchannel 0)
+       granted in consecutive cycles put nine requests into eight entries.
+       The last completion place, a group head granted twice and an
+       overdrawn deficit fail the same way.
+     - Stage 1 registers one, two and three free places per queue and pool
+       (one and two per cap), and stage 2 masks a group when the grants in
+       flight would use them up. A group sits out the cycle after its pick,
+       and a queue the cycle after its round-robin pick, so a deficit is
+       never overdrawn.
+     - Bound checker assertions (no free count below zero, no slot granted
+       twice, count conservation) in every top-level test, and
+       ``top_default.test_target_fairness``. The depth-8 fill test is not
+       written yet
+   * - C-6
+     - high
+     - The age bound's conditions covered only the request's own kind. A
+       read of host 3 queued behind a write of host 3 that waits for a
+       completion place (link holding the no-data channel) met every listed
+       condition and still waited without limit.
+     - The conditions apply to the request and to every older request of its
+       group, each for its own kind, and the count restarts when one fails.
+     - ``arbiter_age_bound`` proof, whose conditions follow the new text
+   * - C-7
+     - medium
+     - The checker's age assertion was one cycle stricter than the
+       derivation, because it judged a group ready from the current state,
+       one cycle before stage 2 can see it, and counted the cycle after the
+       group's own pick.
+     - Ready uses the registered stage-1 flags and leaves out the cycle after
+       the group's own pick.
+     - Bound checker age assertion in every top-level test, and the
+       ``arbiter_age_bound`` proof
+   * - C-8
+     - low
+     - A ``HOST_CAP`` of 0 left that host's accepted requests without a
+       response, and a cap of 1 or 2 could never meet the bound's condition
+       of ``HOST_CAP`` - 3.
+     - A cap of 0 counts as 1, and the cap condition is ``HOST_CAP`` - 2,
+       since only the pick of two cycles before can use the group's cap.
+     - None for a cap of 0. The proof covers caps of 1 to 3

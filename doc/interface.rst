@@ -323,14 +323,16 @@ host for its subchannel, it is granted by cycle
 *x* + ``ARB_AGE_LIMIT`` + 4 + 2 x ``NUM_HOSTS`` (*x* + 1,060 with the
 defaults). With *k* older requests of its host for its subchannel still
 waiting, add *k* (2 x ``NUM_HOSTS`` + 1). The bound holds while, up to the
-grant, its queue has at least three free entries, its host holds at most
-``HOST_CAP`` - 3 entries of that kind in that subchannel, and for a write at
-least three of the port's 32 completion places are free and no merge
-write-back blocks the subchannel's write buffer. A full queue holds the grant
-back, and the bound then counts from the cycle in which these conditions hold
-again. The bound assumes that ``ARB_AGE_LIMIT`` is not changed while the
-requests wait. The granted request's slot is freed in the cycle after its
-grant.
+grant, these conditions hold for the request and for each of the *k* older
+ones, each for its own kind: its queue has at least three free entries, its
+host holds at most ``HOST_CAP`` - 2 entries of that kind in that subchannel,
+and for a write at least three of the port's 32 completion places are free
+and no merge write-back blocks the subchannel's write buffer. An older
+request counts because the younger one waits behind it. A full queue holds
+the grant back, and the bound then counts from the cycle in which the
+conditions hold again, with *k* taken in that cycle. The bound assumes that
+``ARB_AGE_LIMIT`` is not changed while the requests wait. The granted
+request's slot is freed in the cycle after its grant.
 
 Responses
 ---------
@@ -1440,7 +1442,8 @@ nothing. The software header ``sw/mch_regs.h`` gives the same map.
    * - 0x0340 + 4h
      - ``HOST_CAP[h]``
      - RW
-     - bits 5:0 ``READ`` (8), bits 13:8 ``WRITE`` (8), entries per subchannel
+     - bits 5:0 ``READ`` (8), bits 13:8 ``WRITE`` (8), entries per
+       subchannel. A value of 0 counts as 1
    * - 0x0380 + 4h
      - ``HOST_CREDITS[h]``
      - RW
