@@ -1,163 +1,151 @@
-// Grant selection of the host arbiter. The per-entry flags arrive registered
-// and one grant old, so the first step corrects them for the grant of the
-// previous cycle: its group moves on to the second entry, and the queue, cap
-// and pool counts it used must show two free places instead of one. The
-// oldest aged candidate wins outright. Otherwise each host offers its oldest
-// candidate, a round robin over the subchannel queues picks a queue, and that
-// queue's deficit round robin picks the host.
+// Stage 2 of the host arbiter. It masks each group head against the grants
+// still in flight, picks an aged head round robin over the groups, and
+// otherwise lets the four queues take turns, each with its own deficit round
+// robin over hosts. The pick is registered, and deficits and turns move one
+// cycle later from that register.
 module mch_arb_select
   import mch_pkg::*;
 #(
     parameter int NUM_HOSTS = 16,
-    parameter int NUM_ENTRIES = 64,
-    localparam int HOST_INDEX_W = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1
+    parameter int ENTRY_W = 6,
+    localparam int GROUPS = 2 * NUM_HOSTS,
+    localparam int GROUP_W = $clog2(GROUPS),
+    localparam int QUEUES = 2 * SUBCH_PER_CHANNEL,
+    localparam int ROOM_LEVELS = 3
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic [NUM_HOSTS-1:0][7:0] regs_quantum_i,
 
-    // Entry descriptors
-    input logic [NUM_ENTRIES-1:0]                   entry_valid_i,
-    input logic [NUM_ENTRIES-1:0][HOST_INDEX_W-1:0] entry_host_i,
-    input logic [NUM_ENTRIES-1:0]                   entry_subch_i,
-    input logic [NUM_ENTRIES-1:0]                   entry_write_i,
-
-    // Flags registered from the state of the previous cycle
-    input logic [NUM_ENTRIES-1:0] entry_first_i,
-    input logic [NUM_ENTRIES-1:0] entry_second_i,
-    input logic [NUM_ENTRIES-1:0] entry_queue_one_i,
-    input logic [NUM_ENTRIES-1:0] entry_queue_two_i,
-    input logic [NUM_ENTRIES-1:0] entry_cap_one_i,
-    input logic [NUM_ENTRIES-1:0] entry_cap_two_i,
-    input logic [NUM_ENTRIES-1:0] entry_aged_i,
-    input logic                   pool_one_i,
-    input logic                   pool_two_i,
+    // Stage-1 flags
+    input logic [     GROUPS-1:0]                  group_valid_i,
+    input logic [     GROUPS-1:0][    ENTRY_W-1:0] group_entry_i,
+    input logic [     GROUPS-1:0]                  group_write_i,
+    input logic [     GROUPS-1:0]                  group_aged_i,
+    input logic [     GROUPS-1:0]                  group_cap_one_i,
+    input logic [     GROUPS-1:0]                  group_cap_two_i,
+    input logic [     QUEUES-1:0][ROOM_LEVELS-1:0] queue_room_i,
+    input logic [ROOM_LEVELS-1:0]                  pool_room_i,
 
     input logic [SUBCH_PER_CHANNEL-1:0] write_block_i,
+    input logic [           GROUPS-1:0] group_empty_i,
 
-    // Arrival order and host match of entry pairs
-    input logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] entry_older_i,
-    input logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] entry_same_host_i,
-
-    output logic [        NUM_ENTRIES-1:0]                grant_o,
-    output logic                                          grant_valid_o,
-    output logic [SUBCH_PER_CHANNEL*2-1:0][NUM_HOSTS-1:0] grant_queue_host_o,
-    output logic                                          grant_write_o
+    // Registered grant
+    output logic               grant_valid_o,
+    output logic [GROUP_W-1:0] grant_group_o,
+    output logic [ENTRY_W-1:0] grant_entry_o,
+    output logic               grant_write_o
 );
 
   localparam int DEFICIT_W = 9;
-  localparam int QUEUES = SUBCH_PER_CHANNEL * 2;
-  localparam int QUEUE_INDEX_W = $clog2(QUEUES);
+  localparam int QUEUE_W = $clog2(QUEUES);
+  localparam int HOST_INDEX_W = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1;
+  localparam int INFLIGHT_W = 2;
 
-  logic [HOST_INDEX_W-1:0] grant_host;
-  logic                    grant_subch;
+  // Grant of the last cycle and the one before
+  logic               grant_round_robin_q;
+  logic               grant_turn_start_q;
+  logic               grant_d_valid_q;
+  logic [GROUP_W-1:0] grant_d_group_q;
+  logic               grant_d_write_q;
 
-  // Previous grant
-  logic                    last_valid_q;
-  logic [HOST_INDEX_W-1:0] last_host_q;
-  logic                    last_subch_q;
-  logic                    last_write_q;
+  logic [QUEUE_W-1:0] grant_queue;
+  logic [QUEUE_W-1:0] grant_d_queue;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_valid_q <= 1'b0;
-    end else begin
-      last_valid_q <= grant_valid_o;
-    end
+  assign grant_queue   = {grant_group_o[0], grant_write_o};
+  assign grant_d_queue = {grant_d_group_q[0], grant_d_write_q};
+
+  // Room left after the grants in flight
+  logic [QUEUES-1:0] queue_ok;
+  logic              pool_ok;
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue_room
+    logic [INFLIGHT_W-1:0] inflight;
+
+    assign inflight = INFLIGHT_W'(grant_valid_o && (grant_queue == QUEUE_W'(q)))
+                      + INFLIGHT_W'(grant_d_valid_q && (grant_d_queue == QUEUE_W'(q)));
+    assign queue_ok[q] = queue_room_i[q][inflight];
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_host_q  <= '0;
-      last_subch_q <= 1'b0;
-      last_write_q <= 1'b0;
-    end else if (grant_valid_o) begin
-      last_host_q  <= grant_host;
-      last_subch_q <= grant_subch;
-      last_write_q <= grant_write_o;
-    end
-  end
+  logic [INFLIGHT_W-1:0] pool_inflight;
 
-  // Candidates
-  logic                   pool_ok;
-  logic [NUM_ENTRIES-1:0] candidate;
-  logic [NUM_ENTRIES-1:0] aged_candidate;
+  assign pool_inflight = INFLIGHT_W'(grant_valid_o && grant_write_o)
+                         + INFLIGHT_W'(grant_d_valid_q && grant_d_write_q);
+  assign pool_ok = pool_room_i[pool_inflight];
 
-  assign pool_ok = (last_valid_q && last_write_q) ? pool_two_i : pool_one_i;
+  // Eligible heads
+  logic [GROUPS-1:0] eligible;
+  logic [GROUPS-1:0] aged_eligible;
 
-  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_candidate
-    logic same_group;
-    logic same_queue;
-    logic head;
-    logic queue_ok;
+  for (genvar g = 0; g < GROUPS; g++) begin : g_eligible
+    localparam int SUBCH = g % 2;
+
+    logic just_picked;
+    logic cap_used;
     logic cap_ok;
     logic write_ok;
 
-    assign same_group = last_valid_q && (entry_host_i[e] == last_host_q)
-                        && (entry_subch_i[e] == last_subch_q);
-    assign same_queue = last_valid_q && (entry_subch_i[e] == last_subch_q)
-                        && (entry_write_i[e] == last_write_q);
-    assign head = same_group ? entry_second_i[e] : entry_first_i[e];
-    assign queue_ok = same_queue ? entry_queue_two_i[e] : entry_queue_one_i[e];
-    assign cap_ok = (same_group && same_queue) ? entry_cap_two_i[e] : entry_cap_one_i[e];
-    assign write_ok = !entry_write_i[e] || (pool_ok && !write_block_i[entry_subch_i[e]]);
-    assign candidate[e] = entry_valid_i[e] && head && queue_ok && cap_ok && write_ok;
+    // A group's cap only sees the grant of two cycles ago, because the group
+    // sits out the cycle after its own pick
+    assign just_picked = grant_valid_o && (grant_group_o == GROUP_W'(g));
+    assign cap_used = grant_d_valid_q && (grant_d_group_q == GROUP_W'(g))
+                      && (grant_d_write_q == group_write_i[g]);
+    assign cap_ok = cap_used ? group_cap_two_i[g] : group_cap_one_i[g];
+    assign write_ok = !group_write_i[g] || (pool_ok && !write_block_i[SUBCH]);
+    assign eligible[g] = group_valid_i[g] && !just_picked && cap_ok && write_ok
+                         && queue_ok[{1'(SUBCH), group_write_i[g]}];
   end
 
-  assign aged_candidate = candidate & entry_aged_i;
+  assign aged_eligible = eligible & group_aged_i;
 
-  // Oldest candidate of each host, oldest aged candidate overall
-  logic [NUM_ENTRIES-1:0] host_oldest;
-  logic [NUM_ENTRIES-1:0] aged_oldest;
-  logic                   aged_any;
+  // Aged heads, round robin over groups
+  logic               aged_any;
+  logic [ GROUPS-1:0] aged_pick;
+  logic               unused_aged_valid;
+  logic [GROUP_W-1:0] unused_aged_index;
 
-  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_oldest
-    assign host_oldest[e] = candidate[e]
-                            && !(|(entry_older_i[e] & entry_same_host_i[e] & candidate));
-    assign aged_oldest[e] = aged_candidate[e] && !(|(entry_older_i[e] & aged_candidate));
-  end
+  assign aged_any = |aged_eligible;
 
-  assign aged_any = |aged_candidate;
+  mch_rr_pick #(
+      .N(GROUPS)
+  ) u_aged_pick (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_i        (aged_eligible),
+      .advance_i    (aged_any),
+      .grant_o      (aged_pick),
+      .grant_valid_o(unused_aged_valid),
+      .grant_index_o(unused_aged_index)
+  );
 
-  // Each host offers only its oldest candidate, to the deficit round robin
-  // of that candidate's queue. Every queue keeps its own pointer and
-  // deficits. A shared pointer would let a host whose queue fills only now
-  // and then be passed over for as long as its neighbours in the order keep
-  // asking for the same queue, which starved single hosts for close to the
-  // age limit.
-  logic [   QUEUES-1:0][NUM_ENTRIES-1:0] queue_member;
-  logic [NUM_HOSTS-1:0][NUM_ENTRIES-1:0] host_member;
-  logic [   QUEUES-1:0][  NUM_HOSTS-1:0] host_candidate;
-  logic [   QUEUES-1:0][  NUM_HOSTS-1:0] host_backlog;
-  logic [   QUEUES-1:0]                  queue_candidate;
+  // Candidates per queue and host
+  logic [QUEUES-1:0][NUM_HOSTS-1:0] host_candidate;
+  logic [QUEUES-1:0]                queue_candidate;
 
-  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
-    for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_member
-      assign host_member[h][e] = (entry_host_i[e] == HOST_INDEX_W'(h));
-    end
-  end
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue_candidate
+    localparam int SUBCH = q / 2;
+    localparam int KIND = q % 2;
 
-  for (genvar q = 0; q < QUEUES; q++) begin : g_queue
-    for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_member
-      assign queue_member[q][e] = ({entry_subch_i[e], entry_write_i[e]} == QUEUE_INDEX_W'(q));
-    end
+    logic just_served;
+
+    assign just_served = grant_valid_o && grant_round_robin_q && (grant_queue == QUEUE_W'(q));
+
     for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
-      assign host_candidate[q][h] = |(host_oldest & queue_member[q] & host_member[h]);
-      assign host_backlog[q][h]   = |(entry_valid_i & queue_member[q] & host_member[h]);
+      assign host_candidate[q][h] = eligible[2*h+SUBCH] && (group_write_i[2*h+SUBCH] == 1'(KIND))
+                                    && !just_served;
     end
-    assign queue_candidate[q] = |(host_oldest & queue_member[q]);
+
+    assign queue_candidate[q] = |host_candidate[q];
   end
 
-  // Queue order
-  logic                     any_candidate;
-  logic                     round_robin_any;
-  logic [       QUEUES-1:0] queue_select;
-  logic                     unused_queue_valid;
-  logic [QUEUE_INDEX_W-1:0] unused_queue_index;
+  // Queue turns
+  logic               round_robin_any;
+  logic [ QUEUES-1:0] queue_pick;
+  logic               unused_queue_valid;
+  logic [QUEUE_W-1:0] unused_queue_index;
 
-  assign any_candidate   = |queue_candidate;
-  assign round_robin_any = !aged_any && any_candidate;
+  assign round_robin_any = !aged_any && (|queue_candidate);
 
   mch_rr_pick #(
       .N(QUEUES)
@@ -166,117 +154,162 @@ module mch_arb_select
       .rst_n        (rst_n),
       .req_i        (queue_candidate),
       .advance_i    (round_robin_any),
-      .grant_o      (queue_select),
+      .grant_o      (queue_pick),
       .grant_valid_o(unused_queue_valid),
       .grant_index_o(unused_queue_index)
   );
 
   // Deficit round robin over hosts, per queue
-  logic [QUEUES-1:0]                                  current_valid_q;
-  logic [QUEUES-1:0][HOST_INDEX_W-1:0]                current_q;
-  logic [QUEUES-1:0][   NUM_HOSTS-1:0]                current_host;
+  logic [QUEUES-1:0]                                  turn_valid_q;
+  logic [QUEUES-1:0][HOST_INDEX_W-1:0]                turn_host_q;
   logic [QUEUES-1:0][   NUM_HOSTS-1:0][DEFICIT_W-1:0] deficit_q;
-  logic [QUEUES-1:0][   NUM_HOSTS-1:0]                deficit_left;
+  logic [QUEUES-1:0][   NUM_HOSTS-1:0]                host_pick;
   logic [QUEUES-1:0]                                  stay;
-  logic [QUEUES-1:0]                                  round_robin_grant;
-  logic [QUEUES-1:0]                                  turn_start;
-  logic [QUEUES-1:0][   NUM_HOSTS-1:0]                next_host;
-  logic [QUEUES-1:0]                                  unused_host_valid;
-  logic [QUEUES-1:0][HOST_INDEX_W-1:0]                next_host_index;
-  logic [QUEUES-1:0][   NUM_HOSTS-1:0]                host_select;
 
-  for (genvar q = 0; q < QUEUES; q++) begin : g_round_robin
+  for (genvar q = 0; q < QUEUES; q++) begin : g_turn
+    logic [NUM_HOSTS-1:0] current;
+    logic [NUM_HOSTS-1:0] after_current;
+    logic [NUM_HOSTS-1:0] masked;
+    logic [NUM_HOSTS-1:0] masked_first;
+    logic [NUM_HOSTS-1:0] candidate_first;
+    logic [NUM_HOSTS-1:0] next_host;
+
     for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
-      assign deficit_left[q][h] = (deficit_q[q][h] != '0);
-      assign current_host[q][h] = current_valid_q[q] && (current_q[q] == HOST_INDEX_W'(h));
+      assign current[h] = turn_valid_q[q] && (turn_host_q[q] == HOST_INDEX_W'(h));
+      assign after_current[h] = !turn_valid_q[q] || (int'(turn_host_q[q]) < h);
     end
 
-    assign stay[q] = |(host_candidate[q] & current_host[q] & deficit_left[q]);
-    assign round_robin_grant[q] = round_robin_any && queue_select[q];
-    assign turn_start[q] = round_robin_grant[q] && !stay[q];
+    assign stay[q] = |(current & host_candidate[q] & deficit_left(deficit_q[q]));
 
-    mch_rr_pick #(
-        .N(NUM_HOSTS)
-    ) u_host_pick (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .req_i        (host_candidate[q]),
-        .advance_i    (turn_start[q]),
-        .grant_o      (next_host[q]),
-        .grant_valid_o(unused_host_valid[q]),
-        .grant_index_o(next_host_index[q])
-    );
+    // Next candidate after the current host, wrapping to the lowest
+    assign masked = host_candidate[q] & after_current;
+    assign masked_first = masked & (~masked + NUM_HOSTS'(1));
+    assign candidate_first = host_candidate[q] & (~host_candidate[q] + NUM_HOSTS'(1));
+    assign next_host = (|masked) ? masked_first : candidate_first;
 
-    assign host_select[q] = stay[q] ? current_host[q] : next_host[q];
+    assign host_pick[q] = stay[q] ? current : next_host;
+  end
+
+  function automatic logic [NUM_HOSTS-1:0] deficit_left(
+      input logic [NUM_HOSTS-1:0][DEFICIT_W-1:0] deficit);
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      deficit_left[h] = (deficit[h] != '0);
+    end
+  endfunction
+
+  // Pick
+  logic [ GROUPS-1:0] group_pick;
+  logic               pick_valid;
+  logic               pick_turn_start;
+  logic [GROUP_W-1:0] pick_group;
+  logic [ENTRY_W-1:0] pick_entry;
+  logic               pick_write;
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_pick
+    localparam int SUBCH = g % 2;
+    localparam int HOST = g / 2;
+
+    logic round_robin_pick;
+
+    assign round_robin_pick = (queue_pick[2*SUBCH] && host_pick[2*SUBCH][HOST])
+                              || (queue_pick[2*SUBCH+1] && host_pick[2*SUBCH+1][HOST]);
+    assign group_pick[g] = aged_any ? aged_pick[g] : (round_robin_any && round_robin_pick);
+  end
+
+  assign pick_valid = aged_any || round_robin_any;
+  assign pick_turn_start = |(queue_pick & ~stay);
+
+  always_comb begin
+    pick_group = '0;
+    pick_entry = '0;
+    pick_write = 1'b0;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (group_pick[g]) begin
+        pick_group = pick_group | GROUP_W'(g);
+        pick_entry = pick_entry | group_entry_i[g];
+        pick_write = pick_write | group_write_i[g];
+      end
+    end
+  end
+
+  // Grant registers, loaded every cycle so that the late pick drives no enable
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_valid_o       <= 1'b0;
+      grant_group_o       <= '0;
+      grant_entry_o       <= '0;
+      grant_write_o       <= 1'b0;
+      grant_round_robin_q <= 1'b0;
+      grant_turn_start_q  <= 1'b0;
+    end else begin
+      grant_valid_o       <= pick_valid;
+      grant_group_o       <= pick_group;
+      grant_entry_o       <= pick_entry;
+      grant_write_o       <= pick_write;
+      grant_round_robin_q <= round_robin_any;
+      grant_turn_start_q  <= round_robin_any && pick_turn_start;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_d_valid_q <= 1'b0;
+      grant_d_group_q <= '0;
+      grant_d_write_q <= 1'b0;
+    end else begin
+      grant_d_valid_q <= grant_valid_o;
+      grant_d_group_q <= grant_group_o;
+      grant_d_write_q <= grant_write_o;
+    end
+  end
+
+  // Turns and deficits from the registered grant
+  logic [HOST_INDEX_W-1:0] grant_host;
+
+  if (NUM_HOSTS > 1) begin : g_grant_host
+    assign grant_host = grant_group_o[GROUP_W-1:1];
+  end else begin : g_one_host
+    assign grant_host = '0;
+  end
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_deficit
+    localparam int SUBCH = q / 2;
+
+    logic served;
+
+    assign served = grant_valid_o && grant_round_robin_q && (grant_queue == QUEUE_W'(q));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        current_valid_q[q] <= 1'b0;
-        current_q[q]       <= '0;
-      end else if (turn_start[q]) begin
-        current_valid_q[q] <= 1'b1;
-        current_q[q]       <= next_host_index[q];
+        turn_valid_q[q] <= 1'b0;
+        turn_host_q[q]  <= '0;
+      end else if (served && grant_turn_start_q) begin
+        turn_valid_q[q] <= 1'b1;
+        turn_host_q[q]  <= grant_host;
       end
     end
 
-    // A turn adds the quantum to what is left from the last turn, carrying at
-    // most one quantum over so that a host held back by its cap cannot build
-    // up a long burst. A quantum of zero counts as one line.
-    for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_deficit
+    // A turn adds the quantum to what is left of the last one, carrying at
+    // most one quantum so that a host held back by its cap cannot save up a
+    // long burst
+    for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+      logic                 granted;
       logic [DEFICIT_W-1:0] quantum;
       logic [DEFICIT_W-1:0] carried;
-      logic [DEFICIT_W-1:0] turn_deficit;
 
+      assign granted = served && (grant_host == HOST_INDEX_W'(h));
       assign quantum = (regs_quantum_i[h] == '0) ? DEFICIT_W'(1) : DEFICIT_W'(regs_quantum_i[h]);
       assign carried = (deficit_q[q][h] > quantum) ? quantum : deficit_q[q][h];
-      assign turn_deficit = carried + quantum - DEFICIT_W'(1);
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           deficit_q[q][h] <= '0;
-        end else if (!host_backlog[q][h]) begin
+        end else if (group_empty_i[2*h+SUBCH]) begin
           deficit_q[q][h] <= '0;
-        end else if (turn_start[q] && next_host[q][h]) begin
-          deficit_q[q][h] <= turn_deficit;
-        end else if (round_robin_grant[q] && stay[q] && current_host[q][h]) begin
+        end else if (granted && grant_turn_start_q) begin
+          deficit_q[q][h] <= carried + quantum - DEFICIT_W'(1);
+        end else if (granted) begin
           deficit_q[q][h] <= deficit_q[q][h] - DEFICIT_W'(1);
-        end
-      end
-    end
-  end
-
-  // Grant, also as queue and host, which the arbiter's counts take because
-  // it is ready well before the entry vector and needs no encode
-  logic [QUEUES-1:0][NUM_HOSTS-1:0] aged_queue_host;
-
-  for (genvar q = 0; q < QUEUES; q++) begin : g_grant_queue
-    for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
-      assign aged_queue_host[q][h] = |(aged_oldest & queue_member[q] & host_member[h]);
-    end
-    assign grant_queue_host_o[q] = aged_any ? aged_queue_host[q]
-                                            : (round_robin_grant[q] ? host_select[q] : '0);
-  end
-
-  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_grant
-    logic [QUEUE_INDEX_W-1:0] queue;
-    assign queue = {entry_subch_i[e], entry_write_i[e]};
-    assign grant_o[e] = aged_any ? aged_oldest[e]
-                                 : (host_oldest[e] && queue_select[queue]
-                                    && host_select[queue][entry_host_i[e]]);
-  end
-
-  assign grant_valid_o = aged_any || any_candidate;
-
-  always_comb begin
-    grant_host    = '0;
-    grant_subch   = 1'b0;
-    grant_write_o = 1'b0;
-    for (int q = 0; q < QUEUES; q++) begin
-      for (int h = 0; h < NUM_HOSTS; h++) begin
-        if (grant_queue_host_o[q][h]) begin
-          grant_host    = grant_host | HOST_INDEX_W'(h);
-          grant_subch   = grant_subch | q[1];
-          grant_write_o = grant_write_o | q[0];
         end
       end
     end

@@ -1,18 +1,18 @@
-// Host arbiter of one channel. It keeps a descriptor for every ingress slot of
-// every port whose request targets this channel, and an age matrix over them.
-// Each cycle it registers, per entry, whether it heads its host and
-// subchannel order and whether its queue, host cap and completion pool have
-// room, and the select stage grants one entry from those flags. The grant is
-// registered on its way to the ingress, its header and line come back one
-// cycle after that, and the request is inserted into the subchannel three
-// cycles after the grant.
+// Host arbiter of one channel. The requests of each host and subchannel (a
+// group) are kept in arrival order as a linked list over the channel's
+// ingress slots, so every group's oldest request is a register. Stage 1
+// registers per group whether its head could go, stage 2 (mch_arb_select)
+// picks one head, and the lists, counts and deficits move from the registered
+// grant. The header and line come back from the ingress one cycle after the
+// grant reaches it, and the insert follows three cycles after the pick.
 module mch_host_arbiter
   import mch_pkg::*;
 #(
     parameter int NUM_HOSTS   = 16,
     parameter int NUM_PORTS   = 2,
     parameter int QUEUE_DEPTH = 32,
-    parameter int CHANNEL     = 0
+    parameter int CHANNEL     = 0,
+    parameter int SLOTS       = INGRESS_SLOTS
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,139 +40,196 @@ module mch_host_arbiter
     input  logic     rsp_arb_cpl_release_i
 );
 
-  localparam int NUM_ENTRIES = NUM_PORTS * INGRESS_SLOTS;
+  localparam int NUM_ENTRIES = NUM_PORTS * SLOTS;
+  localparam int SLOT_INDEX_W = $clog2(SLOTS);
+  localparam int ENTRY_W = $clog2(NUM_ENTRIES);
   localparam int HOST_INDEX_W = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1;
   localparam int PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
-  localparam int PAIRS = NUM_ENTRIES * (NUM_ENTRIES - 1) / 2;
+  localparam int GROUPS = 2 * NUM_HOSTS;
+  localparam int GROUP_W = $clog2(GROUPS);
+  localparam int COUNT_W = $clog2(NUM_ENTRIES + 1);
+  localparam int QUEUES = 2 * SUBCH_PER_CHANNEL;
+  localparam int KINDS = 2;  // index 0 read, 1 write
+  localparam int ROOM_LEVELS = 3;
   localparam int FREE_W = QIDX_W + 1;
   localparam int POOL_W = $clog2(NODATA_POOL + 1);
-  localparam int KINDS = 2;  // index 0 read, 1 write
   localparam logic [FREE_W-1:0] READ_ENTRIES = FREE_W'(QUEUE_DEPTH);
   localparam logic [FREE_W-1:0] WRITE_ENTRIES = FREE_W'(QUEUE_DEPTH - 1);
 
   // New requests of this channel
-  logic [  NUM_PORTS-1:0]                   port_keep;
-  logic [  NUM_PORTS-1:0][HOST_INDEX_W-1:0] port_host;
-  logic [NUM_ENTRIES-1:0]                   entry_insert;
+  logic [NUM_PORTS-1:0]              arrival_valid;
+  logic [NUM_PORTS-1:0][ENTRY_W-1:0] arrival_entry;
+  logic [NUM_PORTS-1:0][GROUP_W-1:0] arrival_group;
+  logic [NUM_PORTS-1:0][ GROUPS-1:0] arrival_to_group;
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_new
-    assign port_keep[p] = ingress_arb_new_i[p].valid && (ingress_arb_new_i[p].channel == 1'(CHANNEL));
-    assign port_host[p] = ingress_arb_new_i[p].host[HOST_INDEX_W-1:0];
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_arrival
+    logic [HOST_INDEX_W-1:0] host;
 
-    for (genvar slot = 0; slot < INGRESS_SLOTS; slot++) begin : g_slot
-      assign entry_insert[p*INGRESS_SLOTS+slot] = port_keep[p]
-                                                  && (ingress_arb_new_i[p].slot == SLOT_W'(slot));
+    assign host = ingress_arb_new_i[p].host[HOST_INDEX_W-1:0];
+    assign arrival_valid[p] = ingress_arb_new_i[p].valid
+                              && (ingress_arb_new_i[p].channel == 1'(CHANNEL));
+    assign arrival_entry[p] = ENTRY_W'(p * SLOTS)
+                              + ENTRY_W'(ingress_arb_new_i[p].slot[SLOT_INDEX_W-1:0]);
+    assign arrival_group[p] = GROUP_W'({host, ingress_arb_new_i[p].subch});
+
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      assign arrival_to_group[p][g] = arrival_valid[p] && (arrival_group[p] == GROUP_W'(g));
     end
   end
 
-  // Entry descriptors
-  logic [NUM_ENTRIES-1:0]                   grant;
-  logic [NUM_ENTRIES-1:0]                   entry_valid_q;
-  logic [NUM_ENTRIES-1:0][HOST_INDEX_W-1:0] entry_host_q;
-  logic [NUM_ENTRIES-1:0]                   entry_subch_q;
-  logic [NUM_ENTRIES-1:0]                   entry_write_q;
-  logic [NUM_ENTRIES-1:0][       AGE_W-1:0] entry_age_left_q;
+  // Registered grant from stage 2
+  logic               grant_valid_q;
+  logic [GROUP_W-1:0] grant_group_q;
+  logic [ENTRY_W-1:0] grant_entry_q;
+  logic               grant_write_q;
+  logic [ GROUPS-1:0] grant_hit;
 
-  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_entry
-    localparam int P = e / INGRESS_SLOTS;
+  for (genvar g = 0; g < GROUPS; g++) begin : g_hit
+    assign grant_hit[g] = grant_valid_q && (grant_group_q == GROUP_W'(g));
+  end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        entry_valid_q[e] <= 1'b0;
-      end else if (entry_insert[e] || grant[e]) begin
-        entry_valid_q[e] <= entry_insert[e];
+  // Per slot: next younger request of the group, kind and age
+  logic [NUM_ENTRIES-1:0][ENTRY_W-1:0] next_q;
+  logic [NUM_ENTRIES-1:0]              write_q;
+  logic [NUM_ENTRIES-1:0][  AGE_W-1:0] age_left_q;
+  logic [NUM_ENTRIES-1:0]              slot_aged;
+  logic [    ENTRY_W-1:0]              grant_next;
+
+  assign grant_next = next_q[grant_entry_q];
+
+  // Per group: oldest and youngest slot and length
+  logic [   GROUPS-1:0][ENTRY_W-1:0] head_q;
+  logic [   GROUPS-1:0][ENTRY_W-1:0] tail_q;
+  logic [   GROUPS-1:0][COUNT_W-1:0] count_q;
+  logic [   GROUPS-1:0][ENTRY_W-1:0] head_after;
+  logic [   GROUPS-1:0]              left_after;
+
+  // Both links of a cycle, port 0 first
+  logic [NUM_PORTS-1:0]              link_valid;
+  logic [NUM_PORTS-1:0][ENTRY_W-1:0] link_from;
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_after
+    assign head_after[g] = grant_hit[g] ? grant_next : head_q[g];
+    assign left_after[g] = grant_hit[g] ? (count_q[g] > COUNT_W'(1)) : (count_q[g] != '0);
+  end
+
+  always_comb begin
+    link_valid = '0;
+    link_from  = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        if (arrival_to_group[p][g] && left_after[g]) begin
+          link_valid[p] = 1'b1;
+          link_from[p]  = link_from[p] | tail_q[g];
+        end
       end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        entry_host_q[e]  <= '0;
-        entry_subch_q[e] <= 1'b0;
-        entry_write_q[e] <= 1'b0;
-      end else if (entry_insert[e]) begin
-        entry_host_q[e]  <= port_host[P];
-        entry_subch_q[e] <= ingress_arb_new_i[P].subch;
-        entry_write_q[e] <= ingress_arb_new_i[P].is_write;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        entry_age_left_q[e] <= '0;
-      end else if (entry_insert[e]) begin
-        entry_age_left_q[e] <= regs_arb_cfg_i.age_limit;
-      end else if (entry_valid_q[e] && (entry_age_left_q[e] != '0)) begin
-        entry_age_left_q[e] <= entry_age_left_q[e] - AGE_W'(1);
-      end
-    end
-  end
-
-  // Arrival order, same-cycle arrivals ordered by port
-  logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] entry_older;
-
-  mch_age_matrix #(
-      .N(NUM_ENTRIES)
-  ) u_age_matrix (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .insert_i(entry_insert),
-      .remove_i(grant),
-      .older_o (entry_older)
-  );
-
-  // Host match of entry pairs, one stored bit per pair, written when either
-  // entry of the pair is inserted
-  logic [NUM_ENTRIES-1:0][HOST_INDEX_W-1:0] host_source;
-  logic [  NUM_PORTS-1:0][ NUM_ENTRIES-1:0] port_host_match;
-  logic [      PAIRS-1:0]                   pair_same_host_q;
-  logic [NUM_ENTRIES-1:0][ NUM_ENTRIES-1:0] entry_same_host;
-
-  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_host_source
-    assign host_source[e] = entry_insert[e] ? port_host[e/INGRESS_SLOTS] : entry_host_q[e];
-  end
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_match
-    for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_entry
-      assign port_host_match[p][e] = (port_host[p] == host_source[e]);
-    end
-  end
-
-  for (genvar i = 1; i < NUM_ENTRIES; i++) begin : g_pair_row
-    for (genvar j = 0; j < i; j++) begin : g_pair_column
-      localparam int PAIR = i * (i - 1) / 2 + j;
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          pair_same_host_q[PAIR] <= 1'b0;
-        end else if (entry_insert[i] || entry_insert[j]) begin
-          pair_same_host_q[PAIR] <= entry_insert[i] ? port_host_match[i/INGRESS_SLOTS][j]
-                                                    : port_host_match[j/INGRESS_SLOTS][i];
+      for (int earlier = 0; earlier < p; earlier++) begin
+        if (arrival_valid[p] && arrival_valid[earlier]
+            && (arrival_group[p] == arrival_group[earlier])) begin
+          link_valid[p] = 1'b1;
+          link_from[p]  = arrival_entry[earlier];
         end
       end
     end
   end
 
-  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_same_host_row
-    for (genvar j = 0; j < NUM_ENTRIES; j++) begin : g_same_host_column
-      if (j < i) begin : g_lower
-        assign entry_same_host[i][j] = pair_same_host_q[i*(i-1)/2+j];
-      end else if (j > i) begin : g_upper
-        assign entry_same_host[i][j] = pair_same_host_q[j*(j-1)/2+i];
-      end else begin : g_diagonal
-        assign entry_same_host[i][j] = 1'b1;
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_slot
+    localparam int PORT = e / SLOTS;
+
+    logic                 arrive;
+    logic [NUM_PORTS-1:0] link_here;
+
+    assign arrive = arrival_valid[PORT] && (arrival_entry[PORT] == ENTRY_W'(e));
+    assign slot_aged[e] = (age_left_q[e] == '0);
+
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_link
+      assign link_here[p] = link_valid[p] && (link_from[p] == ENTRY_W'(e));
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        next_q[e] <= '0;
+      end else if (|link_here) begin
+        next_q[e] <= link_here[0] ? arrival_entry[0] : arrival_entry[NUM_PORTS-1];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_q[e] <= 1'b0;
+      end else if (arrive) begin
+        write_q[e] <= ingress_arb_new_i[PORT].is_write;
+      end
+    end
+
+    // An idle slot's counter may run down, the next arrival loads it again
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        age_left_q[e] <= '0;
+      end else if (arrive) begin
+        age_left_q[e] <= regs_arb_cfg_i.age_limit;
+      end else if (!slot_aged[e]) begin
+        age_left_q[e] <= age_left_q[e] - AGE_W'(1);
       end
     end
   end
 
-  // Grant attributes and registered returns
-  logic                                                           grant_valid;
-  logic         [SUBCH_PER_CHANNEL-1:0][KINDS-1:0][NUM_HOSTS-1:0] grant_queue_host;
-  logic                                                           grant_write;
-  mch_release_t [SUBCH_PER_CHANNEL-1:0]                           release_q;
-  logic                                                           completion_release_q;
-  logic         [SUBCH_PER_CHANNEL-1:0]                           write_block_q;
+  // Group lists, the grant unlinks before the arrivals append
+  for (genvar g = 0; g < GROUPS; g++) begin : g_list
+    logic [NUM_PORTS-1:0] arrive;
+    logic [  ENTRY_W-1:0] first_arrival;
+    logic [  ENTRY_W-1:0] last_arrival;
 
-  // Returns are registered before they count, which only delays a free entry
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+      assign arrive[p] = arrival_to_group[p][g];
+    end
+
+    always_comb begin
+      first_arrival = '0;
+      last_arrival  = '0;
+      for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+        if (arrive[p]) begin
+          first_arrival = arrival_entry[p];
+        end
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (arrive[p]) begin
+          last_arrival = arrival_entry[p];
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_q[g] <= '0;
+      end else if (grant_hit[g] || (|arrive)) begin
+        head_q[g] <= (!left_after[g] && (|arrive)) ? first_arrival : head_after[g];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tail_q[g] <= '0;
+      end else if (|arrive) begin
+        tail_q[g] <= last_arrival;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q[g] <= '0;
+      end else if (grant_hit[g] || (|arrive)) begin
+        count_q[g] <= count_q[g] + COUNT_W'($countones(arrive)) - COUNT_W'(grant_hit[g]);
+      end
+    end
+  end
+
+  // Returns are registered before they count, which only holds an entry one
+  // cycle longer
+  mch_release_t [SUBCH_PER_CHANNEL-1:0] release_q;
+  logic                                 completion_release_q;
+  logic         [SUBCH_PER_CHANNEL-1:0] write_block_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_q            <= '0;
@@ -185,64 +242,59 @@ module mch_host_arbiter
     end
   end
 
-  // Free queue entries per subchannel and kind
-  logic [SUBCH_PER_CHANNEL-1:0][KINDS-1:0][FREE_W-1:0] queue_free_q;
+  // Free queue entries
+  logic [QUEUES-1:0][FREE_W-1:0] queue_free_q;
 
-  for (genvar s = 0; s < SUBCH_PER_CHANNEL; s++) begin : g_queue
-    for (genvar k = 0; k < KINDS; k++) begin : g_kind
-      logic taken;
-      logic returned;
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue
+    localparam int SUBCH = q / 2;
+    localparam int KIND = q % 2;
 
-      assign taken = |grant_queue_host[s][k];
-      assign returned = (k == 0) ? release_q[s].rd_valid : release_q[s].wr_valid;
+    logic taken;
+    logic returned;
 
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          queue_free_q[s][k] <= (k == 0) ? READ_ENTRIES : WRITE_ENTRIES;
-        end else if (taken != returned) begin
-          queue_free_q[s][k] <= taken ? queue_free_q[s][k] - FREE_W'(1)
-                                      : queue_free_q[s][k] + FREE_W'(1);
-        end
+    assign taken = grant_valid_q && (grant_group_q[0] == 1'(SUBCH)) && (grant_write_q == 1'(KIND));
+    assign returned = (KIND == 0) ? release_q[SUBCH].rd_valid : release_q[SUBCH].wr_valid;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        queue_free_q[q] <= (KIND == 0) ? READ_ENTRIES : WRITE_ENTRIES;
+      end else if (taken != returned) begin
+        queue_free_q[q] <= taken ? queue_free_q[q] - FREE_W'(1) : queue_free_q[q] + FREE_W'(1);
       end
     end
   end
 
   // Entries held per host, subchannel and kind
-  logic [NUM_HOSTS-1:0][SUBCH_PER_CHANNEL-1:0][KINDS-1:0][CREDIT_W-1:0] host_held_q;
+  logic [NUM_HOSTS-1:0][SUBCH_PER_CHANNEL-1:0][KINDS-1:0][CREDIT_W-1:0] held_q;
 
-  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host_held
+  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_held
     for (genvar s = 0; s < SUBCH_PER_CHANNEL; s++) begin : g_subch
       for (genvar k = 0; k < KINDS; k++) begin : g_kind
         logic taken;
         logic returned;
 
-        assign taken = grant_queue_host[s][k][h];
+        assign taken = grant_hit[2*h+s] && (grant_write_q == 1'(k));
         assign returned = (k == 0) ?
             release_q[s].rd_valid && (release_q[s].rd_host == HOST_W'(h)) :
             release_q[s].wr_valid && (release_q[s].wr_host == HOST_W'(h));
 
         always_ff @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
-            host_held_q[h][s][k] <= '0;
+            held_q[h][s][k] <= '0;
           end else if (taken != returned) begin
-            host_held_q[h][s][k] <= taken ? host_held_q[h][s][k] + CREDIT_W'(1)
-                                          : host_held_q[h][s][k] - CREDIT_W'(1);
+            held_q[h][s][k] <= taken ? held_q[h][s][k] + CREDIT_W'(1)
+                                     : held_q[h][s][k] - CREDIT_W'(1);
           end
         end
       end
     end
   end
 
-  // Places in the no-data completion pool of the port
+  // Completion places of the port
   logic [POOL_W-1:0] pool_free_q;
   logic              pool_taken;
 
-  always_comb begin
-    pool_taken = 1'b0;
-    for (int s = 0; s < SUBCH_PER_CHANNEL; s++) begin
-      pool_taken = pool_taken | (|grant_queue_host[s][1]);
-    end
-  end
+  assign pool_taken = grant_valid_q && grant_write_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,157 +304,118 @@ module mch_host_arbiter
     end
   end
 
-  // Room for one and for two more grants
-  logic [SUBCH_PER_CHANNEL-1:0][            KINDS-1:0]            queue_one;
-  logic [SUBCH_PER_CHANNEL-1:0][            KINDS-1:0]            queue_two;
-  logic [        NUM_HOSTS-1:0][SUBCH_PER_CHANNEL-1:0][KINDS-1:0] cap_one;
-  logic [        NUM_HOSTS-1:0][SUBCH_PER_CHANNEL-1:0][KINDS-1:0] cap_two;
+  // Stage 1
+  logic [     GROUPS-1:0]                  group_valid_q;
+  logic [     GROUPS-1:0][    ENTRY_W-1:0] group_entry_q;
+  logic [     GROUPS-1:0]                  group_write_q;
+  logic [     GROUPS-1:0]                  group_aged_q;
+  logic [     GROUPS-1:0]                  group_cap_one_q;
+  logic [     GROUPS-1:0]                  group_cap_two_q;
+  logic [     QUEUES-1:0][ROOM_LEVELS-1:0] queue_room_q;
+  logic [ROOM_LEVELS-1:0]                  pool_room_q;
+  logic [     GROUPS-1:0]                  group_empty;
 
-  for (genvar s = 0; s < SUBCH_PER_CHANNEL; s++) begin : g_queue_room
+  for (genvar g = 0; g < GROUPS; g++) begin : g_stage1
+    localparam int HOST = g / 2;
+    localparam int SUBCH = g % 2;
+
+    logic [ENTRY_W-1:0] head;
+    logic               write;
+    logic [  KINDS-1:0] cap_one;
+    logic [  KINDS-1:0] cap_two;
+
+    assign head = head_after[g];
+    assign write = write_q[head];
+    assign group_empty[g] = (count_q[g] == '0);
+
+    // A cap of 0 counts as 1, or the host's accepted requests would never go
     for (genvar k = 0; k < KINDS; k++) begin : g_kind
-      assign queue_one[s][k] = (queue_free_q[s][k] != '0);
-      assign queue_two[s][k] = (queue_free_q[s][k] > FREE_W'(1));
-    end
-  end
+      logic [CREDIT_W:0] cap;
+      logic [CREDIT_W:0] held;
 
-  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_cap_room
-    for (genvar s = 0; s < SUBCH_PER_CHANNEL; s++) begin : g_subch
-      for (genvar k = 0; k < KINDS; k++) begin : g_kind
-        logic [CREDIT_W:0] cap;
-        logic [CREDIT_W:0] held;
-
-        assign cap = (k == 0) ? {1'b0, regs_arb_cfg_i.cap_rd[h]} : {1'b0, regs_arb_cfg_i.cap_wr[h]};
-        assign held = {1'b0, host_held_q[h][s][k]};
-        assign cap_one[h][s][k] = (held < cap);
-        assign cap_two[h][s][k] = (held + (CREDIT_W + 1)'(1) < cap);
-      end
-    end
-  end
-
-  // Per-entry flags, registered for the select stage
-  logic [NUM_ENTRIES-1:0]                  entry_first_q;
-  logic [NUM_ENTRIES-1:0]                  entry_second_q;
-  logic [NUM_ENTRIES-1:0]                  entry_queue_one_q;
-  logic [NUM_ENTRIES-1:0]                  entry_queue_two_q;
-  logic [NUM_ENTRIES-1:0]                  entry_cap_one_q;
-  logic [NUM_ENTRIES-1:0]                  entry_cap_two_q;
-  logic [NUM_ENTRIES-1:0]                  entry_aged_q;
-  logic                                    pool_one_q;
-  logic                                    pool_two_q;
-
-  // An entry is second in its order when every older entry of its host and
-  // subchannel is the first one, since each order has a single first entry
-  logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] group_older;
-  logic [NUM_ENTRIES-1:0]                  entry_first;
-  logic [NUM_ENTRIES-1:0]                  entry_second;
-
-  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_order
-    for (genvar j = 0; j < NUM_ENTRIES; j++) begin : g_group
-      assign group_older[e][j] = entry_older[e][j] && entry_same_host[e][j]
-                                 && (entry_subch_q[j] == entry_subch_q[e]);
+      assign cap = (k == 0) ? {1'b0, regs_arb_cfg_i.cap_rd[HOST]} : {1'b0, regs_arb_cfg_i.cap_wr[HOST]};
+      assign held = {1'b0, held_q[HOST][SUBCH][k]};
+      assign cap_one[k] = (held < cap) || (held == '0);
+      assign cap_two[k] = (held + (CREDIT_W + 1)'(1) < cap);
     end
 
-    assign entry_first[e] = entry_valid_q[e] && !(|group_older[e]);
-    assign entry_second[e] = entry_valid_q[e] && (|group_older[e])
-                             && !(|(group_older[e] & ~entry_first));
-  end
-
-  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_flags
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        entry_first_q[e]     <= 1'b0;
-        entry_second_q[e]    <= 1'b0;
-        entry_queue_one_q[e] <= 1'b0;
-        entry_queue_two_q[e] <= 1'b0;
-        entry_cap_one_q[e]   <= 1'b0;
-        entry_cap_two_q[e]   <= 1'b0;
-        entry_aged_q[e]      <= 1'b0;
+        group_valid_q[g]   <= 1'b0;
+        group_entry_q[g]   <= '0;
+        group_write_q[g]   <= 1'b0;
+        group_aged_q[g]    <= 1'b0;
+        group_cap_one_q[g] <= 1'b0;
+        group_cap_two_q[g] <= 1'b0;
       end else begin
-        entry_first_q[e]     <= entry_first[e];
-        entry_second_q[e]    <= entry_second[e];
-        entry_queue_one_q[e] <= queue_one[entry_subch_q[e]][entry_write_q[e]];
-        entry_queue_two_q[e] <= queue_two[entry_subch_q[e]][entry_write_q[e]];
-        entry_cap_one_q[e]   <= cap_one[entry_host_q[e]][entry_subch_q[e]][entry_write_q[e]];
-        entry_cap_two_q[e]   <= cap_two[entry_host_q[e]][entry_subch_q[e]][entry_write_q[e]];
-        entry_aged_q[e]      <= entry_valid_q[e] && (entry_age_left_q[e] == '0);
+        group_valid_q[g]   <= left_after[g];
+        group_entry_q[g]   <= head;
+        group_write_q[g]   <= write;
+        group_aged_q[g]    <= slot_aged[head];
+        group_cap_one_q[g] <= cap_one[write];
+        group_cap_two_q[g] <= cap_two[write];
       end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pool_one_q <= 1'b0;
-      pool_two_q <= 1'b0;
-    end else begin
-      pool_one_q <= (pool_free_q != '0);
-      pool_two_q <= (pool_free_q > POOL_W'(1));
-    end
-  end
-
-  // Select
-  mch_arb_select #(
-      .NUM_HOSTS  (NUM_HOSTS),
-      .NUM_ENTRIES(NUM_ENTRIES)
-  ) u_select (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .regs_quantum_i    (regs_arb_cfg_i.quantum[NUM_HOSTS-1:0]),
-      .entry_valid_i     (entry_valid_q),
-      .entry_host_i      (entry_host_q),
-      .entry_subch_i     (entry_subch_q),
-      .entry_write_i     (entry_write_q),
-      .entry_first_i     (entry_first_q),
-      .entry_second_i    (entry_second_q),
-      .entry_queue_one_i (entry_queue_one_q),
-      .entry_queue_two_i (entry_queue_two_q),
-      .entry_cap_one_i   (entry_cap_one_q),
-      .entry_cap_two_i   (entry_cap_two_q),
-      .entry_aged_i      (entry_aged_q),
-      .pool_one_i        (pool_one_q),
-      .pool_two_i        (pool_two_q),
-      .write_block_i     (write_block_q),
-      .entry_older_i     (entry_older),
-      .entry_same_host_i (entry_same_host),
-      .grant_o           (grant),
-      .grant_valid_o     (grant_valid),
-      .grant_queue_host_o(grant_queue_host),
-      .grant_write_o     (grant_write)
-  );
-
-  // Grant to the ingress, registered because the select takes most of the
-  // cycle. The slot is encoded after the register.
-  logic [NUM_ENTRIES-1:0] sent_q;
-  logic                   sent_valid_q;
-  logic                   sent_write_q;
-  logic [     PORT_W-1:0] sent_port;
-
-  // Loaded every cycle, so the late grant drives no enable
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sent_q       <= '0;
-      sent_valid_q <= 1'b0;
-      sent_write_q <= 1'b0;
-    end else begin
-      sent_q       <= grant;
-      sent_valid_q <= grant_valid;
-      sent_write_q <= grant_write;
-    end
-  end
-
-  always_comb begin
-    sent_port = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      arb_ingress_grant_o[p].valid = |sent_q[p*INGRESS_SLOTS+:INGRESS_SLOTS];
-      arb_ingress_grant_o[p].slot  = '0;
-      for (int slot = 0; slot < INGRESS_SLOTS; slot++) begin
-        if (sent_q[p*INGRESS_SLOTS+slot]) begin
-          arb_ingress_grant_o[p].slot = arb_ingress_grant_o[p].slot | SLOT_W'(slot);
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue_room
+    for (genvar level = 0; level < ROOM_LEVELS; level++) begin : g_level
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          queue_room_q[q][level] <= 1'b0;
+        end else begin
+          queue_room_q[q][level] <= (queue_free_q[q] > FREE_W'(level));
         end
       end
-      if (arb_ingress_grant_o[p].valid) begin
-        sent_port = sent_port | PORT_W'(p);
+    end
+  end
+
+  for (genvar level = 0; level < ROOM_LEVELS; level++) begin : g_pool_room
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pool_room_q[level] <= 1'b0;
+      end else begin
+        pool_room_q[level] <= (pool_free_q > POOL_W'(level));
       end
     end
+  end
+
+  // Stage 2
+  mch_arb_select #(
+      .NUM_HOSTS(NUM_HOSTS),
+      .ENTRY_W  (ENTRY_W)
+  ) u_select (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .regs_quantum_i (regs_arb_cfg_i.quantum[NUM_HOSTS-1:0]),
+      .group_valid_i  (group_valid_q),
+      .group_entry_i  (group_entry_q),
+      .group_write_i  (group_write_q),
+      .group_aged_i   (group_aged_q),
+      .group_cap_one_i(group_cap_one_q),
+      .group_cap_two_i(group_cap_two_q),
+      .queue_room_i   (queue_room_q),
+      .pool_room_i    (pool_room_q),
+      .write_block_i  (write_block_q),
+      .group_empty_i  (group_empty),
+      .grant_valid_o  (grant_valid_q),
+      .grant_group_o  (grant_group_q),
+      .grant_entry_o  (grant_entry_q),
+      .grant_write_o  (grant_write_q)
+  );
+
+  // Grant to the ingress, the slot index goes straight from the register
+  logic [PORT_W-1:0] grant_port;
+
+  if (NUM_PORTS > 1) begin : g_grant_port
+    assign grant_port = grant_entry_q[ENTRY_W-1:SLOT_INDEX_W];
+  end else begin : g_one_port
+    assign grant_port = '0;
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_grant
+    assign arb_ingress_grant_o[p].valid = grant_valid_q && (grant_port == PORT_W'(p));
+    assign arb_ingress_grant_o[p].slot  = SLOT_W'(grant_entry_q[SLOT_INDEX_W-1:0]);
   end
 
   // Header read, one cycle after the grant reaches the ingress
@@ -414,8 +427,8 @@ module mch_host_arbiter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_q <= 1'b0;
-    end else if (sent_valid_q || read_valid_q) begin
-      read_valid_q <= sent_valid_q;
+    end else if (grant_valid_q || read_valid_q) begin
+      read_valid_q <= grant_valid_q;
     end
   end
 
@@ -423,15 +436,15 @@ module mch_host_arbiter
     if (!rst_n) begin
       read_port_q  <= '0;
       read_write_q <= 1'b0;
-    end else if (sent_valid_q) begin
-      read_port_q  <= sent_port;
-      read_write_q <= sent_write_q;
+    end else if (grant_valid_q) begin
+      read_port_q  <= grant_port;
+      read_write_q <= grant_write_q;
     end
   end
 
   assign read_hdr = ingress_arb_hdr_i[read_port_q];
 
-  // Insert, three cycles after the grant
+  // Insert, three cycles after the pick
   logic                        insert_valid_q;
   logic                        insert_subch_q;
   logic                        insert_write_q;

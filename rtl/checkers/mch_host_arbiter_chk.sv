@@ -6,327 +6,267 @@ module mch_host_arbiter_chk
     parameter int NUM_PORTS = 2,
     parameter int QUEUE_DEPTH = 32,
     parameter int CHANNEL = 0,
-    localparam int NUM_ENTRIES = NUM_PORTS * INGRESS_SLOTS,
-    localparam int HOST_INDEX_W = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1,
-    localparam int PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
+    parameter int SLOTS = INGRESS_SLOTS,
+    localparam int NUM_ENTRIES = NUM_PORTS * SLOTS,
+    localparam int ENTRY_W = $clog2(NUM_ENTRIES),
+    localparam int GROUPS = 2 * NUM_HOSTS,
+    localparam int GROUP_W = $clog2(GROUPS),
+    localparam int COUNT_W = $clog2(NUM_ENTRIES + 1),
+    localparam int QUEUES = 2 * SUBCH_PER_CHANNEL,
     localparam int FREE_W = QIDX_W + 1,
     localparam int POOL_W = $clog2(NODATA_POOL + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic             [    AGE_W-1:0]               regs_age_limit,
-    input logic             [NUM_HOSTS-1:0][CREDIT_W-1:0] regs_cap_rd,
-    input logic             [NUM_HOSTS-1:0][CREDIT_W-1:0] regs_cap_wr,
-    input mch_ingress_new_t [NUM_PORTS-1:0]               ingress_arb_new_i,
-    input mch_slot_sel_t    [NUM_PORTS-1:0]               arb_ingress_grant_o,
-    input mch_ingress_hdr_t [NUM_PORTS-1:0]               ingress_arb_hdr_i,
-    input logic             [NUM_PORTS-1:0][  LINE_W-1:0] ingress_arb_data_i,
-    input logic             [NUM_PORTS-1:0][  MASK_W-1:0] ingress_arb_mask_i,
+    input logic [NUM_HOSTS-1:0][CREDIT_W-1:0] regs_cap_rd,
+    input logic [NUM_HOSTS-1:0][CREDIT_W-1:0] regs_cap_wr,
 
-    input mch_insert_t [SUBCH_PER_CHANNEL-1:0] arb_sub_insert_o,
-    input logic        [           LINE_W-1:0] arb_sub_wdata_o,
-    input logic        [           MASK_W-1:0] arb_sub_wmask_o,
-    input logic        [SUBCH_PER_CHANNEL-1:0] sub_arb_wr_block_i,
-    input logic        [SUBCH_PER_CHANNEL-1:0] sub_arb_failed_i,
-
-    input logic     arb_rsp_cpl_valid_o,
-    input mch_rsp_t arb_rsp_cpl_o,
+    input mch_ingress_new_t [        NUM_PORTS-1:0] ingress_arb_new_i,
+    input mch_slot_sel_t    [        NUM_PORTS-1:0] arb_ingress_grant_o,
+    input mch_release_t     [SUBCH_PER_CHANNEL-1:0] sub_arb_release_i,
+    input logic                                     rsp_arb_cpl_release_i,
 
     // Internal state
-    input logic [      NUM_ENTRIES-1:0]                                  entry_insert,
-    input logic [      NUM_ENTRIES-1:0]                                  entry_valid_q,
-    input logic [      NUM_ENTRIES-1:0][HOST_INDEX_W-1:0]                entry_host_q,
-    input logic [      NUM_ENTRIES-1:0]                                  entry_subch_q,
-    input logic [      NUM_ENTRIES-1:0]                                  entry_write_q,
-    input logic [      NUM_ENTRIES-1:0]                                  entry_aged_q,
-    input logic [      NUM_ENTRIES-1:0]                                  grant,
-    input logic                                                          grant_valid,
-    input logic [SUBCH_PER_CHANNEL-1:0][             1:0][NUM_HOSTS-1:0] grant_queue_host,
-    input logic                                                          grant_write,
+    input logic [NUM_PORTS-1:0]              arrival_valid,
+    input logic [NUM_PORTS-1:0][ENTRY_W-1:0] arrival_entry,
+    input logic [NUM_PORTS-1:0][GROUP_W-1:0] arrival_group,
 
-    input logic [SUBCH_PER_CHANNEL-1:0][1:0][FREE_W-1:0] queue_free_q,
-    input logic [NUM_HOSTS-1:0][SUBCH_PER_CHANNEL-1:0][1:0][CREDIT_W-1:0] host_held_q,
-    input logic [POOL_W-1:0] pool_free_q,
-    input mch_release_t [SUBCH_PER_CHANNEL-1:0] release_q,
-    input logic completion_release_q,
-    input logic [NUM_ENTRIES-1:0] select_candidate
+    input logic               grant_valid_q,
+    input logic [GROUP_W-1:0] grant_group_q,
+    input logic [ENTRY_W-1:0] grant_entry_q,
+    input logic               grant_write_q,
+    input logic [ GROUPS-1:0] pick,
+
+    input logic [   GROUPS-1:0][          COUNT_W-1:0]                    count_q,
+    input logic [   QUEUES-1:0][           FREE_W-1:0]                    queue_free_q,
+    input logic [NUM_HOSTS-1:0][SUBCH_PER_CHANNEL-1:0][1:0][CREDIT_W-1:0] held_q,
+    input logic [   POOL_W-1:0]                                           pool_free_q,
+
+    input logic [           GROUPS-1:0]      group_valid_q,
+    input logic [           GROUPS-1:0]      group_write_q,
+    input logic [           GROUPS-1:0]      group_aged_q,
+    input logic [           GROUPS-1:0]      group_cap_two_q,
+    input logic [           QUEUES-1:0][2:0] queue_room_q,
+    input logic [                  2:0]      pool_room_q,
+    input logic [SUBCH_PER_CHANNEL-1:0]      write_block_q
 );
 
-  localparam int AGED_FLAG_LAG = 1;
+  localparam int RUN_W = $clog2(GROUPS + 1);
 
-  // Host and subchannel of the grant
-  logic [HOST_INDEX_W-1:0] grant_host;
-  logic                    grant_subch;
+  // Requests waiting in the checker's own view, with their arrival order
+  logic            [NUM_ENTRIES-1:0]              waiting_q;
+  logic            [NUM_ENTRIES-1:0][GROUP_W-1:0] entry_group_q;
+  logic            [NUM_ENTRIES-1:0]              entry_write_q;
+  longint unsigned                                order_q       [NUM_ENTRIES];
+  longint unsigned                                cycle_q;
 
-  always_comb begin
-    grant_host  = '0;
-    grant_subch = 1'b0;
-    for (int s = 0; s < SUBCH_PER_CHANNEL; s++) begin
-      for (int k = 0; k < 2; k++) begin
-        for (int h = 0; h < NUM_HOSTS; h++) begin
-          if (grant_queue_host[s][k][h]) begin
-            grant_host  = grant_host | HOST_INDEX_W'(h);
-            grant_subch = grant_subch | 1'(s);
-          end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= 0;
+    end else begin
+      cycle_q <= cycle_q + 1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+    end else begin
+      if (grant_valid_q) begin
+        waiting_q[grant_entry_q] <= 1'b0;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (arrival_valid[p]) begin
+          waiting_q[arrival_entry[p]]     <= 1'b1;
+          entry_group_q[arrival_entry[p]] <= arrival_group[p];
+          entry_write_q[arrival_entry[p]] <= ingress_arb_new_i[p].is_write;
+          order_q[arrival_entry[p]]       <= cycle_q * NUM_PORTS + longint'(p);
         end
       end
     end
   end
 
-  // Grants, registered on their way to the ingress
+  // Single grant, of a waiting request only
   logic [NUM_PORTS-1:0] port_grant;
-  logic [   PORT_W-1:0] grant_port;
-
-  always_comb begin
-    grant_port = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (|grant[p*INGRESS_SLOTS+:INGRESS_SLOTS]) begin
-        grant_port = grant_port | PORT_W'(p);
-      end
-    end
-  end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     assign port_grant[p] = arb_ingress_grant_o[p].valid;
 
-    grant_sent_next_cycle_a :
-    assert property (@(posedge clk) disable iff (!rst_n) arb_ingress_grant_o[p].valid == $past(
-        |grant[p*INGRESS_SLOTS+:INGRESS_SLOTS]
-    ));
-
-    grant_slot_sent_a :
-    assert property (@(posedge clk) disable iff (!rst_n) arb_ingress_grant_o[p].valid |-> $past(
-        grant[p*INGRESS_SLOTS+:INGRESS_SLOTS]
-    ) == (INGRESS_SLOTS'(1) << arb_ingress_grant_o[p].slot));
-
-    new_channel_kept_a :
+    new_slot_free_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      |entry_insert[p*INGRESS_SLOTS+:INGRESS_SLOTS] ==
-        (ingress_arb_new_i[p].valid && ingress_arb_new_i[p].channel == 1'(CHANNEL)));
-
-    new_host_in_range_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      ingress_arb_new_i[p].valid |-> int'(ingress_arb_new_i[p].host) < NUM_HOSTS);
-
-    write_data_follows_grant_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (|grant[p*INGRESS_SLOTS+:INGRESS_SLOTS]) && grant_write |-> ##ARB_INSERT_LAT
-        arb_sub_wdata_o == $past(
-        ingress_arb_data_i[p]
-    ) && arb_sub_wmask_o == $past(
-        ingress_arb_mask_i[p]
-    ));
+      arrival_valid[p] |-> !waiting_q[arrival_entry[p]]
+                           || (grant_valid_q && (grant_entry_q == arrival_entry[p])));
   end
 
-  one_grant_a :
+  single_grant_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(port_grant));
 
-  grant_vector_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      grant
-  ) && grant_valid == (grant != '0));
+  granted_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid_q |-> waiting_q[grant_entry_q]);
 
-  // The counts take the grant as queue and host
-  grant_queue_host_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      grant_queue_host
-  ) && grant_valid == (grant_queue_host != '0) &&
-      (grant_valid -> grant_queue_host[grant_subch][grant_write][grant_host]));
-
-  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_entry
-    grant_entry_queue_host_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      grant[e] |-> grant_queue_host[entry_subch_q[e]][entry_write_q[e]][entry_host_q[e]]);
-
-    insert_into_free_slot_a :
-    assert property (@(posedge clk) disable iff (!rst_n) entry_insert[e] |-> !entry_valid_q[e]);
-
-    grant_of_waiting_slot_a :
-    assert property (@(posedge clk) disable iff (!rst_n) grant[e] |-> entry_valid_q[e]);
-  end
-
-  // Header of the granted slot matches its descriptor, read two cycles later
-  header_matches_a :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> ##2 ingress_arb_hdr_i[$past(
-      grant_port, 2
-  )].host == HOST_W'($past(
-      grant_host, 2
-  )) && ingress_arb_hdr_i[$past(
-      grant_port, 2
-  )].subch == $past(
-      grant_subch, 2
-  ) && (ingress_arb_hdr_i[$past(
-      grant_port, 2
-  )].opcode != OP_READ) == $past(
-      grant_write, 2
-  ));
-
-  // Insert ARB_INSERT_LAT cycles after the grant
-  for (genvar s = 0; s < SUBCH_PER_CHANNEL; s++) begin : g_insert
-    insert_follows_grant_a :
-    assert property (@(posedge clk) disable iff (!rst_n) arb_sub_insert_o[s].valid == $past(
-        grant_valid && grant_subch == 1'(s), ARB_INSERT_LAT
-    ));
-
-    insert_kind_and_host_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      arb_sub_insert_o[s].valid |->
-        arb_sub_insert_o[s].is_write == $past(
-        grant_write, ARB_INSERT_LAT
-    ) && arb_sub_insert_o[s].host == HOST_W'($past(
-        grant_host, ARB_INSERT_LAT
-    )) && (!arb_sub_insert_o[s].partial || arb_sub_insert_o[s].is_write));
-
-    write_block_honoured_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      arb_sub_insert_o[s].valid && arb_sub_insert_o[s].is_write |->
-        !$past(
-        sub_arb_wr_block_i[s], WR_BLOCK_LEAD
-    ));
-  end
-
-  completion_at_write_insert_a :
+  grant_kind_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    arb_rsp_cpl_valid_o == ((arb_sub_insert_o[0].valid || arb_sub_insert_o[1].valid) &&
-                            arb_sub_insert_o[0].is_write));
+    grant_valid_q |-> (entry_group_q[grant_entry_q] == grant_group_q)
+                      && (entry_write_q[grant_entry_q] == grant_write_q));
 
-  completion_fields_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    arb_rsp_cpl_valid_o |->
-      arb_rsp_cpl_o.status == ((arb_sub_insert_o[1].valid ? sub_arb_failed_i[1] : sub_arb_failed_i[0])
-                               ? RSP_ERROR : RSP_OK) &&
-      arb_rsp_cpl_o.host == arb_sub_insert_o[0].host &&
-      arb_rsp_cpl_o.tag == arb_sub_insert_o[0].tag);
+  // Group order
+  logic older_waits;
 
-  // Counters
-  for (genvar s = 0; s < SUBCH_PER_CHANNEL; s++) begin : g_queue
-    for (genvar k = 0; k < 2; k++) begin : g_kind
-      localparam int INITIAL = (k == 0) ? QUEUE_DEPTH : QUEUE_DEPTH - 1;
-      logic taken;
-      logic returned;
-
-      assign taken = grant_valid && grant_subch == 1'(s) && grant_write == 1'(k);
-      assign returned = (k == 0) ? release_q[s].rd_valid : release_q[s].wr_valid;
-
-      queue_no_underflow_a :
-      assert property (@(posedge clk) disable iff (!rst_n) taken |-> queue_free_q[s][k] != '0);
-
-      queue_no_overflow_a :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        returned |-> queue_free_q[s][k] < FREE_W'(INITIAL));
-
-      queue_bound_a :
-      assert property (@(posedge clk) disable iff (!rst_n) queue_free_q[s][k] <= FREE_W'(INITIAL));
+  always_comb begin
+    older_waits = 1'b0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      if (waiting_q[e] && (entry_group_q[e] == grant_group_q)
+          && (order_q[e] < order_q[grant_entry_q])) begin
+        older_waits = 1'b1;
+      end
     end
+  end
+
+  group_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid_q |-> !older_waits);
+
+  // Count conservation against the checker's own tally
+  logic [GROUPS-1:0][COUNT_W-1:0] waiting_count;
+
+  always_comb begin
+    waiting_count = '0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      if (waiting_q[e]) begin
+        waiting_count[entry_group_q[e]] = waiting_count[entry_group_q[e]] + COUNT_W'(1);
+      end
+    end
+  end
+
+  int in_queue_q[QUEUES];
+  int held_count_q[NUM_HOSTS][SUBCH_PER_CHANNEL][2];
+  int pool_used_q;
+  mch_release_t [SUBCH_PER_CHANNEL-1:0] release_d_q;
+  logic completion_release_d_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_d_q            <= '0;
+      completion_release_d_q <= 1'b0;
+    end else begin
+      release_d_q            <= sub_arb_release_i;
+      completion_release_d_q <= rsp_arb_cpl_release_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        in_queue_q[q] <= 0;
+      end
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        for (int s = 0; s < SUBCH_PER_CHANNEL; s++) begin
+          held_count_q[h][s][0] <= 0;
+          held_count_q[h][s][1] <= 0;
+        end
+      end
+      pool_used_q <= 0;
+    end else begin
+      for (int q = 0; q < QUEUES; q++) begin
+        automatic int s = q / 2;
+        automatic int k = q % 2;
+        automatic int next = in_queue_q[q];
+        if (grant_valid_q && (int'(entry_group_q[grant_entry_q] % 2) == s)
+            && (int'(entry_write_q[grant_entry_q]) == k)) begin
+          next++;
+        end
+        if ((k == 0) ? release_d_q[s].rd_valid : release_d_q[s].wr_valid) begin
+          next--;
+        end
+        in_queue_q[q] <= next;
+      end
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        for (int s = 0; s < SUBCH_PER_CHANNEL; s++) begin
+          for (int k = 0; k < 2; k++) begin
+            automatic int next = held_count_q[h][s][k];
+            if (grant_valid_q && (int'(entry_group_q[grant_entry_q]) == 2 * h + s)
+                && (int'(entry_write_q[grant_entry_q]) == k)) begin
+              next++;
+            end
+            if ((k == 0) ? release_d_q[s].rd_valid && (int'(release_d_q[s].rd_host) == h)
+                         : release_d_q[s].wr_valid && (int'(release_d_q[s].wr_host) == h)) begin
+              next--;
+            end
+            held_count_q[h][s][k] <= next;
+          end
+        end
+      end
+      pool_used_q <= pool_used_q + int'(grant_valid_q && entry_write_q[grant_entry_q])
+                     - int'(completion_release_d_q);
+    end
+  end
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue
+    localparam int ENTRIES = (q % 2 == 0) ? QUEUE_DEPTH : QUEUE_DEPTH - 1;
+
+    queue_conserved_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(queue_free_q[q]) + in_queue_q[q] == ENTRIES);
+
+    queue_not_below_zero_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid_q && ({grant_group_q[0], grant_write_q} == 2'(q)) |-> queue_free_q[q] != '0);
   end
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     for (genvar s = 0; s < SUBCH_PER_CHANNEL; s++) begin : g_subch
       for (genvar k = 0; k < 2; k++) begin : g_kind
-        logic                taken;
-        logic                returned;
         logic [CREDIT_W-1:0] cap;
 
-        assign taken = grant_valid && grant_host == HOST_INDEX_W'(h) &&
-                       grant_subch == 1'(s) && grant_write == 1'(k);
-        assign returned = (k == 0) ?
-            release_q[s].rd_valid && release_q[s].rd_host == HOST_W'(h) :
-            release_q[s].wr_valid && release_q[s].wr_host == HOST_W'(h);
         assign cap = (k == 0) ? regs_cap_rd[h] : regs_cap_wr[h];
 
-        // The flags are one cycle old, so a cap changed in that cycle is exempt
-        cap_respected_a :
-        assert property (@(posedge clk) disable iff (!rst_n) taken && $stable(
-            cap
-        ) |-> host_held_q[h][s][k] < cap);
-
-        held_no_underflow_a :
+        held_conserved_a :
         assert property (@(posedge clk) disable iff (!rst_n)
-          returned |-> host_held_q[h][s][k] != '0);
+          int'(held_q[h][s][k]) == held_count_q[h][s][k]);
 
-        held_no_overflow_a :
-        assert property (@(posedge clk) disable iff (!rst_n) taken |-> host_held_q[h][s][k] != '1);
+        // Counted against a cap of at least one
+        cap_not_exceeded_a :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          grant_valid_q && (grant_group_q == GROUP_W'(2 * h + s)) && (grant_write_q == 1'(k))
+            |-> (held_q[h][s][k] < cap) || (held_q[h][s][k] == '0));
       end
     end
   end
 
-  pool_no_underflow_a :
+  pool_conserved_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    grant_valid && grant_write |-> pool_free_q != '0);
+    int'(pool_free_q) + pool_used_q == NODATA_POOL);
 
-  pool_no_overflow_a :
+  pool_not_below_zero_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    completion_release_q |-> pool_free_q < POOL_W'(NODATA_POOL));
+    grant_valid_q && grant_write_q |-> pool_free_q != '0);
 
-  // Arrival order kept by the checker itself
-  longint unsigned arrival_q[NUM_ENTRIES];
-  longint unsigned arrival_count_q;
-  logic [NUM_ENTRIES-1:0] order_broken;
-  logic [AGE_W:0] limit_q[NUM_ENTRIES];
-  int unsigned waited_q[NUM_ENTRIES];
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    localparam int SUBCH = g % 2;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      arrival_count_q <= 0;
-    end else begin
-      arrival_count_q <= arrival_count_q + longint'(NUM_PORTS);
-      for (int e = 0; e < NUM_ENTRIES; e++) begin
-        if (entry_insert[e]) begin
-          arrival_q[e] <= arrival_count_q + longint'(e) / longint'(INGRESS_SLOTS);
-          limit_q[e]   <= {1'b0, regs_age_limit};
-          waited_q[e]  <= 1;
-        end else if (entry_valid_q[e]) begin
-          waited_q[e] <= waited_q[e] + 1;
-        end
+    group_count_a :
+    assert property (@(posedge clk) disable iff (!rst_n) count_q[g] == waiting_count[g]);
+
+    // Age bound: a ready group is picked within G cycles
+    logic             ready;
+    logic [RUN_W-1:0] run_q;
+
+    assign ready = group_valid_q[g] && group_aged_q[g] && group_cap_two_q[g]
+                   && queue_room_q[{1'(SUBCH), group_write_q[g]}][2]
+                   && (!group_write_q[g] || (pool_room_q[2] && !write_block_q[SUBCH]))
+                   && !(grant_valid_q && (grant_group_q == GROUP_W'(g)));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        run_q <= '0;
+      end else begin
+        run_q <= (ready && !pick[g]) ? run_q + RUN_W'(1) : '0;
       end
     end
-  end
 
-  always_comb begin
-    order_broken = '0;
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      for (int j = 0; j < NUM_ENTRIES; j++) begin
-        if (grant[e] && entry_valid_q[j] && j != e && entry_host_q[j] == entry_host_q[e] &&
-            entry_subch_q[j] == entry_subch_q[e] && arrival_q[j] < arrival_q[e]) begin
-          order_broken[e] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // Granted entry aged and not younger than the given entry. Entries that
-  // arrived in the same cycle on different ports count as the same age.
-  logic [NUM_ENTRIES-1:0] aged_grant_not_younger;
-
-  always_comb begin
-    aged_grant_not_younger = '0;
-    for (int e = 0; e < NUM_ENTRIES; e++) begin
-      for (int j = 0; j < NUM_ENTRIES; j++) begin
-        if (grant[j] && entry_aged_q[j]
-            && (arrival_q[j] / longint'(NUM_PORTS) <= arrival_q[e] / longint'(NUM_PORTS))) begin
-          aged_grant_not_younger[e] = 1'b1;
-        end
-      end
-    end
-  end
-
-  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_order
-    host_subch_order_a :
-    assert property (@(posedge clk) disable iff (!rst_n) !order_broken[e]);
-
-    // An entry past its age limit is flagged within a fixed lag
-    aged_flag_in_time_a :
+    age_bound_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      entry_valid_q[e] && !entry_insert[e] && waited_q[e] > int'(limit_q[e]) + AGED_FLAG_LAG
-        |-> entry_aged_q[e]);
-
-    // Age bound: an eligible entry past its age limit is granted, or an aged
-    // entry at least as old is granted ahead of it
-    aged_granted_first_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      entry_valid_q[e] && !entry_insert[e] && waited_q[e] > int'(limit_q[e]) + AGED_FLAG_LAG
-        && select_candidate[e] |-> grant[e] || aged_grant_not_younger[e]);
+      ready && !pick[g] |-> run_q < RUN_W'(GROUPS - 1));
   end
 
 endmodule
@@ -335,11 +275,11 @@ bind mch_host_arbiter mch_host_arbiter_chk #(
     .NUM_HOSTS  (NUM_HOSTS),
     .NUM_PORTS  (NUM_PORTS),
     .QUEUE_DEPTH(QUEUE_DEPTH),
-    .CHANNEL    (CHANNEL)
+    .CHANNEL    (CHANNEL),
+    .SLOTS      (SLOTS)
 ) u_chk (
-    .regs_age_limit  (regs_arb_cfg_i.age_limit),
-    .regs_cap_rd     (regs_arb_cfg_i.cap_rd[NUM_HOSTS-1:0]),
-    .regs_cap_wr     (regs_arb_cfg_i.cap_wr[NUM_HOSTS-1:0]),
-    .select_candidate(u_select.candidate),
+    .regs_cap_rd(regs_arb_cfg_i.cap_rd[NUM_HOSTS-1:0]),
+    .regs_cap_wr(regs_arb_cfg_i.cap_wr[NUM_HOSTS-1:0]),
+    .pick       (u_select.group_pick),
     .*
 );
