@@ -145,9 +145,10 @@ State
    * - ``write_q``, ``age_left_q``
      - slot
      - kind, cycles left to the age limit
-   * - ``head_q``, ``tail_q``, ``count_q``
+   * - ``head_q``, ``second_q``, ``tail_q``, ``count_q``
      - group
-     - oldest and youngest slot, requests in the list (0 to 64)
+     - oldest, second oldest and youngest slot, requests in the list (0 to
+       64)
    * - ``queue_free_q``
      - queue
      - free entries
@@ -183,11 +184,15 @@ Arrivals and grants
 Each cycle every group applies the registered grant first and then the
 arrivals of that cycle, port 0 before port 1 (cycle first, port index second).
 A grant that hits group *g* unlinks the head: ``head_q`` takes
-``next_q[head_q]`` and ``count_q`` drops by one. An arrival is appended:
-``next_q[tail_q]`` takes its slot unless the list is empty after the unlink,
-in which case ``head_q`` takes it, and ``tail_q`` takes it. Two arrivals to
-one group in the same cycle are chained as port 0, then port 1. The count
-moves by the arrivals minus the grant.
+``second_q``, ``second_q`` takes ``next_q[second_q]`` and ``count_q`` drops
+by one. An arrival is appended: ``next_q[tail_q]`` takes its slot unless the
+list is empty after the unlink, ``head_q`` or ``second_q`` takes it when it
+becomes the first or second request, and ``tail_q`` takes it. Two arrivals
+to one group in the same cycle are chained as port 0, then port 1. The count
+moves by the arrivals minus the grant. We keep the second request in a
+register so that stage 1 reads the next head's kind and age straight from
+the slot registers. Reading them through ``next_q[grant_q.slot]`` chained
+two 64-way reads behind the grant and failed timing by 750 ps.
 
 The same registered grant decrements ``queue_free_q`` and ``held_q`` of its
 queue and, for a write, ``pool_free_q``. A registered release or completion
@@ -199,7 +204,7 @@ Stage 1
 
 Stage 1 corrects each group for the registered grant, so that a group can be
 picked again two cycles after its last pick. With *hit* set when ``grant_q``
-names *g*, the effective head is ``next_q[head_q]`` on a hit and ``head_q``
+names *g*, the effective head is ``second_q`` on a hit and ``head_q``
 otherwise, and the effective count is ``count_q`` - *hit*. Stage 1 registers
 per group: valid (effective count not zero), the head's slot, its kind,
 aged (``age_left_q`` zero), and whether the host cap of its kind has room for

@@ -93,24 +93,26 @@ module mch_host_arbiter
   logic [NUM_ENTRIES-1:0]              write_q;
   logic [NUM_ENTRIES-1:0][  AGE_W-1:0] age_left_q;
   logic [NUM_ENTRIES-1:0]              slot_aged;
-  logic [    ENTRY_W-1:0]              grant_next;
 
-  assign grant_next = next_q[grant_entry_q];
-
-  // Per group: oldest and youngest slot and length
-  logic [   GROUPS-1:0][ENTRY_W-1:0] head_q;
-  logic [   GROUPS-1:0][ENTRY_W-1:0] tail_q;
-  logic [   GROUPS-1:0][COUNT_W-1:0] count_q;
-  logic [   GROUPS-1:0][ENTRY_W-1:0] head_after;
-  logic [   GROUPS-1:0]              left_after;
+  // Per group: oldest, second oldest and youngest slot and length. The
+  // second has a register of its own so that the flags of the next head never
+  // wait for a read of next_q through the grant.
+  logic [     GROUPS-1:0][ENTRY_W-1:0] head_q;
+  logic [     GROUPS-1:0][ENTRY_W-1:0] second_q;
+  logic [     GROUPS-1:0][ENTRY_W-1:0] tail_q;
+  logic [     GROUPS-1:0][COUNT_W-1:0] count_q;
+  logic [     GROUPS-1:0][ENTRY_W-1:0] head_after;
+  logic [     GROUPS-1:0][COUNT_W-1:0] count_after;
+  logic [     GROUPS-1:0]              left_after;
 
   // Both links of a cycle, port 0 first
-  logic [NUM_PORTS-1:0]              link_valid;
-  logic [NUM_PORTS-1:0][ENTRY_W-1:0] link_from;
+  logic [  NUM_PORTS-1:0]              link_valid;
+  logic [  NUM_PORTS-1:0][ENTRY_W-1:0] link_from;
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_after
-    assign head_after[g] = grant_hit[g] ? grant_next : head_q[g];
-    assign left_after[g] = grant_hit[g] ? (count_q[g] > COUNT_W'(1)) : (count_q[g] != '0);
+    assign head_after[g]  = grant_hit[g] ? second_q[g] : head_q[g];
+    assign count_after[g] = count_q[g] - COUNT_W'(grant_hit[g]);
+    assign left_after[g]  = (count_after[g] != '0);
   end
 
   always_comb begin
@@ -177,12 +179,18 @@ module mch_host_arbiter
   // Group lists, the grant unlinks before the arrivals append
   for (genvar g = 0; g < GROUPS; g++) begin : g_list
     logic [NUM_PORTS-1:0] arrive;
+    logic                 any_arrival;
     logic [  ENTRY_W-1:0] first_arrival;
     logic [  ENTRY_W-1:0] last_arrival;
+    logic [  ENTRY_W-1:0] second_after;
+    logic [  ENTRY_W-1:0] second_next;
+    logic                 second_load;
 
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
       assign arrive[p] = arrival_to_group[p][g];
     end
+
+    assign any_arrival = |arrive;
 
     always_comb begin
       first_arrival = '0;
@@ -199,18 +207,41 @@ module mch_host_arbiter
       end
     end
 
+    // The second after the unlink, then after the arrivals
+    assign second_after = grant_hit[g] ? next_q[second_q[g]] : second_q[g];
+
+    always_comb begin
+      second_load = grant_hit[g] || any_arrival;
+      second_next = second_after;
+      if (count_after[g] == COUNT_W'(1)) begin
+        second_load = any_arrival;
+        second_next = first_arrival;
+      end else if (count_after[g] == '0) begin
+        second_load = (NUM_PORTS > 1) && (&arrive);
+        second_next = last_arrival;
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         head_q[g] <= '0;
-      end else if (grant_hit[g] || (|arrive)) begin
-        head_q[g] <= (!left_after[g] && (|arrive)) ? first_arrival : head_after[g];
+      end else if (grant_hit[g] || any_arrival) begin
+        head_q[g] <= (!left_after[g] && any_arrival) ? first_arrival : head_after[g];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        second_q[g] <= '0;
+      end else if (second_load) begin
+        second_q[g] <= second_next;
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         tail_q[g] <= '0;
-      end else if (|arrive) begin
+      end else if (any_arrival) begin
         tail_q[g] <= last_arrival;
       end
     end
@@ -218,8 +249,8 @@ module mch_host_arbiter
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         count_q[g] <= '0;
-      end else if (grant_hit[g] || (|arrive)) begin
-        count_q[g] <= count_q[g] + COUNT_W'($countones(arrive)) - COUNT_W'(grant_hit[g]);
+      end else if (grant_hit[g] || any_arrival) begin
+        count_q[g] <= count_after[g] + COUNT_W'($countones(arrive));
       end
     end
   end
@@ -321,11 +352,14 @@ module mch_host_arbiter
 
     logic [ENTRY_W-1:0] head;
     logic               write;
+    logic               aged;
     logic [  KINDS-1:0] cap_one;
     logic [  KINDS-1:0] cap_two;
 
+    // Both candidates are read from registers, the grant only chooses
     assign head = head_after[g];
-    assign write = write_q[head];
+    assign write = grant_hit[g] ? write_q[second_q[g]] : write_q[head_q[g]];
+    assign aged = grant_hit[g] ? slot_aged[second_q[g]] : slot_aged[head_q[g]];
     assign group_empty[g] = (count_q[g] == '0);
 
     // A cap of 0 counts as 1, or the host's accepted requests would never go
@@ -351,7 +385,7 @@ module mch_host_arbiter
         group_valid_q[g]   <= left_after[g];
         group_entry_q[g]   <= head;
         group_write_q[g]   <= write;
-        group_aged_q[g]    <= slot_aged[head];
+        group_aged_q[g]    <= aged;
         group_cap_one_q[g] <= cap_one[write];
         group_cap_two_q[g] <= cap_two[write];
       end
