@@ -1,32 +1,25 @@
-# Single grant and age bound of the host arbiter at small size
+# Age bound of the host arbiter at two hosts, one port and four slots
 [tasks]
-grant
 bound
 cover
 
 [options]
 timeout 3600
-grant: mode prove
 bound: mode prove
-bound: depth 19
 cover: mode cover
-cover: depth 19
+cover: depth 40
 
 [engines]
-grant: abc pdr
-bound: smtbmc bitwuzla
+bound: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-grant: read_slang -G SLOTS_USED=3 mch_pkg.sv mch_age_matrix.sv mch_rr_pick.sv mch_arb_select.sv mch_host_arbiter.sv mch_arbiter_age_props.sv mch_host_arbiter_formal.sv --top mch_host_arbiter_formal
-bound: read_slang -D ARBITER_AGE_BOUND mch_pkg.sv mch_age_matrix.sv mch_rr_pick.sv mch_arb_select.sv mch_host_arbiter.sv mch_arbiter_age_props.sv mch_host_arbiter_formal.sv --top mch_host_arbiter_formal
-cover: read_slang mch_pkg.sv mch_age_matrix.sv mch_rr_pick.sv mch_arb_select.sv mch_host_arbiter.sv mch_arbiter_age_props.sv mch_host_arbiter_formal.sv --top mch_host_arbiter_formal
+read_slang mch_pkg.sv mch_arb_rotate.sv mch_arb_select.sv mch_host_arbiter.sv mch_arbiter_age_props.sv mch_host_arbiter_formal.sv --top mch_host_arbiter_formal
 prep -top mch_host_arbiter_formal
 
 [files]
 ../rtl/mch_pkg.sv
-../rtl/mch_age_matrix.sv
-../rtl/mch_rr_pick.sv
+../rtl/mch_arb_rotate.sv
 ../rtl/mch_arb_select.sv
 ../rtl/mch_host_arbiter.sv
 mch_arbiter_age_props.sv

@@ -31,7 +31,9 @@ module mch_arb_select
     input logic [SUBCH_PER_CHANNEL-1:0] write_block_i,
     input logic [           GROUPS-1:0] group_empty_i,
 
-    // Registered grant
+    // Pick, and the same registered as the grant
+    output logic               pick_valid_o,
+    output logic [ENTRY_W-1:0] pick_entry_o,
     output logic               grant_valid_o,
     output logic [GROUP_W-1:0] grant_group_o,
     output logic [ENTRY_W-1:0] grant_entry_o,
@@ -100,24 +102,29 @@ module mch_arb_select
   assign aged_eligible = eligible & group_aged_i;
 
   // Aged heads, round robin over groups
-  logic               aged_any;
-  logic [ GROUPS-1:0] aged_pick;
-  logic               unused_aged_valid;
-  logic [GROUP_W-1:0] unused_aged_index;
+  logic              aged_any;
+  logic [GROUPS-1:0] aged_pick;
+  logic [GROUPS-1:0] aged_after_q;
+  logic [GROUPS-1:0] aged_after_pick;
 
   assign aged_any = |aged_eligible;
 
-  mch_rr_pick #(
+  mch_arb_rotate #(
       .N(GROUPS)
   ) u_aged_pick (
-      .clk          (clk),
-      .rst_n        (rst_n),
       .req_i        (aged_eligible),
-      .advance_i    (aged_any),
+      .after_i      (aged_after_q),
       .grant_o      (aged_pick),
-      .grant_valid_o(unused_aged_valid),
-      .grant_index_o(unused_aged_index)
+      .after_grant_o(aged_after_pick)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aged_after_q <= '1;
+    end else if (aged_any) begin
+      aged_after_q <= aged_after_pick;
+    end
+  end
 
   // Candidates per queue and host
   logic [QUEUES-1:0][NUM_HOSTS-1:0] host_candidate;
@@ -140,24 +147,29 @@ module mch_arb_select
   end
 
   // Queue turns
-  logic               round_robin_any;
-  logic [ QUEUES-1:0] queue_pick;
-  logic               unused_queue_valid;
-  logic [QUEUE_W-1:0] unused_queue_index;
+  logic              round_robin_any;
+  logic [QUEUES-1:0] queue_pick;
+  logic [QUEUES-1:0] queue_after_q;
+  logic [QUEUES-1:0] queue_after_pick;
 
   assign round_robin_any = !aged_any && (|queue_candidate);
 
-  mch_rr_pick #(
+  mch_arb_rotate #(
       .N(QUEUES)
   ) u_queue_pick (
-      .clk          (clk),
-      .rst_n        (rst_n),
       .req_i        (queue_candidate),
-      .advance_i    (round_robin_any),
+      .after_i      (queue_after_q),
       .grant_o      (queue_pick),
-      .grant_valid_o(unused_queue_valid),
-      .grant_index_o(unused_queue_index)
+      .after_grant_o(queue_after_pick)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_after_q <= '1;
+    end else if (round_robin_any) begin
+      queue_after_q <= queue_after_pick;
+    end
+  end
 
   // Deficit round robin over hosts, per queue
   logic [QUEUES-1:0]                                  turn_valid_q;
@@ -169,10 +181,8 @@ module mch_arb_select
   for (genvar q = 0; q < QUEUES; q++) begin : g_turn
     logic [NUM_HOSTS-1:0] current;
     logic [NUM_HOSTS-1:0] after_current;
-    logic [NUM_HOSTS-1:0] masked;
-    logic [NUM_HOSTS-1:0] masked_first;
-    logic [NUM_HOSTS-1:0] candidate_first;
     logic [NUM_HOSTS-1:0] next_host;
+    logic [NUM_HOSTS-1:0] unused_after_next;
 
     for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
       assign current[h] = turn_valid_q[q] && (turn_host_q[q] == HOST_INDEX_W'(h));
@@ -182,10 +192,14 @@ module mch_arb_select
     assign stay[q] = |(current & host_candidate[q] & deficit_left(deficit_q[q]));
 
     // Next candidate after the current host, wrapping to the lowest
-    assign masked = host_candidate[q] & after_current;
-    assign masked_first = masked & (~masked + NUM_HOSTS'(1));
-    assign candidate_first = host_candidate[q] & (~host_candidate[q] + NUM_HOSTS'(1));
-    assign next_host = (|masked) ? masked_first : candidate_first;
+    mch_arb_rotate #(
+        .N(NUM_HOSTS)
+    ) u_host_pick (
+        .req_i        (host_candidate[q]),
+        .after_i      (after_current),
+        .grant_o      (next_host),
+        .after_grant_o(unused_after_next)
+    );
 
     assign host_pick[q] = stay[q] ? current : next_host;
   end
@@ -217,6 +231,8 @@ module mch_arb_select
   end
 
   assign pick_valid = aged_any || round_robin_any;
+  assign pick_valid_o = pick_valid;
+  assign pick_entry_o = pick_entry;
   assign pick_turn_start = |(queue_pick & ~stay);
 
   always_comb begin

@@ -77,7 +77,9 @@ module mch_host_arbiter
     end
   end
 
-  // Registered grant from stage 2
+  // Pick and registered grant from stage 2
+  logic               pick_valid;
+  logic [ENTRY_W-1:0] pick_entry;
   logic               grant_valid_q;
   logic [GROUP_W-1:0] grant_group_q;
   logic [ENTRY_W-1:0] grant_entry_q;
@@ -432,24 +434,53 @@ module mch_host_arbiter
       .pool_room_i    (pool_room_q),
       .write_block_i  (write_block_q),
       .group_empty_i  (group_empty),
+      .pick_valid_o   (pick_valid),
+      .pick_entry_o   (pick_entry),
       .grant_valid_o  (grant_valid_q),
       .grant_group_o  (grant_group_q),
       .grant_entry_o  (grant_entry_q),
       .grant_write_o  (grant_write_q)
   );
 
-  // Grant to the ingress, the slot index goes straight from the register
-  logic [PORT_W-1:0] grant_port;
+  // Grant to the ingress, the slot index goes straight from the register.
+  // Each port has registers of its own, because one copy driving both
+  // ingresses missed timing on its fanout.
+  logic [NUM_PORTS-1:0]              port_grant_q;
+  logic [NUM_PORTS-1:0][ENTRY_W-1:0] port_entry_q;
+  logic [   PORT_W-1:0]              grant_port;
+  logic [   PORT_W-1:0]              pick_port;
 
   if (NUM_PORTS > 1) begin : g_grant_port
     assign grant_port = grant_entry_q[ENTRY_W-1:SLOT_INDEX_W];
+    assign pick_port  = pick_entry[ENTRY_W-1:SLOT_INDEX_W];
   end else begin : g_one_port
     assign grant_port = '0;
+    assign pick_port  = '0;
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_grant
-    assign arb_ingress_grant_o[p].valid = grant_valid_q && (grant_port == PORT_W'(p));
-    assign arb_ingress_grant_o[p].slot  = SLOT_W'(grant_entry_q[SLOT_INDEX_W-1:0]);
+    logic pick_here;
+
+    assign pick_here = pick_valid && (pick_port == PORT_W'(p));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        port_grant_q[p] <= 1'b0;
+      end else begin
+        port_grant_q[p] <= pick_here;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        port_entry_q[p] <= '0;
+      end else if (pick_here) begin
+        port_entry_q[p] <= pick_entry;
+      end
+    end
+
+    assign arb_ingress_grant_o[p].valid = port_grant_q[p];
+    assign arb_ingress_grant_o[p].slot  = SLOT_W'(port_entry_q[p][SLOT_INDEX_W-1:0]);
   end
 
   // Header read, one cycle after the grant reaches the ingress
