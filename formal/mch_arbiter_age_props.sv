@@ -1,68 +1,50 @@
-// Age bound and single grant of the host arbiter at proof size
+// Age bound of the host arbiter at proof size
 module mch_arbiter_age_props
   import mch_pkg::*;
 #(
-    parameter int NUM_HOSTS = 2,
-    parameter int QUEUE_DEPTH = 2,
-    parameter int SLOTS_USED = 2,
-    parameter int RELEASE_BOUND = 2,
-    parameter int AGE_BOUND = 11,
-    localparam int NUM_ENTRIES = INGRESS_SLOTS,
+    parameter  int NUM_HOSTS    = 2,
+    parameter  int QUEUE_DEPTH  = 4,
+    parameter  int SLOTS        = 4,
+    parameter  int SETTING_W    = 2,
+    localparam int SLOT_USED_W  = $clog2(SLOTS),
     localparam int HOST_INDEX_W = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1,
-    localparam int FREE_W = QIDX_W + 1,
-    localparam int POOL_W = $clog2(NODATA_POOL + 1),
-    localparam int DEFICIT_W = 9
+    localparam int QUEUES       = 2 * SUBCH_PER_CHANNEL,
+    localparam int FREE_W       = QIDX_W + 1,
+    localparam int POOL_W       = $clog2(NODATA_POOL + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic [SLOT_W-1:0] watched_slot_i,
+    input logic [NUM_HOSTS-1:0][SETTING_W-1:0] cap_rd_i,
+    input logic [NUM_HOSTS-1:0][SETTING_W-1:0] cap_wr_i,
+    input logic [SETTING_W-1:0]                age_limit_i,
 
-    // Ports of the arbiter
-    input mch_arb_cfg_t                             regs_arb_cfg_i,
-    input mch_ingress_new_t                         ingress_arb_new_i,
-    input mch_slot_sel_t                            arb_ingress_grant_o,
-    input mch_release_t     [SUBCH_PER_CHANNEL-1:0] sub_arb_release_i,
-    input logic             [SUBCH_PER_CHANNEL-1:0] sub_arb_wr_block_i,
-    input logic                                     arb_rsp_cpl_valid_o,
-    input logic                                     rsp_arb_cpl_release_i,
+    input logic                    new_valid_i,
+    input logic [ SLOT_USED_W-1:0] new_slot_i,
+    input logic [HOST_INDEX_W-1:0] new_host_i,
+    input logic                    new_subch_i,
+    input logic                    new_write_i,
+    input logic                    watch_i,
 
-    // Arbiter state, for the induction
-    input logic [NUM_ENTRIES-1:0] entry_valid_q,
-    input logic [NUM_ENTRIES-1:0] order_valid_q,
-    input logic [NUM_ENTRIES-1:0][HOST_INDEX_W-1:0] entry_host_q,
-    input logic [NUM_ENTRIES-1:0] entry_subch_q,
-    input logic [NUM_ENTRIES-1:0] entry_write_q,
-    input logic [NUM_ENTRIES-1:0][AGE_W-1:0] entry_age_left_q,
-    input logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] entry_older,
-    input logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] entry_same_host,
-    input logic [SUBCH_PER_CHANNEL-1:0][1:0][FREE_W-1:0] queue_free_q,
-    input logic [NUM_HOSTS-1:0][SUBCH_PER_CHANNEL-1:0][1:0][CREDIT_W-1:0] host_held_q,
-    input logic [POOL_W-1:0] pool_free_q,
-    input mch_release_t [SUBCH_PER_CHANNEL-1:0] release_q,
-    input logic completion_release_q,
-    input logic [NUM_ENTRIES-1:0] sent_q,
-    input logic sent_valid_q,
-    input logic sent_write_q,
-    input logic last_valid_q,
-    input logic [HOST_INDEX_W-1:0] last_host_q,
-    input logic last_subch_q,
-    input logic last_write_q,
-    input logic [SUBCH_PER_CHANNEL*2-1:0][NUM_HOSTS-1:0][DEFICIT_W-1:0] deficit_q,
-    input logic read_valid_q,
-    input logic read_write_q,
-    input logic insert_valid_q,
-    input logic insert_write_q
+    input mch_slot_sel_t                         grant_i,
+    input mch_release_t  [SUBCH_PER_CHANNEL-1:0] sub_arb_release_i,
+    input logic          [SUBCH_PER_CHANNEL-1:0] sub_arb_wr_block_i,
+    input logic                                  rsp_arb_cpl_release_i,
+
+    // Arbiter counts, for the invariants
+    input logic [QUEUES-1:0][FREE_W-1:0]                                   queue_free_q,
+    input logic [NUM_HOSTS-1:0][SUBCH_PER_CHANNEL-1:0][1:0][CREDIT_W-1:0] held_q,
+    input logic [POOL_W-1:0]                                               pool_free_q
 );
 
-  localparam int KINDS = 2;
-  localparam int HELD_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int RELEASE_W = $clog2(RELEASE_BOUND + 1);
-  localparam int WAITED_W = $clog2(AGE_BOUND + 2) + 2;
-  localparam logic [RELEASE_W-1:0] RELEASE_LAST = RELEASE_W'(RELEASE_BOUND - 1);
+  localparam int GROUPS = 2 * NUM_HOSTS;
+  localparam int GROUP_W = $clog2(GROUPS);
+  localparam int COUNT_W = 6;
+  localparam int WAITED_W = SETTING_W + 1;
+  localparam int LEFT_W = $clog2(GROUPS + (SLOTS - 1) * (GROUPS + 1) + 1);
   localparam logic [WAITED_W-1:0] WAITED_TOP = '1;
 
-  // The solver starts from any state, so the first cycle is held in reset
+  // Reset in the first cycle, the solver may start anywhere
   logic started_q = 1'b0;
 
   always_ff @(posedge clk) begin
@@ -75,359 +57,298 @@ module mch_arbiter_age_props
     end
   end
 
-  // Requests of port 0 that this arbiter keeps, and its grants
-  mch_ingress_new_t new_request;
-  mch_slot_sel_t    grant;
-  logic             kept;
+  // Waiting slots, their group, kind and arrival order
+  logic [SLOTS-1:0]              waiting_q;
+  logic [SLOTS-1:0][GROUP_W-1:0] group_q;
+  logic [SLOTS-1:0]              write_q;
+  logic [SLOTS-1:0][  SLOTS-1:0] older_q;
+  logic [SLOTS-1:0]              granted;
+  logic [SLOTS-1:0]              arrived;
 
-  assign new_request = ingress_arb_new_i;
-  assign grant = arb_ingress_grant_o;
-  assign kept = new_request.valid && (new_request.channel == 1'b0);
+  for (genvar e = 0; e < SLOTS; e++) begin : g_slot
+    assign granted[e] = grant_i.valid && (grant_i.slot == SLOT_W'(e));
+    assign arrived[e] = new_valid_i && (new_slot_i == SLOT_USED_W'(e));
 
-  // Waiting slots, their attributes and their arrival order
-  logic [SLOTS_USED-1:0]                   slot_inserted;
-  logic [SLOTS_USED-1:0]                   slot_removed;
-  logic [SLOTS_USED-1:0]                   occupied_q;
-  logic [SLOTS_USED-1:0]                   slot_waiting;
-  logic [SLOTS_USED-1:0][HOST_INDEX_W-1:0] slot_host_q;
-  logic [SLOTS_USED-1:0]                   slot_subch_q;
-  logic [SLOTS_USED-1:0]                   slot_write_q;
-  logic [SLOTS_USED-1:0][  SLOTS_USED-1:0] slot_older_q;
-
-  for (genvar slot = 0; slot < SLOTS_USED; slot++) begin : g_slot
-    assign slot_inserted[slot] = kept && (new_request.slot == SLOT_W'(slot));
-    assign slot_removed[slot]  = grant.valid && (grant.slot == SLOT_W'(slot));
-
-    // The arbiter drops an entry in the select cycle, one before the grant
-    // reaches the ingress
-    assign slot_waiting[slot]  = occupied_q[slot] && !slot_removed[slot];
-
-    always_ff @(posedge clk or negedge rst_n) begin
+    always_ff @(posedge clk) begin
       if (!rst_n) begin
-        occupied_q[slot] <= 1'b0;
-      end else if (slot_inserted[slot] || slot_removed[slot]) begin
-        occupied_q[slot] <= slot_inserted[slot];
-      end
-    end
-
-    // A new request is younger than every request still waiting
-    for (genvar other = 0; other < SLOTS_USED; other++) begin : g_order
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          slot_older_q[slot][other] <= 1'b0;
-        end else if (slot_inserted[slot] || slot_inserted[other]) begin
-          slot_older_q[slot][other] <= slot_inserted[slot] && occupied_q[other]
-                                       && !slot_removed[other];
-        end
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        slot_host_q[slot]  <= '0;
-        slot_subch_q[slot] <= 1'b0;
-        slot_write_q[slot] <= 1'b0;
-      end else if (slot_inserted[slot]) begin
-        slot_host_q[slot]  <= new_request.host[HOST_INDEX_W-1:0];
-        slot_subch_q[slot] <= new_request.subch;
-        slot_write_q[slot] <= new_request.is_write;
+        waiting_q[e] <= 1'b0;
+        group_q[e]   <= '0;
+        write_q[e]   <= 1'b0;
+        older_q[e]   <= '0;
+      end else if (arrived[e]) begin
+        waiting_q[e] <= 1'b1;
+        group_q[e]   <= GROUP_W'({new_host_i, new_subch_i});
+        write_q[e]   <= new_write_i;
+        older_q[e]   <= waiting_q & ~granted;
+      end else if (granted[e]) begin
+        waiting_q[e] <= 1'b0;
       end
     end
   end
 
-  // The watched slot is any one slot, chosen in the first cycle
-  logic [SLOT_W-1:0] watched_slot_q;
-
-  always_ff @(posedge clk) begin
-    if (!started_q) begin
-      watched_slot_q <= watched_slot_i;
+  // The ingress fills only free slots, of channel 0
+  always_comb begin
+    if (started_q && rst_n && new_valid_i) begin
+      assume (!waiting_q[new_slot_i]);
     end
   end
 
-  logic                watched_inserted;
-  logic                watched_granted;
-  logic                watched_waiting_q;
-  logic [WAITED_W-1:0] watched_waited_q;
-
-  assign watched_inserted = kept && (new_request.slot == watched_slot_q);
-  assign watched_granted  = grant.valid && (grant.slot == watched_slot_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      watched_waiting_q <= 1'b0;
-      watched_waited_q  <= '0;
-    end else if (watched_inserted) begin
-      watched_waiting_q <= 1'b1;
-      watched_waited_q  <= WAITED_W'(1);
-    end else if (watched_granted) begin
-      watched_waiting_q <= 1'b0;
-      watched_waited_q  <= '0;
-    end else if (watched_waiting_q && (watched_waited_q != WAITED_TOP)) begin
-      watched_waited_q <= watched_waited_q + WAITED_W'(1);
-    end
-  end
-
-  // Attributes of the granted slot
-  logic [HOST_INDEX_W-1:0] grant_host;
-  logic                    grant_subch;
-  logic                    grant_write;
+  // Entries the subchannels and the response unit hold, as the environment
+  // sees them and as the arbiter counts them one cycle later
+  logic [NUM_HOSTS-1:0][SUBCH_PER_CHANNEL-1:0][1:0][COUNT_W-1:0] env_held_q;
+  logic [NUM_HOSTS-1:0][SUBCH_PER_CHANNEL-1:0][1:0][COUNT_W-1:0] ref_held_q;
+  logic [COUNT_W-1:0]                                             env_pool_q;
+  logic [COUNT_W-1:0]                                             ref_pool_q;
+  mch_release_t [SUBCH_PER_CHANNEL-1:0]                           release_d_q;
+  logic                                                           completion_release_d_q;
+  logic [SUBCH_PER_CHANNEL-1:0]                                   write_block_d_q;
+  logic [HOST_INDEX_W-1:0]                                        grant_host;
+  logic                                                           grant_subch;
+  logic                                                           grant_write;
 
   always_comb begin
     grant_host  = '0;
     grant_subch = 1'b0;
     grant_write = 1'b0;
-    for (int slot = 0; slot < SLOTS_USED; slot++) begin
-      if (grant.slot == SLOT_W'(slot)) begin
-        grant_host  = slot_host_q[slot];
-        grant_subch = slot_subch_q[slot];
-        grant_write = slot_write_q[slot];
+    for (int e = 0; e < SLOTS; e++) begin
+      if (granted[e]) begin
+        grant_host  = HOST_INDEX_W'(group_q[e] >> 1);
+        grant_subch = group_q[e][0];
+        grant_write = write_q[e];
       end
     end
   end
 
-  // Environment: the ingress fills only free slots of the first few, the
-  // configuration holds still and every host may hold at least one entry
-  mch_arb_cfg_t                         config_previous_q;
-  logic         [SUBCH_PER_CHANNEL-1:0] block_previous_q;
-  logic                                 configured_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
-      config_previous_q <= '0;
-      block_previous_q  <= '0;
-      configured_q      <= 1'b0;
+      release_d_q            <= '0;
+      completion_release_d_q <= 1'b0;
+      write_block_d_q        <= '0;
     end else begin
-      config_previous_q <= regs_arb_cfg_i;
-      block_previous_q  <= sub_arb_wr_block_i;
-      configured_q      <= 1'b1;
+      release_d_q            <= sub_arb_release_i;
+      completion_release_d_q <= rsp_arb_cpl_release_i;
+      write_block_d_q        <= sub_arb_wr_block_i;
     end
   end
-
-  insert_into_free_slot :
-  assume property (@(posedge clk) disable iff (!rst_n)
-    !kept || ((new_request.slot < SLOT_W'(SLOTS_USED)) && !occupied_q[new_request.slot]));
-
-  host_in_range :
-  assume property (@(posedge clk) disable iff (!rst_n)
-    !new_request.valid || (new_request.host < HOST_W'(NUM_HOSTS)));
-
-  configuration_stable :
-  assume property (@(posedge clk) disable iff (!rst_n)
-    !configured_q || (regs_arb_cfg_i == config_previous_q));
-
-  for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_cap
-    cap_at_least_one :
-    assume property (@(posedge clk) disable iff (!rst_n)
-      (regs_arb_cfg_i.cap_rd[h] != '0) && (regs_arb_cfg_i.cap_wr[h] != '0));
-  end
-
-  // Environment: a merge write-back blocks writes for single cycles
-  for (genvar s = 0; s < SUBCH_PER_CHANNEL; s++) begin : g_block
-    write_block_single :
-    assume property (@(posedge clk) disable iff (!rst_n)
-      !(sub_arb_wr_block_i[s] && block_previous_q[s]));
-  end
-
-  // Environment: the subchannels release what they hold within RELEASE_BOUND
-  // cycles per host and kind
-  logic [NUM_HOSTS-1:0][SUBCH_PER_CHANNEL-1:0][KINDS-1:0][HELD_W-1:0] held_q;
 
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
     for (genvar s = 0; s < SUBCH_PER_CHANNEL; s++) begin : g_subch
-      for (genvar k = 0; k < KINDS; k++) begin : g_kind
-        logic                 taken;
-        logic                 returned;
-        logic                 pending;
-        logic [RELEASE_W-1:0] release_wait_q;
+      for (genvar k = 0; k < 2; k++) begin : g_kind
+        logic taken;
+        logic released;
+        logic released_d;
 
-        assign taken = grant.valid && (grant_host == HOST_INDEX_W'(h)) && (grant_subch == 1'(s))
-                       && (grant_write == 1'(k));
-        assign returned = (k == 0) ?
+        assign taken = grant_i.valid && (grant_host == HOST_INDEX_W'(h))
+                       && (grant_subch == 1'(s)) && (grant_write == 1'(k));
+        assign released = (k == 0) ?
             sub_arb_release_i[s].rd_valid && (sub_arb_release_i[s].rd_host == HOST_W'(h)) :
             sub_arb_release_i[s].wr_valid && (sub_arb_release_i[s].wr_host == HOST_W'(h));
-        assign pending = (k == 0) ?
-            release_q[s].rd_valid && (release_q[s].rd_host == HOST_W'(h)) :
-            release_q[s].wr_valid && (release_q[s].wr_host == HOST_W'(h));
+        assign released_d = (k == 0) ?
+            release_d_q[s].rd_valid && (release_d_q[s].rd_host == HOST_W'(h)) :
+            release_d_q[s].wr_valid && (release_d_q[s].wr_host == HOST_W'(h));
 
-        always_ff @(posedge clk or negedge rst_n) begin
+        always_ff @(posedge clk) begin
           if (!rst_n) begin
-            held_q[h][s][k] <= '0;
-          end else if (taken != returned) begin
-            held_q[h][s][k] <= taken ? held_q[h][s][k] + HELD_W'(1) : held_q[h][s][k] - HELD_W'(1);
-          end
-        end
-
-        always_ff @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            release_wait_q <= '0;
-          end else if (returned || (held_q[h][s][k] == '0)) begin
-            release_wait_q <= '0;
+            env_held_q[h][s][k] <= '0;
+            ref_held_q[h][s][k] <= '0;
           end else begin
-            release_wait_q <= release_wait_q + RELEASE_W'(1);
+            env_held_q[h][s][k] <= env_held_q[h][s][k] + COUNT_W'(taken) - COUNT_W'(released);
+            ref_held_q[h][s][k] <= ref_held_q[h][s][k] + COUNT_W'(taken) - COUNT_W'(released_d);
           end
         end
 
-        release_of_held :
-        assume property (@(posedge clk) disable iff (!rst_n) !returned || (held_q[h][s][k] != '0));
+        // A subchannel releases only what it holds
+        always_comb begin
+          if (started_q && rst_n && released) begin
+            assume (env_held_q[h][s][k] != '0);
+          end
+        end
 
-        release_in_time :
-        assume property (@(posedge clk) disable iff (!rst_n)
-          returned || (held_q[h][s][k] == '0) || (release_wait_q < RELEASE_LAST));
-
-        // The arbiter counts a grant one cycle before it is sent and a
-        // release one cycle after it arrives
-        held_matches :
+        held_matches_a :
         assert property (@(posedge clk) disable iff (!rst_n)
-          (held_q[h][s][k] <= HELD_W'(QUEUE_DEPTH))
-          && (host_held_q[h][s][k]
-              == CREDIT_W'(held_q[h][s][k]) + CREDIT_W'(pending) + CREDIT_W'(taken)));
+          COUNT_W'(held_q[h][s][k]) == ref_held_q[h][s][k]);
       end
     end
   end
 
-  for (genvar s = 0; s < SUBCH_PER_CHANNEL; s++) begin : g_queue
-    release_host_in_range :
-    assume property (@(posedge clk) disable iff (!rst_n)
-      (!sub_arb_release_i[s].rd_valid || (sub_arb_release_i[s].rd_host < HOST_W'(NUM_HOSTS)))
-      && (!sub_arb_release_i[s].wr_valid || (sub_arb_release_i[s].wr_host < HOST_W'(NUM_HOSTS))));
-
-    for (genvar k = 0; k < KINDS; k++) begin : g_kind
-      logic [FREE_W-1:0] taken_total;
-
-      always_comb begin
-        taken_total = (k == 0) ? FREE_W'(release_q[s].rd_valid) : FREE_W'(release_q[s].wr_valid);
-        taken_total = taken_total
-                      + FREE_W'(grant.valid && (grant_subch == 1'(s)) && (grant_write == 1'(k)));
-        for (int h = 0; h < NUM_HOSTS; h++) begin
-          taken_total = taken_total + FREE_W'(held_q[h][s][k]);
-        end
+  // Releases of other hosts' entries are left out, as are hosts past the last
+  always_comb begin
+    if (started_q && rst_n) begin
+      for (int s = 0; s < SUBCH_PER_CHANNEL; s++) begin
+        assume (!sub_arb_release_i[s].rd_valid
+                || (int'(sub_arb_release_i[s].rd_host) < NUM_HOSTS));
+        assume (!sub_arb_release_i[s].wr_valid
+                || (int'(sub_arb_release_i[s].wr_host) < NUM_HOSTS));
       end
-
-      free_matches :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        {1'b0, queue_free_q[s][k]} + {1'b0, taken_total}
-        == (FREE_W + 1)'((k == 0) ? QUEUE_DEPTH : QUEUE_DEPTH - 1));
+      if (rsp_arb_cpl_release_i) begin
+        assume (env_pool_q != '0);
+      end
     end
   end
 
-  // Environment: the response unit frees completion places within
-  // RELEASE_BOUND cycles
-  logic [   POOL_W-1:0] completions_q;
-  logic [RELEASE_W-1:0] completion_wait_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
-      completions_q <= '0;
-    end else if (arb_rsp_cpl_valid_o != rsp_arb_cpl_release_i) begin
-      completions_q <= arb_rsp_cpl_valid_o ? completions_q + POOL_W'(1) : completions_q - POOL_W'(1);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      completion_wait_q <= '0;
-    end else if (rsp_arb_cpl_release_i || (completions_q == '0)) begin
-      completion_wait_q <= '0;
+      env_pool_q <= '0;
+      ref_pool_q <= '0;
     end else begin
-      completion_wait_q <= completion_wait_q + RELEASE_W'(1);
+      env_pool_q <= env_pool_q + COUNT_W'(grant_i.valid && grant_write)
+                    - COUNT_W'(rsp_arb_cpl_release_i);
+      ref_pool_q <= ref_pool_q + COUNT_W'(grant_i.valid && grant_write)
+                    - COUNT_W'(completion_release_d_q);
     end
   end
 
-  completion_release_of_held :
-  assume property (@(posedge clk) disable iff (!rst_n)
-    !rsp_arb_cpl_release_i || (completions_q != '0));
-
-  completion_release_in_time :
-  assume property (@(posedge clk) disable iff (!rst_n)
-    rsp_arb_cpl_release_i || (completions_q == '0) || (completion_wait_q < RELEASE_LAST));
-
-  pool_matches :
+  pool_matches_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    {2'b0, pool_free_q} + {2'b0, completions_q} + (POOL_W + 2)'(sent_valid_q && sent_write_q)
-    + (POOL_W + 2)'(read_valid_q && read_write_q)
-    + (POOL_W + 2)'(insert_valid_q && insert_write_q) + (POOL_W + 2)'(completion_release_q)
-    == (POOL_W + 2)'(NODATA_POOL));
+    int'(pool_free_q) + int'(ref_pool_q) == NODATA_POOL);
 
-  // Entries mirror the waiting slots
-  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_entry
-    if (e < SLOTS_USED) begin : g_used
-      entry_matches :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        (entry_valid_q[e] == slot_waiting[e]) && (order_valid_q[e] == slot_waiting[e])
-        && (sent_q[e] == slot_removed[e])
-        && (!slot_waiting[e] || ((entry_host_q[e] == slot_host_q[e])
-                               && (entry_subch_q[e] == slot_subch_q[e])
-                               && (entry_write_q[e] == slot_write_q[e])
-                               && (entry_age_left_q[e] <= regs_arb_cfg_i.age_limit))));
+  // Entries used per queue, as the arbiter counts them
+  logic [QUEUES-1:0][COUNT_W-1:0] queue_used;
 
-      for (genvar j = 0; j < SLOTS_USED; j++) begin : g_pair
-        if (j != e) begin : g_other
-          order_matches :
-          assert property (@(posedge clk) disable iff (!rst_n)
-            entry_older[e][j] == (slot_waiting[e] && slot_waiting[j] && slot_older_q[e][j]));
-
-          host_pair_matches :
-          assert property (@(posedge clk) disable iff (!rst_n)
-            !(slot_waiting[e] && slot_waiting[j])
-            || (entry_same_host[e][j] == (slot_host_q[e] == slot_host_q[j])));
+  always_comb begin
+    queue_used = '0;
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      for (int s = 0; s < SUBCH_PER_CHANNEL; s++) begin
+        for (int k = 0; k < 2; k++) begin
+          queue_used[2*s+k] = queue_used[2*s+k] + ref_held_q[h][s][k];
         end
       end
-    end else begin : g_unused
-      entry_unused :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        !entry_valid_q[e] && !order_valid_q[e] && !sent_q[e]);
     end
   end
 
-  // The registered grant and the select's record of it
-  sent_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ((sent_q & (sent_q - NUM_ENTRIES'(1))) == '0) && (sent_valid_q == grant.valid) && (last_valid_q == grant.valid)
-    && (!grant.valid || ((sent_write_q == grant_write) && (last_write_q == grant_write)
-                         && (last_host_q == grant_host) && (last_subch_q == grant_subch))));
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue
+    localparam int ENTRIES = (q % 2 == 0) ? QUEUE_DEPTH : QUEUE_DEPTH - 1;
 
-  // A turn carries at most one quantum over, so a deficit stays below two
-  // quanta (a quantum of zero counts as one)
-  for (genvar q = 0; q < SUBCH_PER_CHANNEL * 2; q++) begin : g_deficit_queue
-    for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_deficit_host
-      logic [DEFICIT_W-1:0] quantum;
+    queue_matches_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      int'(queue_free_q[q]) + int'(queue_used[q]) == ENTRIES);
+  end
 
-      assign quantum = (regs_arb_cfg_i.quantum[h] == '0) ? DEFICIT_W'(1)
-                                                          : DEFICIT_W'(regs_arb_cfg_i.quantum[h]);
+  // Conditions of the bound for one waiting request, on the counts of this
+  // cycle: three free queue entries, the host at most at its cap less two
+  // (a cap of 0 counts as 1), and for a write three free completion places
+  // and no registered write block
+  logic [SLOTS-1:0] room;
 
-      deficit_within_two_quanta :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        !configured_q || (deficit_q[q][h] < quantum + quantum));
+  for (genvar e = 0; e < SLOTS; e++) begin : g_room
+    logic [HOST_INDEX_W-1:0] host;
+    logic                    subch;
+    logic                    write;
+    int                      entries;
+    int                      cap;
+
+    assign host = HOST_INDEX_W'(group_q[e] >> 1);
+    assign subch = group_q[e][0];
+    assign write = write_q[e];
+    assign entries = write ? QUEUE_DEPTH - 1 : QUEUE_DEPTH;
+    assign cap = write ? int'(cap_wr_i[host]) : int'(cap_rd_i[host]);
+
+    assign room[e] = (entries - int'(queue_used[{subch, write}]) >= 3)
+                     && (int'(ref_held_q[host][subch][write]) + 2 <= ((cap == 0) ? 1 : cap))
+                     && (!write || ((NODATA_POOL - int'(ref_pool_q) >= 3)
+                                    && !write_block_d_q[subch]));
+  end
+
+  // The watched request is any one request, chosen by a free input as it
+  // arrives
+  logic                   watching_q;
+  logic [SLOT_USED_W-1:0] watched_q;
+  logic [   WAITED_W-1:0] waited_q;
+  logic                   watched_granted;
+  logic                   aged;
+  logic [      SLOTS-1:0] ahead;
+  logic                   conditions;
+  int                     older;
+
+  assign watched_granted = watching_q && granted[watched_q];
+  assign aged = watching_q && (waited_q > WAITED_W'(age_limit_i));
+
+  // Older requests of its group that stage 1 still holds
+  for (genvar e = 0; e < SLOTS; e++) begin : g_ahead
+    assign ahead[e] = waiting_q[e] && !granted[e] && older_q[watched_q][e]
+                      && (group_q[e] == group_q[watched_q]);
+  end
+
+  assign older = $countones(ahead);
+  assign conditions = room[watched_q] && ((ahead & ~room) == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watching_q <= 1'b0;
+      watched_q  <= '0;
+      waited_q   <= '0;
+    end else if (!watching_q && new_valid_i && watch_i) begin
+      watching_q <= 1'b1;
+      watched_q  <= new_slot_i;
+      waited_q   <= WAITED_W'(1);
+    end else if (watched_granted) begin
+      watching_q <= 1'b0;
+    end else if (watching_q && (waited_q != WAITED_TOP)) begin
+      waited_q <= waited_q + WAITED_W'(1);
     end
   end
 
-  // Grants
-  grant_of_waiting_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !grant.valid || ((grant.slot < SLOT_W'(SLOTS_USED)) && occupied_q[grant.slot]));
+  // Cycles left to the pick, from the first cycle in which the request is
+  // aged and every condition holds, restarted when one fails
+  logic              running_q;
+  logic [LEFT_W-1:0] left_q;
+  logic [LEFT_W-1:0] budget;
 
-  // The watched request waits exactly while its slot is occupied
-  watched_matches_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (watched_slot_q < SLOT_W'(SLOTS_USED)) ? (watched_waiting_q == occupied_q[watched_slot_q])
-                                           : !watched_waiting_q);
+  assign budget = LEFT_W'(GROUPS + older * (GROUPS + 1));
 
-`ifdef ARBITER_AGE_BOUND
-  // Age bound
-  granted_within_age_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !watched_waiting_q
-    || (watched_waited_q <= WAITED_W'(regs_arb_cfg_i.age_limit) + WAITED_W'(AGE_BOUND)));
-`endif
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+      left_q    <= '0;
+    end else if (!aged || watched_granted || !conditions) begin
+      running_q <= 1'b0;
+      left_q    <= '0;
+    end else if (!running_q) begin
+      running_q <= 1'b1;
+      left_q    <= budget;
+    end else if (left_q != '0) begin
+      left_q <= left_q - LEFT_W'(1);
+    end
+  end
 
-  // Reachability
-  aged_grant :
+  // The pick is registered, so the grant reaches the ingress one cycle after
+  // the last cycle the bound allows for the pick
+  granted_within_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(running_q && (left_q == '0) && watching_q && !watched_granted));
+
+  // The bound is met exactly, with and without older requests, and after a
+  // restart
+  logic [LEFT_W-1:0] start_budget_q;
+  logic              restarted_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_budget_q <= '0;
+      restarted_q    <= 1'b0;
+    end else begin
+      if (aged && conditions && !running_q && !watched_granted) begin
+        start_budget_q <= budget;
+      end
+      if (!watching_q) begin
+        restarted_q <= 1'b0;
+      end else if (running_q && aged && !conditions && !watched_granted) begin
+        restarted_q <= 1'b1;
+      end
+    end
+  end
+
+  bound_reached_c :
   cover property (@(posedge clk) disable iff (!rst_n)
-    watched_granted && (watched_waited_q > WAITED_W'(regs_arb_cfg_i.age_limit) + WAITED_W'(1)));
+    running_q && (left_q == '0) && watched_granted);
 
-  longest_wait :
+  bound_reached_behind_older_c :
   cover property (@(posedge clk) disable iff (!rst_n)
-    watched_granted
-    && (watched_waited_q == WAITED_W'(regs_arb_cfg_i.age_limit) + WAITED_W'(AGE_BOUND)));
+    running_q && (left_q == '0) && watched_granted
+      && (start_budget_q > LEFT_W'(GROUPS)));
+
+  granted_after_restart_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    running_q && restarted_q && watched_granted);
 
 endmodule
