@@ -11,20 +11,19 @@ module mch_arb_select
     localparam int GROUPS = 2 * NUM_HOSTS,
     localparam int GROUP_W = $clog2(GROUPS),
     localparam int QUEUES = 2 * SUBCH_PER_CHANNEL,
-    localparam int ROOM_LEVELS = 3
+    localparam int ROOM_LEVELS = 2
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic [NUM_HOSTS-1:0][7:0] regs_quantum_i,
 
-    // Stage-1 flags
+    // Stage-1 flags, with the older grant in flight already taken off
     input logic [     GROUPS-1:0]                  group_valid_i,
     input logic [     GROUPS-1:0][    ENTRY_W-1:0] group_entry_i,
     input logic [     GROUPS-1:0]                  group_write_i,
     input logic [     GROUPS-1:0]                  group_aged_i,
-    input logic [     GROUPS-1:0]                  group_cap_one_i,
-    input logic [     GROUPS-1:0]                  group_cap_two_i,
+    input logic [     GROUPS-1:0]                  group_cap_ok_i,
     input logic [     QUEUES-1:0][ROOM_LEVELS-1:0] queue_room_i,
     input logic [ROOM_LEVELS-1:0]                  pool_room_i,
 
@@ -43,59 +42,35 @@ module mch_arb_select
   localparam int DEFICIT_W = 9;
   localparam int QUEUE_W = $clog2(QUEUES);
   localparam int HOST_INDEX_W = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1;
-  localparam int INFLIGHT_W = 2;
 
-  // Grant of the last cycle and the one before
   logic               grant_round_robin_q;
   logic               grant_turn_start_q;
-  logic               grant_d_valid_q;
-  logic [GROUP_W-1:0] grant_d_group_q;
-  logic               grant_d_write_q;
-
+  logic [ GROUPS-1:0] grant_onehot_q;
   logic [QUEUE_W-1:0] grant_queue;
-  logic [QUEUE_W-1:0] grant_d_queue;
 
-  assign grant_queue   = {grant_group_o[0], grant_write_o};
-  assign grant_d_queue = {grant_d_group_q[0], grant_d_write_q};
+  assign grant_queue = {grant_group_o[0], grant_write_o};
 
-  // Room left after the grants in flight
+  // Room left after the newer grant in flight
   logic [QUEUES-1:0] queue_ok;
   logic              pool_ok;
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_queue_room
-    logic [INFLIGHT_W-1:0] inflight;
-
-    assign inflight = INFLIGHT_W'(grant_valid_o && (grant_queue == QUEUE_W'(q)))
-                      + INFLIGHT_W'(grant_d_valid_q && (grant_d_queue == QUEUE_W'(q)));
-    assign queue_ok[q] = queue_room_i[q][inflight];
+    assign queue_ok[q] = queue_room_i[q][grant_valid_o&&(grant_queue==QUEUE_W'(q))];
   end
 
-  logic [INFLIGHT_W-1:0] pool_inflight;
+  assign pool_ok = pool_room_i[grant_valid_o&&grant_write_o];
 
-  assign pool_inflight = INFLIGHT_W'(grant_valid_o && grant_write_o)
-                         + INFLIGHT_W'(grant_d_valid_q && grant_d_write_q);
-  assign pool_ok = pool_room_i[pool_inflight];
-
-  // Eligible heads
+  // Eligible heads, a group sits out the cycle after its own pick
   logic [GROUPS-1:0] eligible;
   logic [GROUPS-1:0] aged_eligible;
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_eligible
     localparam int SUBCH = g % 2;
 
-    logic just_picked;
-    logic cap_used;
-    logic cap_ok;
     logic write_ok;
 
-    // A group's cap only sees the grant of two cycles ago, because the group
-    // sits out the cycle after its own pick
-    assign just_picked = grant_valid_o && (grant_group_o == GROUP_W'(g));
-    assign cap_used = grant_d_valid_q && (grant_d_group_q == GROUP_W'(g))
-                      && (grant_d_write_q == group_write_i[g]);
-    assign cap_ok = cap_used ? group_cap_two_i[g] : group_cap_one_i[g];
     assign write_ok = !group_write_i[g] || (pool_ok && !write_block_i[SUBCH]);
-    assign eligible[g] = group_valid_i[g] && !just_picked && cap_ok && write_ok
+    assign eligible[g] = group_valid_i[g] && !grant_onehot_q[g] && group_cap_ok_i[g] && write_ok
                          && queue_ok[{1'(SUBCH), group_write_i[g]}];
   end
 
@@ -104,25 +79,23 @@ module mch_arb_select
   // Aged heads, round robin over groups
   logic              aged_any;
   logic [GROUPS-1:0] aged_pick;
-  logic [GROUPS-1:0] aged_after_q;
-  logic [GROUPS-1:0] aged_after_pick;
+  logic [GROUPS-1:0] aged_last_q;
 
   assign aged_any = |aged_eligible;
 
   mch_arb_rotate #(
       .N(GROUPS)
   ) u_aged_pick (
-      .req_i        (aged_eligible),
-      .after_i      (aged_after_q),
-      .grant_o      (aged_pick),
-      .after_grant_o(aged_after_pick)
+      .req_i  (aged_eligible),
+      .last_i (aged_last_q),
+      .grant_o(aged_pick)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aged_after_q <= '1;
+      aged_last_q <= '0;
     end else if (aged_any) begin
-      aged_after_q <= aged_after_pick;
+      aged_last_q <= aged_pick;
     end
   end
 
@@ -149,25 +122,23 @@ module mch_arb_select
   // Queue turns
   logic              round_robin_any;
   logic [QUEUES-1:0] queue_pick;
-  logic [QUEUES-1:0] queue_after_q;
-  logic [QUEUES-1:0] queue_after_pick;
+  logic [QUEUES-1:0] queue_last_q;
 
   assign round_robin_any = !aged_any && (|queue_candidate);
 
   mch_arb_rotate #(
       .N(QUEUES)
   ) u_queue_pick (
-      .req_i        (queue_candidate),
-      .after_i      (queue_after_q),
-      .grant_o      (queue_pick),
-      .after_grant_o(queue_after_pick)
+      .req_i  (queue_candidate),
+      .last_i (queue_last_q),
+      .grant_o(queue_pick)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_after_q <= '1;
+      queue_last_q <= '0;
     end else if (round_robin_any) begin
-      queue_after_q <= queue_after_pick;
+      queue_last_q <= queue_pick;
     end
   end
 
@@ -180,13 +151,10 @@ module mch_arb_select
 
   for (genvar q = 0; q < QUEUES; q++) begin : g_turn
     logic [NUM_HOSTS-1:0] current;
-    logic [NUM_HOSTS-1:0] after_current;
     logic [NUM_HOSTS-1:0] next_host;
-    logic [NUM_HOSTS-1:0] unused_after_next;
 
     for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
       assign current[h] = turn_valid_q[q] && (turn_host_q[q] == HOST_INDEX_W'(h));
-      assign after_current[h] = !turn_valid_q[q] || (int'(turn_host_q[q]) < h);
     end
 
     assign stay[q] = |(current & host_candidate[q] & deficit_left(deficit_q[q]));
@@ -195,10 +163,9 @@ module mch_arb_select
     mch_arb_rotate #(
         .N(NUM_HOSTS)
     ) u_host_pick (
-        .req_i        (host_candidate[q]),
-        .after_i      (after_current),
-        .grant_o      (next_host),
-        .after_grant_o(unused_after_next)
+        .req_i  (host_candidate[q]),
+        .last_i (current),
+        .grant_o(next_host)
     );
 
     assign host_pick[q] = stay[q] ? current : next_host;
@@ -269,13 +236,9 @@ module mch_arb_select
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grant_d_valid_q <= 1'b0;
-      grant_d_group_q <= '0;
-      grant_d_write_q <= 1'b0;
+      grant_onehot_q <= '0;
     end else begin
-      grant_d_valid_q <= grant_valid_o;
-      grant_d_group_q <= grant_group_o;
-      grant_d_write_q <= grant_write_o;
+      grant_onehot_q <= group_pick;
     end
   end
 

@@ -342,10 +342,12 @@ module mch_host_arbiter
   logic [     GROUPS-1:0][    ENTRY_W-1:0] group_entry_q;
   logic [     GROUPS-1:0]                  group_write_q;
   logic [     GROUPS-1:0]                  group_aged_q;
-  logic [     GROUPS-1:0]                  group_cap_one_q;
+  logic [     GROUPS-1:0]                  group_cap_ok_q;
   logic [     GROUPS-1:0]                  group_cap_two_q;
   logic [     QUEUES-1:0][ROOM_LEVELS-1:0] queue_room_q;
   logic [ROOM_LEVELS-1:0]                  pool_room_q;
+  logic [     QUEUES-1:0][ROOM_LEVELS-2:0] queue_room_after_q;
+  logic [ROOM_LEVELS-2:0]                  pool_room_after_q;
   logic [     GROUPS-1:0]                  group_empty;
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_stage1
@@ -357,12 +359,17 @@ module mch_host_arbiter
     logic               aged;
     logic [  KINDS-1:0] cap_one;
     logic [  KINDS-1:0] cap_two;
+    logic               cap_used;
 
     // Both candidates are read from registers, the grant only chooses
     assign head = head_after[g];
     assign write = grant_hit[g] ? write_q[second_q[g]] : write_q[head_q[g]];
     assign aged = grant_hit[g] ? slot_aged[second_q[g]] : slot_aged[head_q[g]];
     assign group_empty[g] = (count_q[g] == '0);
+
+    // The grant in grant_q is still in flight when stage 2 reads these flags,
+    // and it is the only one that can use this group's cap there
+    assign cap_used = grant_hit[g] && (grant_write_q == write);
 
     // A cap of 0 counts as 1, or the host's accepted requests would never go
     for (genvar k = 0; k < KINDS; k++) begin : g_kind
@@ -381,14 +388,14 @@ module mch_host_arbiter
         group_entry_q[g]   <= '0;
         group_write_q[g]   <= 1'b0;
         group_aged_q[g]    <= 1'b0;
-        group_cap_one_q[g] <= 1'b0;
+        group_cap_ok_q[g]  <= 1'b0;
         group_cap_two_q[g] <= 1'b0;
       end else begin
         group_valid_q[g]   <= left_after[g];
         group_entry_q[g]   <= head;
         group_write_q[g]   <= write;
         group_aged_q[g]    <= aged;
-        group_cap_one_q[g] <= cap_one[write];
+        group_cap_ok_q[g]  <= cap_used ? cap_two[write] : cap_one[write];
         group_cap_two_q[g] <= cap_two[write];
       end
     end
@@ -416,30 +423,60 @@ module mch_host_arbiter
     end
   end
 
+  // The same flags less the grant in grant_q, which is the older of the two
+  // in flight when stage 2 reads them. Stage 2 takes off only the newer one.
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue_room_after
+    localparam int SUBCH = q / 2;
+    localparam int KIND = q % 2;
+
+    logic older;
+
+    assign older = grant_valid_q && (grant_group_q[0] == 1'(SUBCH)) && (grant_write_q == 1'(KIND));
+
+    for (genvar level = 0; level < ROOM_LEVELS - 1; level++) begin : g_level
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          queue_room_after_q[q][level] <= 1'b0;
+        end else begin
+          queue_room_after_q[q][level] <= (queue_free_q[q] > FREE_W'(level + int'(older)));
+        end
+      end
+    end
+  end
+
+  for (genvar level = 0; level < ROOM_LEVELS - 1; level++) begin : g_pool_room_after
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pool_room_after_q[level] <= 1'b0;
+      end else begin
+        pool_room_after_q[level] <= (pool_free_q > POOL_W'(level + int'(pool_taken)));
+      end
+    end
+  end
+
   // Stage 2
   mch_arb_select #(
       .NUM_HOSTS(NUM_HOSTS),
       .ENTRY_W  (ENTRY_W)
   ) u_select (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .regs_quantum_i (regs_arb_cfg_i.quantum[NUM_HOSTS-1:0]),
-      .group_valid_i  (group_valid_q),
-      .group_entry_i  (group_entry_q),
-      .group_write_i  (group_write_q),
-      .group_aged_i   (group_aged_q),
-      .group_cap_one_i(group_cap_one_q),
-      .group_cap_two_i(group_cap_two_q),
-      .queue_room_i   (queue_room_q),
-      .pool_room_i    (pool_room_q),
-      .write_block_i  (write_block_q),
-      .group_empty_i  (group_empty),
-      .pick_valid_o   (pick_valid),
-      .pick_entry_o   (pick_entry),
-      .grant_valid_o  (grant_valid_q),
-      .grant_group_o  (grant_group_q),
-      .grant_entry_o  (grant_entry_q),
-      .grant_write_o  (grant_write_q)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .regs_quantum_i(regs_arb_cfg_i.quantum[NUM_HOSTS-1:0]),
+      .group_valid_i (group_valid_q),
+      .group_entry_i (group_entry_q),
+      .group_write_i (group_write_q),
+      .group_aged_i  (group_aged_q),
+      .group_cap_ok_i(group_cap_ok_q),
+      .queue_room_i  (queue_room_after_q),
+      .pool_room_i   (pool_room_after_q),
+      .write_block_i (write_block_q),
+      .group_empty_i (group_empty),
+      .pick_valid_o  (pick_valid),
+      .pick_entry_o  (pick_entry),
+      .grant_valid_o (grant_valid_q),
+      .grant_group_o (grant_group_q),
+      .grant_entry_o (grant_entry_q),
+      .grant_write_o (grant_write_q)
   );
 
   // Grant to the ingress, the slot index goes straight from the register.
