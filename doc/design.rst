@@ -166,13 +166,14 @@ State
      - host whose turn runs
    * - ``aged_last_q``, ``queue_last_q``
      - channel
-     - last group of an aged pick, last queue of a round-robin pick
+     - group of the last aged pick, queue of the last round-robin pick (one
+       bit each)
    * - ``grant_q``
      - channel
      - valid, group, slot, kind, round-robin pick, turn start
-   * - ``grant_d_q``
-     - channel
-     - ``grant_q`` one cycle later (valid, group, kind)
+   * - ``grant_onehot_q``
+     - group
+     - the group of ``grant_q``, one bit each
 
 A slot needs no valid bit or host. Its age counter is loaded with
 ``ARB_AGE_LIMIT`` on arrival and counts down to zero, and an idle slot's
@@ -206,37 +207,45 @@ Stage 1 corrects each group for the registered grant, so that a group can be
 picked again two cycles after its last pick. With *hit* set when ``grant_q``
 names *g*, the effective head is ``second_q`` on a hit and ``head_q``
 otherwise, and the effective count is ``count_q`` - *hit*. Stage 1 registers
-per group: valid (effective count not zero), the head's slot, its kind,
-aged (``age_left_q`` zero), and whether the host cap of its kind has room for
-one and two more entries. Per queue it registers whether one, two and three
-entries are free, and per channel the same three flags of the completion pool.
-A cap of 0 counts as 1, as the quantum does, so that an accepted request is
-never held forever by its own host's setting.
+per group: valid (effective count not zero), the head's slot, its kind and
+aged (``age_left_q`` zero).
 
-The free flags are not corrected for ``grant_q``. They come from counts that
-include every pick up to *t* - 3, so stage 2 in cycle *t* must still account
-for the picks of *t* - 1 (``grant_q``) and *t* - 2 (``grant_d_q``).
+The counts that stage 1 reads in cycle *t* - 1 include every pick up to
+*t* - 3, so stage 2 in cycle *t* must still account for the picks of *t* - 2
+and *t* - 1. Stage 1 takes off the older one, which is ``grant_q`` in its own
+cycle, and stage 2 the newer one, which is ``grant_q`` in its cycle. So stage 1
+registers per queue whether at least one and two entries are free after the
+grant in ``grant_q``, the same two flags of the completion pool, and per group
+whether the host cap of the head's kind has room for one more entry after
+that grant (it counts only when ``grant_q`` names the group and the head's
+kind). A cap of 0 counts as 1, as the quantum does, so that an accepted
+request is never held forever by its own host's setting. For the bound
+checker it also registers the plain flags of one, two and three free
+entries or places and of room for two under the cap.
 
 Stage 2
 ^^^^^^^
 
-For each group stage 2 counts the in-flight picks (0 to 2) that use the
-head's queue, its host cap and, for a write, the pool. A group is eligible
-when its stage-1 entry is valid, it was not picked in *t* - 1, each of these
-resources has at least one more free place than its in-flight picks use, and
-for a write the subchannel is not write-blocked. Note that a host cap belongs
-to one group only, so only ``grant_d_q`` can count against it.
+A group is eligible when its stage-1 entry is valid, it was not picked in
+*t* - 1 (``grant_onehot_q``), its cap flag is set, its queue shows two free
+entries if ``grant_q`` uses the queue and one otherwise, and for a write the
+pool shows the same against a write in ``grant_q`` and the subchannel is not
+write-blocked. Note that a host cap belongs to one group only, and the group
+sits out *t* - 1, so only the pick of *t* - 2 can count against it.
 
-If any eligible head is aged, we pick the first aged eligible group after
-``aged_last_q`` in group order and load ``aged_last_q`` with it. Otherwise
+If any eligible head is aged, we pick the first aged eligible group after the
+last aged pick (``aged_last_q``) in group order, wrapping to the lowest, and
+load ``aged_last_q`` with it. Otherwise
 the four queues take turns: a queue is a candidate when an eligible head of
 its kind waits in one of its subchannel's groups and it was not the queue of
-a round-robin pick in *t* - 1. The first candidate queue after
-``queue_last_q`` wins, and its deficit round robin picks the host. The host
+a round-robin pick in *t* - 1. The first candidate queue after the last one
+(``queue_last_q``) wins, and its deficit round robin picks the host. The host
 whose turn runs stays while it has a candidate and a deficit above zero.
 Otherwise a new turn starts with the next candidate host after the current
-one. The pointers ``aged_last_q`` and ``queue_last_q`` are loaded in the pick
-cycle, like ``grant_q``.
+one. ``aged_last_q`` and ``queue_last_q`` are loaded in the pick cycle, like
+``grant_q``. Each rotating pick finds its first request with an
+OR tree over the lower bits rather than the usual x & -x, which synthesis
+builds as a ripple carry.
 
 A new turn sets the host's deficit to its carry, capped at one quantum, plus
 ``HOST_QUANTUM[h]`` minus the line just granted (a quantum of zero counts as
@@ -251,8 +260,10 @@ group skip is needed for aged picks too, because stage 1 has not yet seen the
 pick of *t* - 1.
 
 The pick registers into ``grant_q`` the group, the head's slot index taken
-from stage 1 and the kind. The grant to the ingress is ``grant_q`` as it
-stands: port ``slot[5]``, slot ``slot[4:0]``.
+from stage 1 and the kind. The grant to the ingress has a register pair per
+port (valid, slot) loaded with the same pick, port ``slot[5]`` and slot
+``slot[4:0]``, with no encoder after it. One register for both ports failed
+timing on its fanout into the two ingresses.
 
 Pipeline
 ^^^^^^^^
@@ -276,7 +287,7 @@ before.
      - counts and deficit move at the end
    * - *t* + 2
      - *g* eligible again with its next head
-     - the pick is in ``grant_d_q`` and still masked
+     - the pick is taken off by stage 1
    * - *t* + 3
      - insert
      - the pick is in the stage-1 flags
@@ -306,9 +317,9 @@ queue or of the pool, and room for two covers the one pick of *t* - 2 that
 can use the cap, because the group sits out the cycle after its own pick.
 So from *a* + 1 on *g* is eligible in every cycle unless *r* itself was
 picked. An aged head is then waiting, so every cycle has an aged pick. Say
-*d* groups lie between ``aged_last_q`` and *g* in group order, with *d* at
+*d* groups lie between the last aged pick and *g* in group order, with *d* at
 most ``G`` - 1. An aged pick of another group *h* must come from that
-stretch, because *g* is eligible, and it moves ``aged_last_q`` to *h*, so *d*
+stretch, because *g* is eligible, and it moves the last aged pick to *h*, so *d*
 falls by at least one. Hence at most ``G`` - 1 other groups go before *g*,
 which is picked in *a* + ``G`` at the latest.
 
@@ -329,10 +340,10 @@ free queue entries, room for two under the cap and, for a write, three free
 completion places, the registered write block is low, and ``grant_q`` does
 not name *g*. A ready group is eligible. A run is a stretch of consecutive
 cycles in which *g* is ready and not picked. The run plus *d* never exceeds
-``G`` - 1, so no run reaches ``G`` cycles, and this is also the invariant of
-the proof. Note that ready uses the registered stage-1 flags, not the state
-of the current cycle, which would see an aged head one cycle before stage 2
-can pick it.
+``G`` - 1, so no run reaches ``G`` cycles. Note that ready uses the
+registered stage-1 flags, not the state of the current cycle, which would see
+an aged head one cycle before stage 2 can pick it. The formal proof checks
+the bound itself, from the request's age to its grant.
 
 Fairness
 ^^^^^^^^

@@ -463,9 +463,9 @@ the test or run that covers it, or says that none does yet.
        granted in consecutive cycles put nine requests into eight entries.
        The last completion place, a group head granted twice and an
        overdrawn deficit fail the same way.
-     - Stage 1 registers one, two and three free places per queue and pool
-       (one and two per cap), and stage 2 masks a group when the grants in
-       flight would use them up. A group sits out the cycle after its pick,
+     - Stage 1 takes the older grant in flight off its queue, pool and cap
+       flags, and stage 2 masks a group when the newer one would use up what
+       is left. A group sits out the cycle after its pick,
        and a queue the cycle after its round-robin pick, so a deficit is
        never overdrawn.
      - Bound checker assertions (no free count below zero, no slot granted
