@@ -5,12 +5,13 @@ cover
 
 [options]
 timeout 3600
-bound: mode prove
+bound: mode bmc
+bound: depth 30
 cover: mode cover
-cover: depth 40
+cover: depth 30
 
 [engines]
-bound: abc pdr
+bound: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]

@@ -31,8 +31,7 @@ module mch_arb_select
     input logic [           GROUPS-1:0] group_empty_i,
 
     // Pick, and the same registered as the grant
-    output logic               pick_valid_o,
-    output logic [ENTRY_W-1:0] pick_entry_o,
+    output logic [ GROUPS-1:0] pick_o,
     output logic               grant_valid_o,
     output logic [GROUP_W-1:0] grant_group_o,
     output logic [ENTRY_W-1:0] grant_entry_o,
@@ -198,8 +197,7 @@ module mch_arb_select
   end
 
   assign pick_valid = aged_any || round_robin_any;
-  assign pick_valid_o = pick_valid;
-  assign pick_entry_o = pick_entry;
+  assign pick_o = group_pick;
   assign pick_turn_start = |(queue_pick & ~stay);
 
   always_comb begin

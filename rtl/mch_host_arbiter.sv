@@ -78,8 +78,7 @@ module mch_host_arbiter
   end
 
   // Pick and registered grant from stage 2
-  logic               pick_valid;
-  logic [ENTRY_W-1:0] pick_entry;
+  logic [ GROUPS-1:0] pick;
   logic               grant_valid_q;
   logic [GROUP_W-1:0] grant_group_q;
   logic [ENTRY_W-1:0] grant_entry_q;
@@ -471,8 +470,7 @@ module mch_host_arbiter
       .pool_room_i   (pool_room_after_q),
       .write_block_i (write_block_q),
       .group_empty_i (group_empty),
-      .pick_valid_o  (pick_valid),
-      .pick_entry_o  (pick_entry),
+      .pick_o        (pick),
       .grant_valid_o (grant_valid_q),
       .grant_group_o (grant_group_q),
       .grant_entry_o (grant_entry_q),
@@ -480,44 +478,48 @@ module mch_host_arbiter
   );
 
   // Grant to the ingress, the slot index goes straight from the register.
-  // Each port has registers of its own, because one copy driving both
-  // ingresses missed timing on its fanout.
-  logic [NUM_PORTS-1:0]              port_grant_q;
-  logic [NUM_PORTS-1:0][ENTRY_W-1:0] port_entry_q;
-  logic [   PORT_W-1:0]              grant_port;
-  logic [   PORT_W-1:0]              pick_port;
+  // Each port has registers of its own, loaded every cycle from the heads of
+  // its own slots, because one copy driving both ingresses missed timing on
+  // its fanout and an enable from the picked slot's port was late.
+  logic [NUM_PORTS-1:0]                   port_grant_q;
+  logic [NUM_PORTS-1:0][SLOT_INDEX_W-1:0] port_slot_q;
+  logic [   PORT_W-1:0]                   grant_port;
 
   if (NUM_PORTS > 1) begin : g_grant_port
     assign grant_port = grant_entry_q[ENTRY_W-1:SLOT_INDEX_W];
-    assign pick_port  = pick_entry[ENTRY_W-1:SLOT_INDEX_W];
   end else begin : g_one_port
     assign grant_port = '0;
-    assign pick_port  = '0;
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_grant
-    logic pick_here;
+    logic [      GROUPS-1:0] pick_here;
+    logic [SLOT_INDEX_W-1:0] slot_next;
 
-    assign pick_here = pick_valid && (pick_port == PORT_W'(p));
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      assign pick_here[g] = pick[g] && (int'(group_entry_q[g] >> SLOT_INDEX_W) == p);
+    end
+
+    always_comb begin
+      slot_next = '0;
+      for (int g = 0; g < GROUPS; g++) begin
+        if (pick_here[g]) begin
+          slot_next = slot_next | group_entry_q[g][SLOT_INDEX_W-1:0];
+        end
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         port_grant_q[p] <= 1'b0;
+        port_slot_q[p]  <= '0;
       end else begin
-        port_grant_q[p] <= pick_here;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        port_entry_q[p] <= '0;
-      end else if (pick_here) begin
-        port_entry_q[p] <= pick_entry;
+        port_grant_q[p] <= |pick_here;
+        port_slot_q[p]  <= slot_next;
       end
     end
 
     assign arb_ingress_grant_o[p].valid = port_grant_q[p];
-    assign arb_ingress_grant_o[p].slot  = SLOT_W'(port_entry_q[p][SLOT_INDEX_W-1:0]);
+    assign arb_ingress_grant_o[p].slot  = SLOT_W'(port_slot_q[p]);
   end
 
   // Header read, one cycle after the grant reaches the ingress
