@@ -480,7 +480,8 @@ the test or run that covers it, or says that none does yet.
        condition and still waited without limit.
      - The conditions apply to the request and to every older request of its
        group, each for its own kind, and the count restarts when one fails.
-     - ``arbiter_age_bound`` proof, whose conditions follow the new text
+     - ``arbiter_age_bound`` of Formal proofs, whose conditions follow the new
+       text. Its bounded run has not reached the depth of this case yet
    * - C-7
      - medium
      - The checker's age assertion was one cycle stricter than the
@@ -489,8 +490,7 @@ the test or run that covers it, or says that none does yet.
        group's own pick.
      - Ready uses the registered stage-1 flags and leaves out the cycle after
        the group's own pick.
-     - Bound checker age assertion in every top-level test, and the
-       ``arbiter_age_bound`` proof
+     - Bound checker age assertion (``age_bound_a``) in every top-level test
    * - C-8
      - low
      - A ``HOST_CAP`` of 0 left that host's accepted requests without a
@@ -498,4 +498,4 @@ the test or run that covers it, or says that none does yet.
        of ``HOST_CAP`` - 3.
      - A cap of 0 counts as 1, and the cap condition is ``HOST_CAP`` - 2,
        since only the pick of two cycles before can use the group's cap.
-     - None for a cap of 0. The proof covers caps of 1 to 3
+     - None for a cap of 0. The proof's caps are 0 to 3
