@@ -27,3 +27,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/mch_phy_head.sv" -match "*window_head_cmd_i
 lint_off -rule UNUSEDSIGNAL -file "*/mch_phy_guard.sv" -match "*regs_guard_timing_i*"
 // The replay-failure record names only the bank of the oldest command.
 lint_off -rule UNUSEDSIGNAL -file "*/mch_phy_recovery.sv" -match "*window_recovery_oldest_i*"
+// The arbiter's grant slot below the port bit and its flags of three free
+// places and of room for two under a cap are read by the bound checker only.
+lint_off -rule UNUSEDSIGNAL -file "*/mch_host_arbiter.sv" -match "*grant_entry_q*"
+lint_off -rule UNUSEDSIGNAL -file "*/mch_host_arbiter.sv" -match "*group_cap_two_q*"
+lint_off -rule UNUSEDSIGNAL -file "*/mch_host_arbiter.sv" -match "*queue_room_q*"
+lint_off -rule UNUSEDSIGNAL -file "*/mch_host_arbiter.sv" -match "*pool_room_q*"

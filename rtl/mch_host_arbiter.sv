@@ -496,7 +496,7 @@ module mch_host_arbiter
     logic [SLOT_INDEX_W-1:0] slot_next;
 
     for (genvar g = 0; g < GROUPS; g++) begin : g_group
-      assign pick_here[g] = pick[g] && (int'(group_entry_q[g] >> SLOT_INDEX_W) == p);
+      assign pick_here[g] = pick[g] && ((int'(group_entry_q[g]) >> SLOT_INDEX_W) == p);
     end
 
     always_comb begin
