@@ -54,8 +54,8 @@ into the slot's entry of the RAM copy for the request's channel and drives
 it, and only the arbiter of ``channel`` keeps it. From the next cycle on the
 arbiter may grant the slot.
 
-The arbiter's select stage picks at most one entry per cycle. We call that
-cycle the grant cycle *t*. The select finishes late in the cycle, so the
+The arbiter's second stage picks at most one request per cycle. We call that
+cycle the grant cycle *t*. The pick finishes late in the cycle, so the
 arbiter registers the grant and drives it as ``arb_ingress_grant_o[port]``
 (``mch_slot_sel_t``), valid for one cycle in *t* + 1. The ingress reads its
 RAM copy for that channel in *t* + 1 and drives ``ingress_arb_hdr_o``,
@@ -72,10 +72,11 @@ same slot twice.
      - Arbiter
      - Ingress
    * - *t*
-     - select picks the entry, every count of the arbiter moves
+     - stage 2 picks a group's head, the grant is registered
      -
    * - *t* + 1
-     - ``arb_ingress_grant_o`` valid
+     - ``arb_ingress_grant_o`` valid, counts, deficits and the group's list
+       take the grant
      - RAM read, slot freed, credit returned
    * - *t* + 2
      - header, line and mask sampled
@@ -97,36 +98,287 @@ and the entries each host holds, and increments its counts on
 ``sub_arb_release_i`` (``mch_release_t``). A subchannel releases at most one
 read entry and one write entry per cycle. The write queue keeps one entry for
 the scrubber, so the arbiter starts from ``QUEUE_DEPTH`` free read entries and
-``QUEUE_DEPTH - 1`` free write entries.
-
-The select's grant drives only the arbiter's own state and the register
-towards the ingress. The arbiter's counts of free entries, host caps,
-completion places and deficits all move in the grant cycle, so a request in
-the pipeline towards its queue is already counted, and the longer way to the
-queue only holds each reservation one cycle longer. A request is granted two
-cycles after its new-request event at the earliest. Stage one of the arbiter
-registers per entry whether it heads its host and subchannel order, whether
-its queue and host cap have room, and whether it has aged. The select stage
-corrects these flags for the grant still in flight and picks one. The oldest
-aged request wins outright. Otherwise each host offers only its oldest
-candidate, to that candidate's queue, and each of the four queues (read and
-write of two subchannels) runs its own deficit round robin with its own
-pointer and deficits, with a round robin among the queues on top. A shared
-pointer let a host that waited right behind another host on a full queue lose
-almost every time an entry freed.
+``QUEUE_DEPTH - 1`` free write entries. Releases are registered before they
+count, which only holds an entry one cycle longer.
 
 ``sub_arb_wr_block_i`` high in cycle *t* bars a write insert to that
 subchannel in cycle *t* + ``WR_BLOCK_LEAD`` (4). The write path raises it for
 the cycle in which a merge write-back owns the write buffer's write port. The
-arbiter registers the block and applies it to the select of *t* + 1, whose
-insert follows ``ARB_INSERT_LAT`` cycles later, so the lead is one more than
-that latency.
+arbiter registers the block and stage 2 applies it directly to the pick of
+*t* + 1, whose insert follows ``ARB_INSERT_LAT`` cycles later, so the lead is
+one more than that latency.
 
 At the insert of a write the arbiter also pushes its completion
 (``arb_rsp_cpl_o``, status OK) into the response unit of its port. The
 response unit holds ``NODATA_POOL`` (32) completions, and the arbiter counts
 reserved places, grants a write only while one is free, and frees one on
 ``rsp_arb_cpl_release_i``.
+
+Host arbiter
+~~~~~~~~~~~~
+
+The arbiter keeps the requests of each host and subchannel (a group) as a
+linked list over the channel's ingress slots, in arrival order, so the slot of
+every group's oldest request sits in a register. A pick looks only at the
+``G`` = 2 x ``NUM_HOSTS`` group heads (32 at the default), in two registered
+stages. Stage 1 registers per group whether its head could go. Stage 2
+masks what the grants still in flight would use up and picks one head. Every
+count, deficit and list moves from the registered grant, one cycle after the
+pick, so no path runs from the pick into a count.
+
+We number the channel's slots *e* = 32 x port + slot (64 with two ports) and
+the groups *g* = 2 x host + subchannel. A queue *q* is one subchannel and kind
+(read 0, write 1), four per channel.
+
+State
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Per
+     - Contents
+   * - ``next_q``
+     - slot
+     - slot index of the next younger request of the group
+   * - ``write_q``, ``age_left_q``
+     - slot
+     - kind, cycles left to the age limit
+   * - ``head_q``, ``second_q``, ``tail_q``, ``count_q``
+     - group
+     - oldest, second oldest and youngest slot, requests in the list (0 to
+       64)
+   * - ``queue_free_q``
+     - queue
+     - free entries
+   * - ``held_q``
+     - host, subchannel, kind
+     - entries the host holds in the queue
+   * - ``pool_free_q``
+     - channel
+     - free completion places of the port
+   * - ``deficit_q``
+     - queue, host
+     - lines left in the host's turn (9 bits)
+   * - ``turn_valid_q``, ``turn_host_q``
+     - queue
+     - host whose turn runs
+   * - ``aged_last_q``, ``queue_last_q``
+     - channel
+     - group of the last aged pick, queue of the last round-robin pick (one
+       bit each)
+   * - ``grant_q``
+     - channel
+     - valid, group, slot, kind, round-robin pick, turn start
+   * - ``grant_onehot_q``
+     - group
+     - the group of ``grant_q``, one bit each
+
+A slot needs no valid bit or host. Its age counter is loaded with
+``ARB_AGE_LIMIT`` on arrival and counts down to zero, and an idle slot's
+counter does no harm because the next arrival loads it again.
+
+Arrivals and grants
+^^^^^^^^^^^^^^^^^^^
+
+Each cycle every group applies the registered grant first and then the
+arrivals of that cycle, port 0 before port 1 (cycle first, port index second).
+A grant that hits group *g* unlinks the head: ``head_q`` takes
+``second_q``, ``second_q`` takes ``next_q[second_q]`` and ``count_q`` drops
+by one. An arrival is appended: ``next_q[tail_q]`` takes its slot unless the
+list is empty after the unlink, ``head_q`` or ``second_q`` takes it when it
+becomes the first or second request, and ``tail_q`` takes it. Two arrivals
+to one group in the same cycle are chained as port 0, then port 1. The count
+moves by the arrivals minus the grant. We keep the second request in a
+register so that stage 1 reads the next head's kind and age straight from
+the slot registers. Reading them through ``next_q[grant_q.slot]`` chained
+two 64-way reads behind the grant and failed timing by 750 ps.
+
+The same registered grant decrements ``queue_free_q`` and ``held_q`` of its
+queue and, for a write, ``pool_free_q``. A registered release or completion
+release adds one back. For a round-robin pick it also updates its queue's
+turn and deficit as described below.
+
+Stage 1
+^^^^^^^
+
+Stage 1 corrects each group for the registered grant, so that a group can be
+picked again two cycles after its last pick. With *hit* set when ``grant_q``
+names *g*, the effective head is ``second_q`` on a hit and ``head_q``
+otherwise, and the effective count is ``count_q`` - *hit*. Stage 1 registers
+per group: valid (effective count not zero), the head's slot, its kind and
+aged (``age_left_q`` zero).
+
+The counts that stage 1 reads in cycle *t* - 1 include every pick up to
+*t* - 3, so stage 2 in cycle *t* must still account for the picks of *t* - 2
+and *t* - 1. Stage 1 takes off the older one, which is ``grant_q`` in its own
+cycle, and stage 2 the newer one, which is ``grant_q`` in its cycle. So stage 1
+registers per queue whether at least one and two entries are free after the
+grant in ``grant_q``, the same two flags of the completion pool, and per group
+whether the host cap of the head's kind has room for one more entry after
+that grant (it counts only when ``grant_q`` names the group and the head's
+kind). A cap of 0 counts as 1, as the quantum does, so that an accepted
+request is never held forever by its own host's setting. For the bound
+checker it also registers the plain flags of one, two and three free
+entries or places and of room for two under the cap.
+
+Stage 2
+^^^^^^^
+
+A group is eligible when its stage-1 entry is valid, it was not picked in
+*t* - 1 (``grant_onehot_q``), its cap flag is set, its queue shows two free
+entries if ``grant_q`` uses the queue and one otherwise, and for a write the
+pool shows the same against a write in ``grant_q`` and the subchannel is not
+write-blocked. Note that a host cap belongs to one group only, and the group
+sits out *t* - 1, so only the pick of *t* - 2 can count against it.
+
+If any eligible head is aged, we pick the first aged eligible group after the
+last aged pick (``aged_last_q``) in group order, wrapping to the lowest, and
+load ``aged_last_q`` with it. Otherwise
+the four queues take turns: a queue is a candidate when an eligible head of
+its kind waits in one of its subchannel's groups and it was not the queue of
+a round-robin pick in *t* - 1. The first candidate queue after the last one
+(``queue_last_q``) wins, and its deficit round robin picks the host. The host
+whose turn runs stays while it has a candidate and a deficit above zero.
+Otherwise a new turn starts with the next candidate host after the current
+one. ``aged_last_q`` and ``queue_last_q`` are loaded in the pick cycle, like
+``grant_q``. Each rotating pick finds its first request with an
+OR tree over the lower bits rather than the usual x & -x, which synthesis
+builds as a ripple carry.
+
+A new turn sets the host's deficit to its carry, capped at one quantum, plus
+``HOST_QUANTUM[h]`` minus the line just granted (a quantum of zero counts as
+one). A pick within a turn takes one line off. Aged picks leave turns and
+deficits alone. A deficit is cleared while its group is empty.
+
+Because a queue is never picked by the round robin in two consecutive cycles,
+its turn and deficits always hold every earlier pick of that queue when they
+are read, so a deficit is never overdrawn and stays unsigned. This costs no
+bandwidth, since a subchannel serves at most one line every two cycles. The
+group skip is needed for aged picks too, because stage 1 has not yet seen the
+pick of *t* - 1.
+
+The pick registers into ``grant_q`` the group, the head's slot index taken
+from stage 1 and the kind. The grant to the ingress has a register pair per
+port (valid, slot) loaded with the same pick, port ``slot[5]`` and slot
+``slot[4:0]``, with no encoder after it. One register for both ports failed
+timing on its fanout into the two ingresses.
+
+Pipeline
+^^^^^^^^
+
+A request whose new-request event is in cycle *n* is linked at the end of
+*n*, seen by stage 1 in *n* + 1 and picked in *n* + 2 at the earliest, as
+before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Group *g*
+     - Shared counts
+   * - *t*
+     - stage 2 picks the head of *g*
+     - in-flight picks masked
+   * - *t* + 1
+     - ``grant_q`` valid, stage 1 uses the next head, *g* not eligible,
+       head and count move at the end
+     - counts and deficit move at the end
+   * - *t* + 2
+     - *g* eligible again with its next head
+     - the pick is taken off by stage 1
+   * - *t* + 3
+     - insert
+     - the pick is in the stage-1 flags
+
+Age bound
+^^^^^^^^^
+
+Let cycle *a* be the first in which request *r* of group *g* has
+``age_left_q`` zero, and *k* the number of older requests that stage 1 still
+holds in *g* in that cycle. The bound needs these conditions in every cycle
+from *a* until *r* is picked, for *r* and for every older request of *g*,
+each for its own kind:
+
+* the registered count of its queue shows at least three free entries,
+* its host holds at most ``HOST_CAP`` - 2 entries of its kind in the
+  subchannel,
+* for a write, at least three completion places are free and the registered
+  write block of the subchannel is low.
+
+Then *r* is picked by cycle *a* + ``G`` + *k* (``G`` + 1), which is
+*a* + ``G`` when *r* heads its group. The older requests count because they
+block *r*. For example, a read behind a write that waits for a completion
+place waits as long as the write does.
+
+Take *k* = 0 first. Three free places cover the two in-flight picks of a
+queue or of the pool, and room for two covers the one pick of *t* - 2 that
+can use the cap, because the group sits out the cycle after its own pick.
+So from *a* + 1 on *g* is eligible in every cycle unless *r* itself was
+picked. An aged head is then waiting, so every cycle has an aged pick. Say
+*d* groups lie between the last aged pick and *g* in group order, with *d* at
+most ``G`` - 1. An aged pick of another group *h* must come from that
+stretch, because *g* is eligible, and it moves the last aged pick to *h*, so *d*
+falls by at least one. Hence at most ``G`` - 1 other groups go before *g*,
+which is picked in *a* + ``G`` at the latest.
+
+For *k* > 0 the older requests go first. They arrived earlier with the same
+limit, so they are aged too, provided ``ARB_AGE_LIMIT`` was not changed while
+they waited. After any pick of *g* in cycle *t*, *g* sits out *t* + 1, and
+from *t* + 2 on the argument above applies with *d* at most ``G`` - 1, so
+the next head of *g* is picked by *t* + ``G`` + 1.
+
+A queue that is full because its entries wait for the DRAM holds every grant
+to it, so the bound is conditional. When a condition fails we start again
+from the next cycle in which all of them hold, with *k* taken in that cycle,
+because the argument starts from any cycle in which the head is aged.
+
+The bound checker tracks the argument per group. It calls *g* ready in a
+cycle when its stage-1 entry is valid and aged, the stage-1 flags show three
+free queue entries, room for two under the cap and, for a write, three free
+completion places, the registered write block is low, and ``grant_q`` does
+not name *g*. A ready group is eligible. A run is a stretch of consecutive
+cycles in which *g* is ready and not picked. The run plus *d* never exceeds
+``G`` - 1, so no run reaches ``G`` cycles. Note that ready uses the
+registered stage-1 flags, not the state of the current cycle, which would see
+an aged head one cycle before stage 2 can pick it. The formal proof checks
+the bound itself, from the request's age to its grant.
+
+Fairness
+^^^^^^^^
+
+Within a queue the deficit round robin is the same rule as before, and the
+skip after a round-robin pick keeps it exact: every deficit that is read
+includes every grant of its queue, so no deficit is overdrawn and no turn is
+cut short by a stale pointer. A backlogged host gets its quantum per turn,
+plus at most one quantum carried, whatever another host offers, and the host
+that offers eight times its share only stays backlogged. The skip limits a
+queue to one round-robin grant every two cycles, which the subchannel cannot
+drain faster than anyway. The grant lag therefore adds no error term, and
+the other hosts keep at least 90% of their weighted bandwidth as before.
+Aged grants bypass the deficits as before and are rare under this load.
+
+Bound checker
+^^^^^^^^^^^^^
+
+``mch_host_arbiter_chk`` carries these concurrent assertions:
+
+* Age bound: no group is ready, as defined under Age bound, for ``G``
+  cycles in a row without a pick.
+* Group order: every grant names the oldest waiting request of its group,
+  checked against the checker's own arrival order.
+* At most one grant per cycle over the ports of the channel.
+* No slot is granted twice, or granted without a request in it.
+* Count conservation: per queue, free entries plus entries granted and not
+  released equal ``QUEUE_DEPTH`` (reads) or ``QUEUE_DEPTH`` - 1 (writes).
+  The same holds for the held entries per host cap, the completion pool
+  against ``NODATA_POOL``, and each group's count against its arrivals less
+  its grants.
+* No free count below zero: a registered grant never meets a queue, cap or
+  pool without a free place, and a deficit never wraps.
+* No group is picked in two consecutive cycles, and no queue by the round
+  robin.
 
 Subchannel
 ----------

@@ -29,3 +29,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/mch_phy_guard.sv" -match "*regs_guard_timin
 lint_off -rule UNUSEDSIGNAL -file "*/mch_phy_recovery.sv" -match "*window_recovery_oldest_i*"
 // A record keeps every field of its event except the valid bit.
 lint_off -rule UNUSEDSIGNAL -file "*/mch_error_log.sv" -match "*source_event*"
+// The arbiter's grant slot below the port bit and its flags of three free
+// places and of room for two under a cap are read by the bound checker only.
+lint_off -rule UNUSEDSIGNAL -file "*/mch_host_arbiter.sv" -match "*grant_entry_q*"
+lint_off -rule UNUSEDSIGNAL -file "*/mch_host_arbiter.sv" -match "*group_cap_two_q*"
+lint_off -rule UNUSEDSIGNAL -file "*/mch_host_arbiter.sv" -match "*queue_room_q*"
+lint_off -rule UNUSEDSIGNAL -file "*/mch_host_arbiter.sv" -match "*pool_room_q*"
