@@ -31,8 +31,10 @@ corrects any one failed x4 chip. It is written in SystemVerilog and runs on one
   per-host pending count for safe reassignment of an extent.
 - Programmable address map for channel, subchannel, bank group, bank, row and
   column bits.
-- Host arbiter per channel with deficit-weighted round robin, per-host caps on
-  each queue, an age limit and order per host and subchannel.
+- Host arbiter per channel over a request list per host and subchannel, in
+  two registered stages: aged list heads first in round robin, then
+  deficit-weighted round robin per queue, with per-host caps on each queue
+  and a derived age bound.
 - 32 read and 32 write entries per subchannel, same-line ordering with
   forwarding from the write buffer, read-modify-write merging of partial
   writes, and writes held until older reads of their line have retired.
@@ -51,7 +53,9 @@ corrects any one failed x4 chip. It is written in SystemVerilog and runs on one
 - Patrol scrub per subchannel at a programmed period over a programmed row
   range, through the write queue's reserved entry: corrected lines are
   written back, clean lines are left alone, and host requests to the line
-  behave as if the scrub were absent.
+  behave as if the scrub were absent. Scrubs fall due on a fixed schedule,
+  a late one goes ahead of host traffic, and `STATUS.SCRUB_BUSY` shows a
+  scrub in progress.
 - Error log: per-chip corrected-error counters that mark a chip failed at a
   threshold, event FIFOs per subchannel, and a 32-entry record queue
   (kind, source, subchannel, DRAM address, line address, chip, syndromes,
@@ -61,7 +65,10 @@ corrects any one failed x4 chip. It is written in SystemVerilog and runs on one
 - Command parity alerts: every command stays in a 64-entry replay window
   until it retires. On an alert the subchannel stops, precharges, reopens
   the banks of the window's start, replays the unretired commands at their
-  first spacing and closes again, with every timing kept. A retry limit and
+  first spacing and closes again, with every timing kept. Normal traffic
+  stops while more than 56 commands are in the window. A RD whose beats go
+  missing or arrive out of place is replayed the same way and logged as a
+  PHY data error, so no read waits for ever on its beats. A retry limit and
   a stuck-alert time-out fail the subchannel, which then answers its reads
   POISON and its writes ERROR and frees its entries, while the other
   subchannels keep their service.
