@@ -54,7 +54,8 @@ async def fill_to_last_entries(env, sub, free, groups):
         sent.append(env.request(host, Op.READ, lines[host][used[host]]))
         used[host] += 1
     await env.wait_for(lambda: all(r.accept is not None for r in sent), 2000, "the filling reads taken")
-    await env.wait_cycles(SETTLE)
+    # One queue takes a round-robin grant at most every other cycle
+    await env.wait_cycles(SETTLE + 2 * len(sent))
     waiting = sum(await pending(env))
     assert waiting == 0, f"{waiting} filling reads still wait with {free} entries left over"
 
