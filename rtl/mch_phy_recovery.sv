@@ -377,7 +377,14 @@ module mch_phy_recovery
   // delayed start, and for ever once failed
   assign recovery_sched_hold_o = (state_q != REC_RUN) || (seq_recovery_init_done_i && alert_low)
                                  || beat_fire;
-  assign recovery_window_stop_o = recovery_sched_hold_o;
+
+  // Retirement is registered, so the stop lifts in the last cycle of the
+  // resume. What pops then retires in the cycle in which normal traffic
+  // starts, as the retirement rule allows.
+  logic resume_ends;
+
+  assign resume_ends = (state_q == REC_RESUME) && (state_next == REC_RUN);
+  assign recovery_window_stop_o = recovery_sched_hold_o && !resume_ends;
 
   // Failure and alert reports
   assign recovery_seq_failed_o = (state_q == REC_FAILED) || fail_now;

@@ -361,8 +361,10 @@ module mch_phy_seq_chk
                     && (seq_dfi_cmd_o[2].cmd == CMD_NOP) && (seq_dfi_cmd_o[3].cmd == CMD_NOP)))
   else $error("command driven after the alert and before the recovery PREab");
 
+  // What pops in the hold's last cycle retires as normal traffic starts
   no_retire_in_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) phy_sched_hold_o |=> !phy_retire_o.valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phy_sched_hold_o ##1 phy_sched_hold_o |-> !phy_retire_o.valid)
   else $error("retirement during a recovery");
 
   failed_drives_nothing :
