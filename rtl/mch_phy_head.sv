@@ -1,31 +1,33 @@
 // Head-state table of one subchannel: the open bank rows as they stood just
 // before the oldest unretired command. It follows the commands that retire
-// from the replay window, up to two a cycle and in window order, and the
+// from the replay window, several a cycle and in window order, and the
 // recovery reopens these rows after its precharge. The retired commands are
 // registered before they update the table, which keeps the window's head read
 // off the 32 bank rows. The table is read only at a precharge, and nothing
 // retires in the two cycles before one, so the extra cycle is never seen.
 module mch_phy_head
   import mch_pkg::*;
-(
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic         [          1:0]             window_head_valid_i,
-    input  mch_dfi_cmd_t [          1:0]             window_head_cmd_i,
-    input  logic         [          1:0][HOST_W-1:0] window_head_host_i,
-    output logic         [NUM_BANKS-1:0]             head_seq_open_o,
-    output logic         [NUM_BANKS-1:0][ ROW_W-1:0] head_seq_row_o,
-    output logic         [NUM_BANKS-1:0][HOST_W-1:0] head_seq_host_o
+#(
+    parameter int RETIRE_LANES = 4
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic         [RETIRE_LANES-1:0]             window_head_valid_i,
+    input  mch_dfi_cmd_t [RETIRE_LANES-1:0]             window_head_cmd_i,
+    input  logic         [RETIRE_LANES-1:0][HOST_W-1:0] window_head_host_i,
+    output logic         [   NUM_BANKS-1:0]             head_seq_open_o,
+    output logic         [   NUM_BANKS-1:0][ ROW_W-1:0] head_seq_row_o,
+    output logic         [   NUM_BANKS-1:0][HOST_W-1:0] head_seq_host_o
 );
 
-  logic         [NUM_BANKS-1:0]             open_q;
-  logic         [NUM_BANKS-1:0][ ROW_W-1:0] row_q;
-  logic         [NUM_BANKS-1:0][HOST_W-1:0] host_q;
+  logic         [   NUM_BANKS-1:0]             open_q;
+  logic         [   NUM_BANKS-1:0][ ROW_W-1:0] row_q;
+  logic         [   NUM_BANKS-1:0][HOST_W-1:0] host_q;
 
   // Retired commands of the last cycle
-  logic         [          1:0]             retired_q;
-  mch_dfi_cmd_t [          1:0]             retired_cmd_q;
-  logic         [          1:0][HOST_W-1:0] retired_host_q;
+  logic         [RETIRE_LANES-1:0]             retired_q;
+  mch_dfi_cmd_t [RETIRE_LANES-1:0]             retired_cmd_q;
+  logic         [RETIRE_LANES-1:0][HOST_W-1:0] retired_host_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -46,11 +48,11 @@ module mch_phy_head
     localparam logic [BG_W-1:0] GROUP = BG_W'(b >> BANK_W);
     localparam logic [BANK_W-1:0] BANK = BANK_W'(b);
 
-    logic [1:0] opens;
-    logic [1:0] closes;
-    logic       open_next;
+    logic [RETIRE_LANES-1:0] opens;
+    logic [RETIRE_LANES-1:0] closes;
+    logic                    open_next;
 
-    for (genvar i = 0; i < 2; i++) begin : g_lane
+    for (genvar i = 0; i < RETIRE_LANES; i++) begin : g_lane
       mch_cmd_e command;
       logic     same_bank;
       logic     here;
@@ -64,18 +66,15 @@ module mch_phy_head
                              || ((command == CMD_PRE) && here));
     end
 
-    // The second retirement of a cycle is the younger one
+    // Later lanes hold younger retirements
     always_comb begin
       open_next = open_q[b];
-      if (opens[0]) begin
-        open_next = 1'b1;
-      end else if (closes[0]) begin
-        open_next = 1'b0;
-      end
-      if (opens[1]) begin
-        open_next = 1'b1;
-      end else if (closes[1]) begin
-        open_next = 1'b0;
+      for (int i = 0; i < RETIRE_LANES; i++) begin
+        if (opens[i]) begin
+          open_next = 1'b1;
+        end else if (closes[i]) begin
+          open_next = 1'b0;
+        end
       end
     end
 
@@ -87,13 +86,24 @@ module mch_phy_head
       end
     end
 
+    logic [ ROW_W-1:0] row_next;
+    logic [HOST_W-1:0] host_next;
+
+    always_comb begin
+      row_next  = row_q[b];
+      host_next = host_q[b];
+      for (int i = 0; i < RETIRE_LANES; i++) begin
+        if (opens[i]) begin
+          row_next  = retired_cmd_q[i].row;
+          host_next = retired_host_q[i];
+        end
+      end
+    end
+
     always_ff @(posedge clk) begin
-      if (opens[1]) begin
-        row_q[b]  <= retired_cmd_q[1].row;
-        host_q[b] <= retired_host_q[1];
-      end else if (opens[0]) begin
-        row_q[b]  <= retired_cmd_q[0].row;
-        host_q[b] <= retired_host_q[0];
+      if (|opens) begin
+        row_q[b]  <= row_next;
+        host_q[b] <= host_next;
       end
     end
   end

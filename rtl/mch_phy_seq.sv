@@ -45,6 +45,10 @@ module mch_phy_seq
   // Records live at most t_cl or t_cwl plus a few cycles, and every window
   // entry is placed again within a recovery, far below the wrap
   localparam int TIME_W = 9;
+  // Window entries that may retire in one cycle. A longer run of due ACTs
+  // and PREs behind one column command spills into the next cycle, later
+  // than the retirement rule gives.
+  localparam int RETIRE_LANES = 4;
 
   logic            [         TIME_W-1:0]             now_q;
   logic                                              alert_n_q;
@@ -96,9 +100,9 @@ module mch_phy_seq
   logic                                              window_replay_due;
   logic                                              window_replay_pair;
   logic                                              window_replay_done;
-  logic            [                1:0]             window_head_valid;
-  mch_dfi_cmd_t    [                1:0]             window_head_cmd;
-  logic            [                1:0][HOST_W-1:0] window_head_host;
+  logic            [   RETIRE_LANES-1:0]             window_head_valid;
+  mch_dfi_cmd_t    [   RETIRE_LANES-1:0]             window_head_cmd;
+  logic            [   RETIRE_LANES-1:0][HOST_W-1:0] window_head_host;
   mch_dfi_cmd_t                                      window_oldest_cmd;
   logic                                              window_column_retired;
   logic            [                1:0]             window_replay_close;
@@ -372,7 +376,8 @@ module mch_phy_seq
 
   // Replay window, head state and guard
   mch_phy_window #(
-      .TIME_W(TIME_W)
+      .TIME_W      (TIME_W),
+      .RETIRE_LANES(RETIRE_LANES)
   ) u_window (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -403,7 +408,9 @@ module mch_phy_seq
       .window_seq_overflow_o  (window_seq_overflow)
   );
 
-  mch_phy_head u_head (
+  mch_phy_head #(
+      .RETIRE_LANES(RETIRE_LANES)
+  ) u_head (
       .clk                (clk),
       .rst_n              (rst_n),
       .window_head_valid_i(window_head_valid),

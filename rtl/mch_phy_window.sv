@@ -1,15 +1,16 @@
 // Replay window of one subchannel. Every command of normal traffic and the
 // closing PREab of a recovery enter a FIFO in DRAM order, with the gap to the
-// entry before it and the cycle in which it was last placed. Up to two
-// entries retire in order each cycle once they have been on the DFI for the
-// window, at most one of them a column command, and a RD also waits until its
-// burst is whole or overdue. A recovery walks the unretired entries from the
-// head with a replay pointer.
+// entry before it and the cycle in which it was last placed. Up to
+// RETIRE_LANES entries retire in order each cycle once they have been on the
+// DFI for the window, at most one of them a column command, and a RD also
+// waits until its burst is whole or overdue. A recovery walks the unretired
+// entries from the head with a replay pointer.
 module mch_phy_window
   import mch_pkg::*;
 #(
-    parameter int TIME_W = 9,
-    parameter int GAP_W  = 9
+    parameter int TIME_W       = 9,
+    parameter int GAP_W        = 9,
+    parameter int RETIRE_LANES = 4
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
@@ -32,11 +33,11 @@ module mch_phy_window
     output logic                             window_replay_done_o,
     output logic           [1:0]             window_replay_close_o,
 
-    output logic         [1:0]             window_head_valid_o,
-    output mch_dfi_cmd_t [1:0]             window_head_cmd_o,
-    output logic         [1:0][HOST_W-1:0] window_head_host_o,
-    output mch_dfi_cmd_t                   window_oldest_cmd_o,
-    output logic                           window_column_retired_o,
+    output logic         [RETIRE_LANES-1:0]             window_head_valid_o,
+    output mch_dfi_cmd_t [RETIRE_LANES-1:0]             window_head_cmd_o,
+    output logic         [RETIRE_LANES-1:0][HOST_W-1:0] window_head_host_o,
+    output mch_dfi_cmd_t                                window_oldest_cmd_o,
+    output logic                                        window_column_retired_o,
 
     output mch_retire_t window_queue_retire_o,
     output logic        window_sched_stall_o,
@@ -49,6 +50,7 @@ module mch_phy_window
   localparam int ENTRIES = 64;
   localparam int STALL_LEVEL = 56;
   localparam int POINTER_W = $clog2(ENTRIES);
+  localparam int POP_W = $clog2(RETIRE_LANES + 1);
   localparam logic [GAP_W-1:0] GAP_MAX = '1;
 
   typedef struct packed {
@@ -118,15 +120,15 @@ module mch_phy_window
   endfunction
 
   // Push in slot order, so the FIFO follows DRAM time
-  logic          [        1:0] kept;
-  logic                        swap;
-  window_entry_t               first_entry;
-  window_entry_t               second_entry;
-  logic          [        1:0] push_count;
-  logic          [        1:0] push_space;
-  logic          [POINTER_W:0] free_entries;
-  logic          [        1:0] pop;
-  logic          [        1:0] pop_count;
+  logic          [             1:0] kept;
+  logic                             swap;
+  window_entry_t                    first_entry;
+  window_entry_t                    second_entry;
+  logic          [             1:0] push_count;
+  logic          [             1:0] push_space;
+  logic          [     POINTER_W:0] free_entries;
+  logic          [RETIRE_LANES-1:0] pop;
+  logic          [       POP_W-1:0] pop_count;
 
   // A push comes only with a valid lane, so the lane's valid bit, which a
   // replay decides late, stays off the write enables
@@ -157,7 +159,13 @@ module mch_phy_window
   // A push that finds the FIFO full is dropped and reported. Places freed by
   // this cycle's retirements are not counted, which keeps the retirement
   // logic off the write enables and costs nothing below the 55 entries used.
-  assign pop_count = 2'(pop[0]) + 2'(pop[1]);
+  always_comb begin
+    pop_count = '0;
+    for (int i = 0; i < RETIRE_LANES; i++) begin
+      pop_count = pop_count + POP_W'(pop[i]);
+    end
+  end
+
   assign free_entries = (POINTER_W + 1)'(ENTRIES) - count_q;
   assign push_space = (free_entries >= (POINTER_W + 1)'(2)) ? 2'd2 : free_entries[1:0];
   assign push_count   = ((2'(kept[0]) + 2'(kept[1])) > push_space) ?
@@ -214,12 +222,14 @@ module mch_phy_window
 
   // Retirement. An entry was placed the cycle before it was driven and the
   // retirement is registered, so an age of W cycles here reports it W cycles
-  // after it was driven. A second column command waits for the next cycle.
-  // Every entry's age is checked at once, so the head only selects a flag.
-  window_entry_t               head_entry    [2];
-  logic          [ENTRIES-1:0] entry_due;
-  logic          [ENTRIES-1:0] entry_overdue;
-  logic          [        1:0] head_due;
+  // after it was driven. A second column command waits for the next cycle,
+  // and so does everything behind it. Every entry's age is checked at once,
+  // so the head only selects a flag.
+  window_entry_t                    head_entry    [RETIRE_LANES];
+  logic          [     ENTRIES-1:0] entry_due;
+  logic          [     ENTRIES-1:0] entry_overdue;
+  logic          [RETIRE_LANES-1:0] head_due;
+  logic          [RETIRE_LANES-1:0] head_column;
 
   for (genvar k = 0; k < ENTRIES; k++) begin : g_age
     assign entry_due[k] = age_q[k] >= TIME_W'(regs_window_cycles_i);
@@ -228,23 +238,29 @@ module mch_phy_window
 
   // A RD also needs its whole burst or its read margin behind it, and one
   // that lost beats stays until its replay, holding up everything behind it
-  for (genvar i = 0; i < 2; i++) begin : g_head
+  for (genvar i = 0; i < RETIRE_LANES; i++) begin : g_head
     logic [POINTER_W-1:0] where;
     logic                 burst_done;
 
     assign where = head_q + POINTER_W'(i);
     assign head_entry[i] = entry_q[where];
+    assign head_column[i] = column(head_entry[i].command.cmd);
     assign burst_done = (head_entry[i].command.cmd != CMD_RD) || (!seq_window_lost_i[head_entry[i].ret_slot] &&
           (seq_window_whole_i[head_entry[i].ret_slot] || entry_overdue[where]));
     assign head_due[i] = (count_q > (POINTER_W + 1)'(i)) && entry_due[where] && burst_done;
   end
 
-  assign pop[0] = !seq_window_stop_i && head_due[0];
-  assign pop[1] = pop[0] && head_due[1] && !(column(
-      head_entry[0].command.cmd
-  ) && column(
-      head_entry[1].command.cmd
-  ));
+  always_comb begin
+    logic open;
+    logic column_seen;
+    open        = !seq_window_stop_i;
+    column_seen = 1'b0;
+    for (int i = 0; i < RETIRE_LANES; i++) begin
+      open        = open && head_due[i] && !(column_seen && head_column[i]);
+      pop[i]      = open;
+      column_seen = column_seen || head_column[i];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,32 +280,37 @@ module mch_phy_window
     end
   end
 
-  logic column_pop;
+  // The column command of the cycle, if any, goes to the queues
+  logic                             column_pop;
+  logic          [RETIRE_LANES-1:0] column_lanes;
+  window_entry_t                    retired_entry;
 
-  assign column_pop = (pop[0] && column(
-      head_entry[0].command.cmd
-  )) || (pop[1] && column(
-      head_entry[1].command.cmd
-  ));
+  assign column_lanes = pop & head_column;
+  assign column_pop   = |column_lanes;
+
+  always_comb begin
+    retired_entry = head_entry[0];
+    for (int i = 1; i < RETIRE_LANES; i++) begin
+      if (column_lanes[i]) begin
+        retired_entry = head_entry[i];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retire_q <= '0;
     end else begin
       retire_q.valid <= column_pop;
-      if (pop[1] && column(head_entry[1].command.cmd)) begin
-        retire_q.src      <= head_entry[1].src;
-        retire_q.index    <= head_entry[1].index;
-        retire_q.ret_slot <= head_entry[1].ret_slot;
-      end else if (pop[0]) begin
-        retire_q.src      <= head_entry[0].src;
-        retire_q.index    <= head_entry[0].index;
-        retire_q.ret_slot <= head_entry[0].ret_slot;
+      if (pop[0]) begin
+        retire_q.src      <= retired_entry.src;
+        retire_q.index    <= retired_entry.index;
+        retire_q.ret_slot <= retired_entry.ret_slot;
       end
     end
   end
 
-  for (genvar i = 0; i < 2; i++) begin : g_retired
+  for (genvar i = 0; i < RETIRE_LANES; i++) begin : g_retired
     assign window_head_cmd_o[i]  = unpack_command(head_entry[i].command);
     assign window_head_host_o[i] = head_entry[i].host;
   end

@@ -1,7 +1,9 @@
 // Assertions on the PHY sequencer
 module mch_phy_seq_chk
   import mch_pkg::*;
-(
+#(
+    parameter int RETIRE_LANES = 4
+) (
     input logic                                       clk,
     input logic                                       rst_n,
     input mch_timing_cfg_t                            regs_phy_timing_i,
@@ -33,7 +35,7 @@ module mch_phy_seq_chk
     input logic                                       alert_n_q,
     input logic                                       init_seq_reset_guard,
     input logic                                       recovery_window_rewind,
-    input logic            [                1:0]      window_head_valid
+    input logic            [   RETIRE_LANES-1:0]      window_head_valid
 );
 
   localparam int CWL_MIN = 16;
@@ -393,4 +395,4 @@ module mch_phy_seq_chk
 
 endmodule
 
-bind mch_phy_seq mch_phy_seq_chk u_chk (.*);
+bind mch_phy_seq mch_phy_seq_chk #(.RETIRE_LANES(RETIRE_LANES)) u_chk (.*);

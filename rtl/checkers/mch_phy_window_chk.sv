@@ -2,24 +2,25 @@
 module mch_phy_window_chk
   import mch_pkg::*;
 #(
-    parameter int TIME_W = 9,
-    parameter int GAP_W  = 9
+    parameter int TIME_W       = 9,
+    parameter int GAP_W        = 9,
+    parameter int RETIRE_LANES = 4
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input mch_sched_cmd_t [1:0] seq_window_cmd_i,
-    input logic           [1:0] seq_window_push_i,
-    input logic                 seq_window_stop_i,
-    input logic                 seq_window_rewind_i,
-    input logic           [1:0] seq_window_take_i,
-    input mch_sched_cmd_t [1:0] window_replay_cmd_o,
-    input logic                 window_replay_done_o,
-    input logic           [1:0] pop,
-    input logic           [1:0] push_count,
-    input logic           [6:0] count_q,
-    input logic           [5:0] head_q,
-    input logic           [5:0] tail_q,
-    input logic           [5:0] replay_q
+    input logic                              clk,
+    input logic                              rst_n,
+    input mch_sched_cmd_t [             1:0] seq_window_cmd_i,
+    input logic           [             1:0] seq_window_push_i,
+    input logic                              seq_window_stop_i,
+    input logic                              seq_window_rewind_i,
+    input logic           [             1:0] seq_window_take_i,
+    input mch_sched_cmd_t [             1:0] window_replay_cmd_o,
+    input logic                              window_replay_done_o,
+    input logic           [RETIRE_LANES-1:0] pop,
+    input logic           [             1:0] push_count,
+    input logic           [             6:0] count_q,
+    input logic           [             5:0] head_q,
+    input logic           [             5:0] tail_q,
+    input logic           [             5:0] replay_q
 );
 
   localparam int ENTRIES = 64;
@@ -102,20 +103,31 @@ module mch_phy_window_chk
     and (seq_window_push_i[1] |-> seq_window_cmd_i[1].valid));
 
   // Retirement
+  logic [6:0] popped;
+  logic [6:0] columns_popped;
+
+  always_comb begin
+    popped         = '0;
+    columns_popped = '0;
+    for (int i = 0; i < RETIRE_LANES; i++) begin
+      popped         = popped + 7'(pop[i]);
+      columns_popped = columns_popped + 7'(pop[i] && column_q[head_q+6'(i)]);
+    end
+  end
+
   one_column_retires :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !(pop[0] && pop[1] && column_q[head_q] && column_q[head_q+6'd1]))
-  else $error("two column commands retired in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) columns_popped <= 7'd1)
+  else $error("%0d column commands retired in one cycle", columns_popped);
 
   no_retire_when_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) seq_window_stop_i |-> (pop == '0));
 
+  // Pops run from the head without a hole
   pops_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) pop[1] |-> pop[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) ((pop + RETIRE_LANES'(1)) & pop) == '0);
 
   pops_held_entries :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (pop[1] |-> (count_q >= 7'd2)) and (pop[0] |-> (count_q >= 7'd1)));
+  assert property (@(posedge clk) disable iff (!rst_n) count_q >= popped);
 
   // Replay keeps the slots and the spacing of the first placement
   replay_only_when_held :
@@ -179,6 +191,7 @@ module mch_phy_window_chk
 endmodule
 
 bind mch_phy_window mch_phy_window_chk #(
-    .TIME_W(TIME_W),
-    .GAP_W (GAP_W)
+    .TIME_W      (TIME_W),
+    .GAP_W       (GAP_W),
+    .RETIRE_LANES(RETIRE_LANES)
 ) u_chk (.*);
