@@ -786,22 +786,32 @@ That is 61 bits by 64 entries, 3,904 bits, so it stays in flops. Up to two
 entries are pushed per cycle, at most one of them a column command. A cycle
 without a column command can carry an ACT and a PRE.
 
-The window retires in order, up to two entries per cycle, and at most one of
+The window retires in order, up to four entries per cycle, and at most one of
 them may be a column command, because ``phy_retire_o`` carries one. Each
 entry's age is a counter that is set to 1 in the cycle after the entry is
 placed and counts up from there, wrapping at 512 as a difference of cycle
 counts would. Every entry compares its age with ``REPLAY_WINDOW`` in every
-cycle, so the head only selects a due flag. The head
-entry retires when it is due, and the entry behind it retires in the same
-cycle when it is due too and the two are not both column commands. Otherwise
-it waits for the next cycle, and so does everything behind it. In normal
-traffic this never delays anything, since column commands are at least two
-cycles apart and fall due at the same spacing. After a recovery it does. Take
-RDs driven in cycles 100 and 102 with a parity error on the second. Both are
-replayed, fall due while the recovery is still closing, and would retire in
-the first cycle of the resume. The first RD retires in that cycle and the
-second in the next. Retiring later than due is always safe, because it only
-holds an entry or a return slot longer.
+cycle, so the head only selects a due flag. The four entries at the head
+retire from the front for as long as each is due and is not a second column
+command. The first one that fails waits for the next cycle, and so does
+everything behind it. In normal traffic this never delays anything, since
+column commands are at least two cycles apart and fall due at the same
+spacing. After a recovery it does. Take RDs driven in cycles 100 and 102
+with a parity error on the second. Both are replayed, fall due while the
+recovery is still closing, and would retire in the first cycle of the
+resume. The first RD retires in that cycle, together with any ACTs and PREs
+behind it that are due, and the second in the next. Retiring later than due
+is always safe, because it only holds an entry or a return slot longer.
+
+The retirement is registered, so the recovery lifts the window's stop in the
+last cycle of the resume, one cycle before normal traffic starts. What pops
+then retires in the first cycle of normal traffic, which is the first cycle
+in which the retirement rule allows it. The specification sets no limit on
+the ACTs and PREs that retire with a column command. When more than four
+entries could retire in one cycle, the rest wait for the next here, so they
+retire a cycle later than the rule gives. That only holds entries longer,
+but it can move the start of the next replay if an alert comes in that
+cycle.
 
 Without alerts the window holds the commands of the last ``REPLAY_WINDOW``
 cycles, at most 48 at a window of 24. After a recovery it can hold more. The
@@ -854,7 +864,8 @@ during a recovery, and a stall that also stopped the recovery would never
 lift.
 
 **Head state.** A table of 32 banks (open bit, row, and the host of the ACT
-that opened the bank) follows the retiring commands: an ACT opens its bank at
+that opened the bank) follows the retiring commands, up to four a cycle: an
+ACT opens its bank at
 its row with its host, and PRE, PREsb and PREab close banks. It is the bank
 state just before the oldest unretired command, which is what the reopen step
 needs. Because the closing PREab is an entry of the window, the table stays

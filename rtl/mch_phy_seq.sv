@@ -45,9 +45,8 @@ module mch_phy_seq
   // Records live at most t_cl or t_cwl plus a few cycles, and every window
   // entry is placed again within a recovery, far below the wrap
   localparam int TIME_W = 9;
-  // Window entries that may retire in one cycle. A longer run of due ACTs
-  // and PREs behind one column command spills into the next cycle, later
-  // than the retirement rule gives.
+  // Window entries that may retire in one cycle. Due entries beyond these
+  // wait for the next cycle, later than the retirement rule gives.
   localparam int RETIRE_LANES = 4;
 
   logic            [         TIME_W-1:0]             now_q;
