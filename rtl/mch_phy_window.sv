@@ -281,18 +281,24 @@ module mch_phy_window
   end
 
   // The column command of the cycle, if any, goes to the queues
-  logic                             column_pop;
-  logic          [RETIRE_LANES-1:0] column_lanes;
-  window_entry_t                    retired_entry;
+  logic                            column_pop;
+  logic         [RETIRE_LANES-1:0] column_lanes;
+  mch_cmd_src_e                    retired_src;
+  logic         [      QIDX_W-1:0] retired_index;
+  logic         [   RET_IDX_W-1:0] retired_ret_slot;
 
   assign column_lanes = pop & head_column;
   assign column_pop   = |column_lanes;
 
   always_comb begin
-    retired_entry = head_entry[0];
+    retired_src      = head_entry[0].src;
+    retired_index    = head_entry[0].index;
+    retired_ret_slot = head_entry[0].ret_slot;
     for (int i = 1; i < RETIRE_LANES; i++) begin
       if (column_lanes[i]) begin
-        retired_entry = head_entry[i];
+        retired_src      = head_entry[i].src;
+        retired_index    = head_entry[i].index;
+        retired_ret_slot = head_entry[i].ret_slot;
       end
     end
   end
@@ -303,9 +309,9 @@ module mch_phy_window
     end else begin
       retire_q.valid <= column_pop;
       if (pop[0]) begin
-        retire_q.src      <= retired_entry.src;
-        retire_q.index    <= retired_entry.index;
-        retire_q.ret_slot <= retired_entry.ret_slot;
+        retire_q.src      <= retired_src;
+        retire_q.index    <= retired_index;
+        retire_q.ret_slot <= retired_ret_slot;
       end
     end
   end
