@@ -7,8 +7,12 @@ added the R-cases. Later changes were reviewed the same way before their RTL:
 the pairing of an ACT and a PRE in the scheduler (S-cases), the registered
 grant between the arbiter and the ingress (T-1), the alert recovery
 design and its settled faults (A-cases), and row-hammer tracking with its
-refresh management (H-cases), and the host arbiter over per-group request
-lists (C-cases, of which C-2 to C-5 belong to other units). Each finding below held for the plan or change, and its fix
+refresh management (H-cases). The C-cases come from the review of the host
+arbiter over per-group request lists together with the replay-window stall,
+lost read beats and the scrub status (C-1 to C-5), and from a second review of
+the arbiter's design before its RTL, with only the Interface Specification and
+the design section in hand (C-6 to C-8, which also found C-1 fixed). Each
+finding below held for the plan or change, and its fix
 is in the design or, for a part not built yet, in the Interface
 Specification, except where the row says it is open. The last column names
 the test or run that covers it, or says that none does yet.
@@ -470,8 +474,75 @@ the test or run that covers it, or says that none does yet.
        never overdrawn.
      - Bound checker assertions (no free count below zero, no slot granted
        twice, count conservation) in every top-level test, and
-       ``top_default.test_target_fairness``. The depth-8 fill test is not
-       written yet
+       ``top_default.test_target_fairness``, and
+       ``arbiter_d8.test_arb_last_free_entry`` and
+       ``test_arb_last_two_entries_both_subchannels`` (also at the default
+       build)
+   * - C-2
+     - high
+     - A stall of normal traffic, driven by the window's fill level and
+       leaving the banks as they are, also blocked the reopening ACTs of a
+       recovery. Retirement stops during a recovery, so the fill never fell
+       to 56 and the subchannel hung.
+     - The scheduler has a stall input of its own, which only drops the
+       commands that stage 2 placed and never touches the banks. The
+       recovery drives its PREab, reopening ACTs, replays and close around
+       the scheduler. The threshold of 56 follows from the scheduler's last
+       stage, and the window never holds more than 61.
+     - The window checker's ``never_overflows``, ``no_push_when_full`` and
+       ``stall_keeps_fill_bound`` in every top-level run, and
+       ``seq_unit_default.test_seq_stall_keeps_banks``, and
+       ``replay_hold_default.test_replay_window_hold_no_alerts``, which fills
+       the window past 56 without alerts. The cases that should reach it
+       with alerts fill the window to 55 at most and are listed among the
+       known failures
+   * - C-3
+     - high
+     - Taking a RD's retirement as the sign that its line is lost poisons
+       ordinary reads when the replay window (12 cycles) is shorter than the
+       read return (18 cycles), and a merge read then stores a good line
+       poisoned.
+     - A RD retires only once its burst is whole or ``READ_MARGIN`` cycles
+       after its last expected beat. Lost beats are found by the aligner in
+       their own cycle and never by retirement.
+     - The sequencer checker's ``read_retires_whole`` in every top-level run.
+       ``alert_default.test_alert_replayed_read_retires_first`` and
+       ``alert_small`` (window 12, ``T_CL`` 100),
+       ``lost_beats_default.test_short_window_long_read`` and
+       ``seq_unit_default.test_seq_short_window_late_reads``, which run reads
+       and partial writes at that setting and check every line
+   * - C-4
+     - high
+     - Read data is aligned by time and each half burst holds whole
+       codewords. A one-cycle slip of back-to-back reads of hosts 3 and 7
+       gave host 7 the second half of host 3's line and the first half of its
+       own, which decoded clean and left with OK.
+     - A RD that misses beats keeps its place in the window until it is
+       replayed, so no RD behind it retires, and an unexpected beat stops
+       retirement. A replay window later the beat error starts a recovery as
+       a parity alert does, unless an alert has come first. Every RD whose
+       line is not whole is replayed and its first data discarded, and a PHY
+       data error counts toward the retry limit. At the limit the subchannel
+       fails and its RDs without a line are answered POISON.
+     - ``lost_beats_default`` and ``lost_beats_small`` (first half, second
+       half and whole burst lost for a host read, a merge read and a scrub
+       read, ``test_slip_two_hosts`` and
+       ``test_lost_beats_reach_retry_limit``), and
+       ``seq_unit_default.test_seq_slip_two_hosts``,
+       ``test_seq_drop_halves`` and ``test_seq_persistent_drop``
+   * - C-5
+     - medium
+     - A scrub status bit that was set from the scrub's RD to its write-back
+       decision stayed set for ever when a host write cancelled the scrub or
+       the subchannel failed, and read clear while a replayed write-back WR
+       was still in the replay window.
+     - ``STATUS.SCRUB_BUSY`` follows the occupancy of the reserved scrub
+       entry, from placement to release, which covers a retired write-back,
+       no write-back, a cancel and the flush of a failed subchannel.
+     - The write queue checker's scrub busy assertions in every top-level
+       run, and ``scrub_status_default`` and ``scrub_status_small`` (write-back,
+       clean line, cancel, failed subchannel, replayed write-back WR, and the
+       disable sequence)
    * - C-6
      - high
      - The age bound's conditions covered only the request's own kind. A
@@ -481,7 +552,8 @@ the test or run that covers it, or says that none does yet.
      - The conditions apply to the request and to every older request of its
        group, each for its own kind, and the count restarts when one fails.
      - ``arbiter_age_bound`` of Formal proofs, whose conditions follow the new
-       text. Its bounded run has not reached the depth of this case yet
+       text. Its bounded run has not reached the depth of this case yet, and
+       no simulation test drives it
    * - C-7
      - medium
      - The checker's age assertion was one cycle stricter than the
@@ -499,60 +571,3 @@ the test or run that covers it, or says that none does yet.
      - A cap of 0 counts as 1, and the cap condition is ``HOST_CAP`` - 2,
        since only the pick of two cycles before can use the group's cap.
      - None for a cap of 0. The proof's caps are 0 to 3
-   * - C-2
-     - high
-     - A stall of normal traffic, driven by the window's fill level and
-       leaving the banks as they are, also blocked the reopening ACTs of a
-       recovery. Retirement stops during a recovery, so the fill never fell
-       to 56 and the subchannel hung.
-     - The scheduler has a stall input of its own, which only drops the
-       commands that stage 2 placed and never touches the banks. The
-       recovery drives its PREab, reopening ACTs, replays and close around
-       the scheduler. The threshold of 56 follows from the scheduler's last
-       stage, and the window never holds more than 61.
-     - The window checker's ``never_overflows``, ``no_push_when_full`` and
-       ``stall_keeps_fill_bound`` in every top-level run, and
-       ``seq_unit_default.test_seq_stall_keeps_banks``. No top-level test
-       yet fills the window past 56 with alerts
-   * - C-3
-     - high
-     - Taking a RD's retirement as the sign that its line is lost poisons
-       ordinary reads when the replay window (12 cycles) is shorter than the
-       read return (18 cycles), and a merge read then stores a good line
-       poisoned.
-     - A RD retires only once its burst is whole or ``READ_MARGIN`` cycles
-       after its last expected beat. Lost beats are found by the aligner in
-       their own cycle and never by retirement.
-     - The sequencer checker's ``read_retires_whole`` in every top-level run.
-       ``alert_default.test_alert_replayed_read_retires_first`` runs the case
-       (window 12, ``T_CL`` 100) but fails and is listed among the known
-       failures, because its check of the replayed commands still retires a
-       RD a window after it was driven.
-       ``seq_unit_default.test_seq_short_window_late_reads`` runs reads and
-       partial writes at the same setting and checks every line
-   * - C-4
-     - high
-     - Read data is aligned by time and each half burst holds whole
-       codewords. A one-cycle slip of back-to-back reads of hosts 3 and 7
-       gave host 7 the second half of host 3's line and the first half of its
-       own, which decoded clean and left with OK.
-     - A RD that misses beats keeps its place in the window until it is
-       replayed, so no RD behind it retires, and an unexpected beat stops
-       retirement. A replay window later the beat error starts a recovery as
-       a parity alert does, unless an alert has come first. Every RD whose
-       line is not whole is replayed and its first data discarded, and a PHY
-       data error counts toward the retry limit. At the limit the subchannel
-       fails and its RDs without a line are answered POISON.
-     - ``seq_unit_default.test_seq_slip_two_hosts``,
-       ``test_seq_drop_halves`` and ``test_seq_persistent_drop``
-   * - C-5
-     - medium
-     - A scrub status bit that was set from the scrub's RD to its write-back
-       decision stayed set for ever when a host write cancelled the scrub or
-       the subchannel failed, and read clear while a replayed write-back WR
-       was still in the replay window.
-     - ``STATUS.SCRUB_BUSY`` follows the occupancy of the reserved scrub
-       entry, from placement to release, which covers a retired write-back,
-       no write-back, a cancel and the flush of a failed subchannel.
-     - The write queue checker's scrub busy assertions in every top-level
-       run. No top-level test of each ending has run yet
