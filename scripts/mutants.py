@@ -244,25 +244,12 @@ depth 2
 # reset: the fault is a reset value, which matters only in states reached from
 # reset. Both sides start from reset, the nets named are left unmatched so
 # that the state guarding the changed bits sits in their partitions, and pdr
-# takes what induction cannot. The host arbiter runs at two hosts and four
-# entries, because its partition step does not finish at 64 entries. Every
-# use of the changed bits is per entry or per pair and gated by the valid bits
-# of those entries, which is the same at any size.
-SMALL_ARBITER = {"params": {"NUM_HOSTS": 2, "QUEUE_DEPTH": 8}, "package": {"INGRESS_SLOTS": 2}}
+# takes what induction cannot.
 EQY_SETUPS = {
     "M17": {"cut": (["tail_hit"], ["hit_index"])},
-    "M31": dict(SMALL_ARBITER, reset=[
-        "entry_write_q", "entry_valid_q", "entry_first", "entry_first_q", "entry_second",
-        "entry_second_q", "entry_queue_*_q", "entry_cap_*_q", "u_select.entry_*",
-        "u_select.g_candidate.*", "u_select.g_grant.*", "u_select.queue_member",
-        "u_select.candidate", "u_select.aged_candidate", "u_select.host_oldest",
-        "u_select.aged_oldest"]),
-    "M32": dict(SMALL_ARBITER, reset=[
-        "pair_same_host_q", "entry_same_host", "group_older", "entry_older",
-        "u_age_matrix.valid_q", "u_age_matrix.older_o", "u_select.entry_older_i",
-        "u_select.entry_same_host_i"]),
     "M38": {"cut": (["release_valid", "release_host"], ["grant_lag_host_q"])},
     "M48": {"cut": ([], ["read_wait_next"])},
+    "M57": {"cut": ([], ["stay"])},
 }
 
 
