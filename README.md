@@ -86,7 +86,7 @@ The interface is specified in `doc/interface.rst`, the inner design in
 
 | Command | What it does |
 | --- | --- |
-| `make test` | Unit and top-level tests (the CI test command) |
+| `make test` | Unit and top-level tests, each top-level case from a random start state of its own (the CI test command) |
 | `make lint` | Verilator `-Wall` and slang on the default build and the small end of every parameter |
 | `make elab` | Synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make mutants` | The enabled planted faults of `dv/mutants.tsv`, each against its test |
@@ -102,26 +102,32 @@ The simulator, synthesis and equivalence tools are called only from
 ## Measured results
 
 Figures from the default build (16 hosts, two channels, depth 32, tracker
-16), seed 1, with the test that measured each. `make test` runs them all.
+16), each top-level case from its own random start state, with the test
+that measured each. `make test` runs them all.
 
 | Target | Requirement | Measured | Make target and test |
 | --- | --- | --- | --- |
-| Data-bus utilization, 2:1 sequential traffic from 16 hosts, refresh and row-hammer tracking on, one bank per stream (the test plan's map) | at least 80% | 91.1% | `make test`, `top_default.test_target_utilization` |
-| The same traffic under the reset address map | none, for comparison | 44.9% | `make test`, `top_default.test_target_utilization_reset_map` |
-| Fairness, one host offering eight times its share, row-hammer tracking on | every other host at least 90% of its weighted bandwidth | 98.2% | `make test`, `top_default.test_target_fairness` |
-| Fairness, worst read latency of the other hosts | under 2 us (800 cycles) | 251 cycles (0.63 us) | `make test`, `top_default.test_target_fairness` |
-| Correction cost | at most 8 cycles, no stall | 0 cycles (median 32 cycles clean and corrected) | `make test`, `top_default.test_stuck_chip_correction` |
-| Two-chip detection, model, 100,000 bursts | at least 99.9% uncorrectable | 100.000% | `make test`, `two_chip_campaign` |
-| Two-chip detection, decoder RTL, 1,000 bursts | at least 99.9% uncorrectable | 100.0% | `make test`, `rs_decoder.test_two_chip_detection` |
-| Full refresh debt during a read burst from all hosts | worst read under 2 us | 566 cycles (1.42 us) | `make test`, `top_default.test_dr12_refresh_debt_read_burst` |
-| One host hammering one row (limit 8) while the others stream | every other host at least 90% of its weighted bandwidth, worst read under 2 us | 97.7%, 279 cycles, at most 8 ACTs to the row between RFMs | `make test`, `rowhammer_default.test_one_host_hammers_one_row` |
-| Hammering with full refresh debt and a read burst from all hosts | worst read under 2 us | 270 cycles | `make test`, `rowhammer_default.test_hammer_with_full_refresh_debt` |
-| Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
-| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | worst slack -206 ps (missed), in the host arbiter's deficit update | `make synth` |
+| Data-bus utilization, 2:1 sequential traffic from 16 hosts, refresh and row-hammer tracking on, one bank per stream (the test plan's map) | at least 80% | @UTIL@ | `make test`, `top_default.test_target_utilization` |
+| The same with patrol scrub on at its reset period of 128 | at least 80% | @UTILSCRUB@ | `make test`, `top_default.test_target_utilization_scrub` |
+| The same traffic under the reset address map | none, for comparison | @UTILRESET@ | `make test`, `top_default.test_target_utilization_reset_map` |
+| Fairness, one host offering eight times its share, row-hammer tracking on | every other host at least 90% of its weighted bandwidth, worst read under 2 us (800 cycles) | @FAIR@ | `make test`, `top_default.test_target_fairness` |
+| The same with patrol scrub on at its reset period | as above | @FAIRSCRUB@ | `make test`, `top_default.test_target_fairness_scrub` |
+| Correction cost | at most 8 cycles, no stall | @CORR@ | `make test`, `top_default.test_stuck_chip_correction` |
+| Two-chip detection, model, 100,000 bursts | at least 99.9% uncorrectable | @TWOMODEL@ | `make test`, `two_chip_campaign` |
+| Two-chip detection, decoder RTL, 1,000 bursts | at least 99.9% uncorrectable | @TWORTL@ | `make test`, `rs_decoder.test_two_chip_detection` |
+| Full refresh debt during a read burst from all hosts | worst read under 2 us | @DR12@ | `make test`, `top_default.test_dr12_refresh_debt_read_burst` |
+| One host hammering one row (limit 8) while the others stream | every other host at least 90% of its weighted bandwidth, worst read under 2 us | @RH1@ | `make test`, `rowhammer_default.test_one_host_hammers_one_row` |
+| Hammering with full refresh debt and a read burst from all hosts | worst read under 2 us | @RH2@ | `make test`, `rowhammer_default.test_hammer_with_full_refresh_debt` |
+| Host arbiter age bound, `ARB_AGE_LIMIT` 8, with the conditions of the Interface Specification held | grant within `ARB_AGE_LIMIT` + 4 + 2 x `NUM_HOSTS` cycles of acceptance (44 at 16 hosts, 20 at 4 hosts) | @AGE@ | `make test`, `arbiter_default.test_arb_age_bound`, `arbiter_d8.test_arb_age_bound` |
+| Patrol scrub at a period of 64 under 16 streaming hosts | at least 2,500 / 64 - 1 scrubs per subchannel in 2,500 cycles | @SCRUBRATE@ | `make test`, `scrub_log_default.test_scrub_period_under_load` |
+| Row hits on one subchannel | one column command every two cycles | @ROWHIT@ | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
+| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | @TIMING@ | `make synth` |
+| Line and branch coverage of `rtl/` | 90% each | not measured in full, see Coverage | `make coverage` |
+| Layout at both corners | every net routed, no DRC, no negative slack | not passed, see Layout and sign-off | `make pnr` |
 
-The figures come from `make test` at seed 1 and `make synth`, both on this
-tree. The RAM wrapper builds the ingress copies
-and the write buffers from the PDK's 1R1W register-file macros.
+The figures come from `make test` and `make synth` on this tree. The RAM
+wrapper builds the ingress copies and the write buffers from the PDK's 1R1W
+register-file macros.
 
 ## Layout and sign-off
 
@@ -256,80 +262,84 @@ tests read or force.
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_failures.yaml`,
-so they are reported but do not fail `make test`.
+so they are reported but do not fail `make test`. No release has been made:
+the release checks of layout, equivalence and the gate-level test have not
+passed, the timing target is missed and the formal proofs and coverage do
+not pass as a whole.
 
-- Alert recovery, where the sequencer differs from the Interface
-  Specification: normal traffic is not held while more than 56 commands are
-  in the replay window, because the scheduler's hold input also closes its
-  banks and so serves only recoveries. Without alerts the window holds at
-  most 48 entries, but a run of alerts that each come just after a resume
-  could fill it. A burst whose second half alone is missing, with no alert
-  to replay it, never completes its read, although `STATUS.PHY_ERROR` is
-  set.
 - Timing: `make synth` misses 400 MHz at the slow corner before placement.
-  The worst slack is -206 ps, in the host arbiter's deficit update, from the
-  entries' subchannel fields. The arbiter's entry flags (-137 ps), free
-  counts (-115 ps and -107 ps) and registered grant (-86 ps) follow. Every
-  other path of the 400 worst end points is within 31 ps of the clock: the
-  ingress credits from the registered grant (-31 ps), the read return's
-  response RAM and owner pick (-29 ps and -23 ps), the scheduler's stage 1
-  lookups of aged row conflicts (-16 ps) and the write queue's merge request
-  (-10 ps). A version of the arbiter that applied its grant to the counts
-  a cycle late moved the failing paths into the entries and the ingress
-  credits, and was not kept. Earlier work removed the scheduler's
-  third stage (-319 ps), the sequencer's replay guard (-225 ps), the
-  tracker's write-back (-196 ps) and the grant to the ingress RAM (-306 ps)
-  from the list.
-- Failed subchannel: the bound of `QUEUE_DEPTH` + 16 cycles for freeing
-  the write entries after a failure is measured in two test cases, not
-  proven for the worst case.
+  The worst slack is @WORST@, and every failing path is in the subchannel:
+  @PATHS@. The host arbiter meets the clock after its move to request lists
+  per host and subchannel (its worst end point has @ARBSLACK@ to spare), and
+  so does every unit outside the subchannel. Synthesis gives slacks that
+  move by tens of picoseconds from run to run on these paths.
+- Replay window: the replay-hold cases with alerts fill the window to 55
+  commands at most at the default build and 18 at the small one, so the
+  stall above 56 commands is reached only without alerts
+  (`replay_hold_default.test_replay_window_hold_no_alerts`, peak 57). Up to
+  four window entries retire per cycle, one of them a column command. The
+  specification sets no limit on the ACTs and PREs that retire with a
+  column command, so where more than four fall due in one cycle the rest
+  retire a cycle late, which moves the next replay's start if an alert comes
+  in that cycle. The closing PREab of a recovery waits for the last replayed
+  RD's burst, where the specification asks only for the timing distances.
+- Failed subchannel reached through a stuck alert, default build: the worst
+  read of the other subchannels takes 952 cycles against the 800 that the
+  test asks. It waits 245 cycles at the arbiter behind a full read queue and
+  a forced refresh, 512 until `SCHED_AGE_CAP` ages it, and then a forced
+  refresh (debt limit 1, `T_REFI` 1,600 nCK) closes its newly opened row
+  before its RD. The specification gives no 800-cycle bound under forced
+  refreshes every 400 cycles with every access a row miss, but a forced
+  refresh that closes a row just opened for an aged read costs about 140
+  cycles that the design could save.
+- Lost read beats: a PHY data error starts its recovery `REPLAY_WINDOW`
+  cycles after the missing or unexpected beat unless an alert comes first,
+  so traffic runs on for one more window and the window can reach its stall.
+  The `READ_MARGIN` retirement of a RD whose burst never completes is a
+  backstop that no test reaches.
+- Patrol scrub: a late scrub holds back host writes to its subchannel but
+  not host reads, and its placement still needs a cycle without a host
+  insert, so its wait has no hard bound. A scrub that falls due while two
+  are already due is skipped, which happens only when the period is shorter
+  than a scrub takes.
+- Host arbiter: the age bound has only a bounded check, and that check was
+  stopped at step 13 of its depth of 30 with no failure found, so the bound
+  is not proved and the cases with older requests in the group are not
+  checked. A run with Yices in place of Bitwuzla reached step 11 in 11
+  minutes. A `HOST_CAP` of 0 counts as 1, which no test covers.
+- Formal: `make formal` does not pass as a whole because of the arbiter's
+  bounded check above, so it is not part of CI. The refresh and queue tasks
+  pass (`formal/README.rst` gives each task's size, engine, depth and time),
+  and without the arbiter the target takes about 15 minutes on two cores.
+  Some properties of the proofs have no concurrent assertion in a bound
+  checker yet (`indices_in_range`, the read half of `source_held`,
+  `tick_never_lost`, `refresh_within_limit_ticks`, `debt_within_ceiling`,
+  `debt_within_limit`), as `formal/README.rst` lists.
+- Coverage: `make coverage` has not completed a full run and is outside CI
+  (see Coverage). The default top level has not been run in Verilator, 24
+  of 64 cover points were not hit in the runs made, the error log checker's
+  `count_follows_events_a` fails in Verilator and not in the simulator, and
+  cases that reach signals inside generate blocks cannot reach them in the
+  coverage build. A full run is estimated at three and a half hours on two
+  cores.
+- Layout and sign-off: `make pnr` does not pass. Of the six units only the
+  response unit has finished, and it misses hold at the fast corner by
+  4.3 ps on the reset's removal check. The SDC's 100 ps clock uncertainty
+  also counts against hold, so hold repair pads nearly every input. The
+  subchannel is laid out at depth 8 and tracker 4 only. The equivalence of
+  the routed netlist has been shown for the response unit alone, and the
+  gate-level stuck-chip test has not completed (its first run ran out of
+  memory). The reset-from-X test passes on the small top.
 - Row hammer: with a small `RH_LIMIT` the rows of ordinary streams become
   hot, and the reads of other hosts can then wait well past 2 us (2,470
   cycles at a limit of 4). The specification gives no floor for the limit.
   A row-hammer record gives source 3 (command) also for a scrub's ACT.
-- Layout: `make pnr` does not pass. Of the six units only the response
-  unit has finished, and it misses hold at the fast corner by 4.3 ps (see
-  Layout and sign-off). The subchannel is laid out at depth 8 and tracker 4
-  only. The gate-level stuck-chip test has not completed.
-- Not run yet: line and branch coverage, and the formal proofs in CI.
-  `make formal` runs outside CI, and it does not pass as a whole. The
-  refresh and queue proofs pass with the failed-subchannel inputs free, but
-  the host arbiter's age bound of `ARB_AGE_LIMIT` + 12 cycles is undecided
-  (no counterexample within 19 cycles, the induction does not close). On an
-  arbiter that was tried and not kept, which made the same grants, a
-  bounded check found a request that waits 13 cycles past the limit behind
-  writes queued for the one write entry of the proof's smallest queue, so
-  the bound is likely wrong. A correct bound has not been derived and
-  proved. `formal/README.rst` gives each result and the tree it was
-  obtained on.
-- Mutants: all 30 rows of `dv/mutants.tsv` are enabled in `make mutants`,
-  each against one test case or eqy, and M03 is waived. No test catches M17,
-  M31, M32 or M38, and eqy proves each equal. M17 and M38 are proved at the
-  module's default parameters on a cut that keeps only the signal their
-  loop assigns. M17 is proved at a `QUEUE_DEPTH` of 32 only, where the
-  extra pass can only add a zero index to the result. At a depth that is
-  not a power of two it would read past the end of the hit vector. M31 and M32, reset values in the host arbiter, are proved from
-  reset at two hosts and four entries, because the partition step does not
-  finish at 64 entries. Every use of the changed bits is per entry or per
-  pair and gated by those entries' valid bits, so the argument carries to
-  the full size, but the full size itself is not proved. Four rows left
-  the table because their lines went with the FIFO's unused RAM branch and
-  the sequencer's rework, and one because its fault does not build.
-- The cases of `sub_failed_default` and `sub_failed_small` force a
-  sequencer net and never release it, so each runs in a simulator run of
-  its own (`alone` in `dv/tests.yaml`). Run after them in the same run, the
-  next case trips the register file's interrupt checker.
-- No status bit tells software that the last scrub has ended, so software
-  must wait a fixed time after clearing `SCRUB_CTRL.ENABLE` before a
-  configuration change (Interface Specification, section Patrol scrub).
-- Under load a scrub that is due can wait well past its period (11 to 13
-  scrubs in 2,500 cycles at a period of 64 with 16 hosts streaming). The
-  specification sets no bound on that wait.
+- Tests: the failed-subchannel cases read ports of internal modules (the
+  queue counts and the retry limit input) besides the top's ports.
+- Mutants: the table holds 41 rows, drawn in three rounds on lines spread over the units, every one enabled in `make mutants`. M03 and M41 are waived with their reasons, the limit of two. No test catches M17, M19, M21, M35, M38, M48 or M57, and eqy proves each equal, M17, M38, M48 and M57 on a cut that keeps only the signal their line assigns. M17 is proved at a `QUEUE_DEPTH` of 32 only, where the extra pass can only add a zero index to the result. The simulator's two-state start puts an out-of-range write (M57's extra loop pass) onto bit 0, so a top-level case fails on that mutant for a reason that is not in the design. Rows left the table only where their line was gone (the old host arbiter's M24, M29, M31, M32 and M39) or their fault does not build (M43, M47, M49).
 - Linting the default build with Verilator takes about five minutes of one
   core.
-- `.ci/run` takes 64 minutes on two cores (`taskset -c 0,1`, empty `HOME`,
-  fresh clone), not well inside an hour: lint, elab and mutants 1,087 s,
-  of which the two eqy proofs of the host arbiter's mutants take about 7
-  minutes each, then `make test` 2,750 s for 56 simulator runs and 5,488
-  CPU s. Most of the test time is the cases' own Python work, and the two
-  scrub-rate cases of the default build alone cost about 970 CPU s.
+- Every top-level case runs in a simulator run of its own, because the
+  random start state is drawn once per run. That costs a build and a
+  testbench import per case. `.ci/run` took @CITIME@ on two cores
+  (`taskset -c 0,1`, empty `HOME`, fresh clone).
