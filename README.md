@@ -283,9 +283,9 @@ not pass as a whole.
   retire a cycle late, which moves the next replay's start if an alert comes
   in that cycle. The closing PREab of a recovery waits for the last replayed
   RD's burst, where the specification asks only for the timing distances.
-- Failed subchannel reached through a stuck alert, default build: the worst
-  read of the other subchannels takes 952 cycles against the 800 that the
-  test asks. It waits 245 cycles at the arbiter behind a full read queue and
+- Failed subchannel, default build: after a stuck alert the worst read of
+  the other subchannels took 952 cycles against the 800 that the test asks,
+  and 975 after the retry limit in one run. It waits 245 cycles at the arbiter behind a full read queue and
   a forced refresh, 512 until `SCHED_AGE_CAP` ages it, and then a forced
   refresh (debt limit 1, `T_REFI` 1,600 nCK) closes its newly opened row
   before its RD. The specification gives no 800-cycle bound under forced
@@ -297,9 +297,12 @@ not pass as a whole.
   so traffic runs on for one more window and the window can reach its stall.
   The `READ_MARGIN` retirement of a RD whose burst never completes is a
   backstop that no test reaches.
-- Patrol scrub: a late scrub holds back host writes to its subchannel but
-  not host reads, and its placement still needs a cycle without a host
-  insert, so its wait has no hard bound. A scrub that falls due while two
+- Patrol scrub: at a period of 64 under 16 streaming hosts one subchannel
+  got 38 scrubs in 2,500 cycles, one short of the 39 that the target asks
+  (`scrub_log_default.test_scrub_period_under_load`, and the same at the
+  small build), where the last landing gave 11 to 13. A late scrub holds
+  back host writes to its subchannel but not host reads, and its placement
+  still needs a cycle without a host insert, so its wait has no hard bound. A scrub that falls due while two
   are already due is skipped, which happens only when the period is shorter
   than a scrub takes.
 - Host arbiter: the age bound has only a bounded check, and that check was
