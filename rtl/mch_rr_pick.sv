@@ -15,15 +15,33 @@ module mch_rr_pick #(
   // Bits at or above the pointer
   logic [N-1:0] pointer_mask_q;
   logic [N-1:0] masked_req;
+  logic [N-1:0] masked_below;
+  logic [N-1:0] request_below;
   logic [N-1:0] masked_first;
   logic [N-1:0] request_first;
+  logic         masked_any;
   logic [N-1:0] pointer_mask_next;
+
+  // Bit i of a below vector is set when any lower bit of its source is set.
+  // The prefix OR is written as a log-depth tree because synthesis kept the
+  // borrow chain of a subtraction as a ripple through every bit.
+  function automatic logic [N-1:0] below_any(input logic [N-1:0] bits);
+    logic [N-1:0] span;
+    span = bits;
+    for (int step = 1; step < N; step = step * 2) begin
+      span = span | (span << step);
+    end
+    return span << 1;
+  endfunction
 
   // Both searches run side by side, and the mask only chooses the result
   assign masked_req    = req_i & pointer_mask_q;
-  assign masked_first  = masked_req & (~masked_req + N'(1));
-  assign request_first = req_i & (~req_i + N'(1));
-  assign grant_o       = (|masked_req) ? masked_first : request_first;
+  assign masked_below  = below_any(masked_req);
+  assign request_below = below_any(req_i);
+  assign masked_first  = masked_req & ~masked_below;
+  assign request_first = req_i & ~request_below;
+  assign masked_any    = |masked_req;
+  assign grant_o       = masked_any ? masked_first : request_first;
   assign grant_valid_o = |req_i;
 
   always_comb begin
@@ -35,8 +53,10 @@ module mch_rr_pick #(
     end
   end
 
-  // Past the top entry the mask is empty, which wraps to entry 0
-  assign pointer_mask_next = ~(grant_o | (grant_o - N'(1)));
+  // The next pointer is the set of bits above the grant, taken from each
+  // search before the select. Past the top entry it is empty, which wraps to
+  // entry 0.
+  assign pointer_mask_next = masked_any ? masked_below : request_below;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
