@@ -406,11 +406,22 @@ module mch_read_return
   mch_ret_kind_e                   pick_kind_q;
 
   // An output FIFO entry counts as free in the cycle it is popped, which keeps
-  // one line per cycle going through two entries
-  assign rsp_room = (rsp_count + OUT_COUNT_W'(rsp_inflight_q)) < OUT_COUNT_W'(OUT_DEPTH)
-                    + OUT_COUNT_W'(rsp_pop);
-  assign merge_room = (merge_count + OUT_COUNT_W'(merge_inflight_q)) < OUT_COUNT_W'(OUT_DEPTH)
-                      + OUT_COUNT_W'(merge_pop);
+  // one line per cycle going through two entries. Both compares are made from
+  // the counts alone so that the late pop only picks between them.
+  logic                            rsp_room_now;
+  logic                            rsp_room_on_pop;
+  logic                            merge_room_now;
+  logic                            merge_room_on_pop;
+
+  assign rsp_room_now = (rsp_count + OUT_COUNT_W'(rsp_inflight_q)) < OUT_COUNT_W'(OUT_DEPTH);
+  assign rsp_room_on_pop = (rsp_count + OUT_COUNT_W'(rsp_inflight_q))
+      < (OUT_COUNT_W'(OUT_DEPTH) + OUT_COUNT_W'(1));
+  assign rsp_room = rsp_pop ? rsp_room_on_pop : rsp_room_now;
+
+  assign merge_room_now = (merge_count + OUT_COUNT_W'(merge_inflight_q)) < OUT_COUNT_W'(OUT_DEPTH);
+  assign merge_room_on_pop = (merge_count + OUT_COUNT_W'(merge_inflight_q))
+      < (OUT_COUNT_W'(OUT_DEPTH) + OUT_COUNT_W'(1));
+  assign merge_room = merge_pop ? merge_room_on_pop : merge_room_now;
 
   always_comb begin
     for (int s = 0; s < RET_SLOTS; s++) begin
