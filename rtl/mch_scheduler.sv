@@ -844,16 +844,14 @@ module mch_scheduler
       col_s3      <= '0;
       col_kind_s3 <= '0;
     end else begin
-      if (lane_next.valid || col_s3.valid) begin
-        col_s3.valid <= lane_next.valid && !sched_drop;
-        col_kind_s3 <= lane_next.valid && !sched_drop ?
-        '{
-            read: lane_next.cmd.cmd == CMD_RD,
-            write: lane_next.cmd.cmd == CMD_WR,
-            pre: lane_next.cmd.cmd == CMD_PRE
-        }
-        : '0;
-      end
+      col_s3.valid <= lane_next.valid && !sched_drop;
+      col_kind_s3 <= lane_next.valid && !sched_drop ?
+      '{
+          read: lane_next.cmd.cmd == CMD_RD,
+          write: lane_next.cmd.cmd == CMD_WR,
+          pre: lane_next.cmd.cmd == CMD_PRE
+      }
+      : '0;
       if (run_s2) begin
         col_s3.slot     <= lane_next.slot;
         col_s3.cmd      <= lane_next.cmd;
@@ -881,18 +879,16 @@ module mch_scheduler
       other_s3      <= '0;
       other_kind_s3 <= '0;
     end else begin
-      if (other_next.valid || other_s3.valid) begin
-        other_s3.valid <= other_next.valid && !sched_drop;
-        other_kind_s3 <= other_next.valid && !sched_drop ?
-        '{
-            one: other_next.cmd.cmd inside {CMD_ACT, CMD_PRE, CMD_RD, CMD_WR},
-            all: other_next.cmd.cmd inside {CMD_PREAB, CMD_REFAB, CMD_RFMAB},
-            index: other_next.cmd.cmd inside {CMD_PRESB, CMD_REFSB, CMD_RFMSB},
-            act: other_next.cmd.cmd == CMD_ACT,
-            refresh: other_next.cmd.cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB}
-        }
-        : '0;
-      end
+      other_s3.valid <= other_next.valid && !sched_drop;
+      other_kind_s3 <= other_next.valid && !sched_drop ?
+      '{
+          one: other_next.cmd.cmd inside {CMD_ACT, CMD_PRE, CMD_RD, CMD_WR},
+          all: other_next.cmd.cmd inside {CMD_PREAB, CMD_REFAB, CMD_RFMAB},
+          index: other_next.cmd.cmd inside {CMD_PRESB, CMD_REFSB, CMD_RFMSB},
+          act: other_next.cmd.cmd == CMD_ACT,
+          refresh: other_next.cmd.cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB}
+      }
+      : '0;
       if (run_s2) begin
         other_s3.slot     <= other_next.slot;
         other_s3.cmd      <= other_next.cmd;
