@@ -13,18 +13,28 @@ module mch_rr_pick #(
 );
 
   // Bits at or above the pointer
-  logic [N-1:0] pointer_mask_q;
-  logic [N-1:0] masked_req;
-  logic [N-1:0] masked_below;
-  logic [N-1:0] request_below;
-  logic [N-1:0] masked_first;
-  logic [N-1:0] request_first;
-  logic         masked_any;
-  logic [N-1:0] pointer_mask_next;
+  logic [      N-1:0] pointer_mask_q;
+  logic [      N-1:0] masked_req;
+  logic [      N-1:0] masked_first;
+  logic [      N-1:0] request_first;
+  logic               masked_any;
+  logic [INDEX_W-1:0] masked_index;
+  logic [INDEX_W-1:0] request_index;
+  logic [      N-1:0] pointer_mask_next;
 
-  // Bit i of a below vector is set when any lower bit of its source is set.
-  // The prefix OR is written as a log-depth tree because synthesis kept the
-  // borrow chain of a subtraction as a ripple through every bit.
+  function automatic logic [INDEX_W-1:0] encode(input logic [N-1:0] onehot);
+    logic [INDEX_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < N; i++) begin
+      if (onehot[i]) begin
+        index = index | INDEX_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  // Bit i is set when any lower bit of the source is set. The prefix OR keeps
+  // the pointer update off the subtraction's borrow chain.
   function automatic logic [N-1:0] below_any(input logic [N-1:0] bits);
     logic [N-1:0] span;
     span = bits;
@@ -35,28 +45,20 @@ module mch_rr_pick #(
   endfunction
 
   // Both searches run side by side, and the mask only chooses the result
-  assign masked_req    = req_i & pointer_mask_q;
-  assign masked_below  = below_any(masked_req);
-  assign request_below = below_any(req_i);
-  assign masked_first  = masked_req & ~masked_below;
-  assign request_first = req_i & ~request_below;
-  assign masked_any    = |masked_req;
-  assign grant_o       = masked_any ? masked_first : request_first;
-  assign grant_valid_o = |req_i;
+  assign masked_req        = req_i & pointer_mask_q;
+  assign masked_first      = masked_req & (~masked_req + N'(1));
+  assign request_first     = req_i & (~req_i + N'(1));
+  assign masked_any        = |masked_req;
+  assign grant_o           = masked_any ? masked_first : request_first;
+  assign grant_valid_o     = |req_i;
 
-  always_comb begin
-    grant_index_o = '0;
-    for (int i = 0; i < N; i++) begin
-      if (grant_o[i]) begin
-        grant_index_o = grant_index_o | INDEX_W'(i);
-      end
-    end
-  end
+  assign masked_index      = encode(masked_first);
+  assign request_index     = encode(request_first);
+  assign grant_index_o     = masked_any ? masked_index : request_index;
 
-  // The next pointer is the set of bits above the grant, taken from each
-  // search before the select. Past the top entry it is empty, which wraps to
-  // entry 0.
-  assign pointer_mask_next = masked_any ? masked_below : request_below;
+  // The next pointer covers the bits above the grant. Past the top entry it
+  // is empty, which wraps to entry 0.
+  assign pointer_mask_next = masked_any ? below_any(masked_req) : below_any(req_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
