@@ -37,11 +37,16 @@ module mch_rr_pick #(
   // the pointer update off the subtraction's borrow chain.
   function automatic logic [N-1:0] below_any(input logic [N-1:0] bits);
     logic [N-1:0] span;
+    logic [N-1:0] below;
     span = bits;
     for (int step = 1; step < N; step = step * 2) begin
       span = span | (span << step);
     end
-    return span << 1;
+    below = '0;
+    for (int i = 1; i < N; i++) begin
+      below[i] = span[i-1];
+    end
+    return below;
   endfunction
 
   // Both searches run side by side, and the mask only chooses the result
