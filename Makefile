@@ -83,4 +83,4 @@ COVERAGE_JOBS ?= 4
 .PHONY: coverage
 
 coverage:
-	scripts/coverage.py --jobs $(COVERAGE_JOBS)
+	scripts/line_coverage.py --jobs $(COVERAGE_JOBS)

@@ -107,21 +107,21 @@ that measured each. `make test` runs them all.
 
 | Target | Requirement | Measured | Make target and test |
 | --- | --- | --- | --- |
-| Data-bus utilization, 2:1 sequential traffic from 16 hosts, refresh and row-hammer tracking on, one bank per stream (the test plan's map) | at least 80% | @UTIL@ | `make test`, `top_default.test_target_utilization` |
-| The same with patrol scrub on at its reset period of 128 | at least 80% | @UTILSCRUB@ | `make test`, `top_default.test_target_utilization_scrub` |
-| The same traffic under the reset address map | none, for comparison | @UTILRESET@ | `make test`, `top_default.test_target_utilization_reset_map` |
-| Fairness, one host offering eight times its share, row-hammer tracking on | every other host at least 90% of its weighted bandwidth, worst read under 2 us (800 cycles) | @FAIR@ | `make test`, `top_default.test_target_fairness` |
-| The same with patrol scrub on at its reset period | as above | @FAIRSCRUB@ | `make test`, `top_default.test_target_fairness_scrub` |
-| Correction cost | at most 8 cycles, no stall | @CORR@ | `make test`, `top_default.test_stuck_chip_correction` |
+| Data-bus utilization, 2:1 sequential traffic from 16 hosts, refresh and row-hammer tracking on, one bank per stream (the test plan's map) | at least 80% | 91.1% | `make test`, `top_default.test_target_utilization` |
+| The same with patrol scrub on at its reset period of 128 | at least 80% | 89.8%, 124 scrubs in 4,000 cycles | `make test`, `top_default.test_target_utilization_scrub` |
+| The same traffic under the reset address map | none, for comparison | 39.5% (44.9% on the last landing) | `make test`, `top_default.test_target_utilization_reset_map` |
+| Fairness, one host offering eight times its share, row-hammer tracking on | every other host at least 90% of its weighted bandwidth, worst read under 2 us (800 cycles) | 98.4%, worst read 266 cycles (0.67 us) | `make test`, `top_default.test_target_fairness` |
+| The same with patrol scrub on at its reset period | as above | 97.4%, worst read 535 cycles (1.34 us) | `make test`, `top_default.test_target_fairness_scrub` |
+| Correction cost | at most 8 cycles, no stall | 0 cycles (median 32 cycles clean and corrected) | `make test`, `top_default.test_stuck_chip_correction` |
 | Two-chip detection, model, 100,000 bursts | at least 99.9% uncorrectable | @TWOMODEL@ | `make test`, `two_chip_campaign` |
-| Two-chip detection, decoder RTL, 1,000 bursts | at least 99.9% uncorrectable | @TWORTL@ | `make test`, `rs_decoder.test_two_chip_detection` |
-| Full refresh debt during a read burst from all hosts | worst read under 2 us | @DR12@ | `make test`, `top_default.test_dr12_refresh_debt_read_burst` |
-| One host hammering one row (limit 8) while the others stream | every other host at least 90% of its weighted bandwidth, worst read under 2 us | @RH1@ | `make test`, `rowhammer_default.test_one_host_hammers_one_row` |
-| Hammering with full refresh debt and a read burst from all hosts | worst read under 2 us | @RH2@ | `make test`, `rowhammer_default.test_hammer_with_full_refresh_debt` |
-| Host arbiter age bound, `ARB_AGE_LIMIT` 8, with the conditions of the Interface Specification held | grant within `ARB_AGE_LIMIT` + 4 + 2 x `NUM_HOSTS` cycles of acceptance (44 at 16 hosts, 20 at 4 hosts) | @AGE@ | `make test`, `arbiter_default.test_arb_age_bound`, `arbiter_d8.test_arb_age_bound` |
-| Patrol scrub at a period of 64 under 16 streaming hosts | at least 2,500 / 64 - 1 scrubs per subchannel in 2,500 cycles | @SCRUBRATE@ | `make test`, `scrub_log_default.test_scrub_period_under_load` |
-| Row hits on one subchannel | one column command every two cycles | @ROWHIT@ | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
-| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | @TIMING@ | `make synth` |
+| Two-chip detection, decoder RTL, 1,000 bursts | at least 99.9% uncorrectable | 100.0% (1,000 of 1,000) | `make test`, `rs_decoder.test_two_chip_detection` |
+| Full refresh debt during a read burst from all hosts | worst read under 2 us | 361 cycles (0.90 us) | `make test`, `top_default.test_dr12_refresh_debt_read_burst` |
+| One host hammering one row (limit 8) while the others stream | every other host at least 90% of its weighted bandwidth, worst read under 2 us | 100.4%, 258 cycles, at most 8 ACTs to the row between RFMs | `make test`, `rowhammer_default.test_one_host_hammers_one_row` |
+| Hammering with full refresh debt and a read burst from all hosts | worst read under 2 us | 415 cycles | `make test`, `rowhammer_default.test_hammer_with_full_refresh_debt` |
+| Host arbiter age bound, `ARB_AGE_LIMIT` 8, with the conditions of the Interface Specification held | grant within `ARB_AGE_LIMIT` + 4 + 2 x `NUM_HOSTS` cycles of acceptance (44 at 16 hosts, 20 at 4 hosts) | granted at most 21 cycles after acceptance at 16 hosts (bound 44), 7 at 4 hosts (bound 20) | `make test`, `arbiter_default.test_arb_age_bound`, `arbiter_d8.test_arb_age_bound` |
+| Patrol scrub at a period of 64 under 16 streaming hosts | at least 2,500 / 64 - 1 scrubs per subchannel in 2,500 cycles | 38, 39, 39 and 39 (missed by one on one subchannel) | `make test`, `scrub_log_default.test_scrub_period_under_load` |
+| Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
+| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | worst slack -207.5 ps (missed), in the write queue's merge request | `make synth` |
 | Line and branch coverage of `rtl/` | 90% each | not measured in full, see Coverage | `make coverage` |
 | Layout at both corners | every net routed, no DRC, no negative slack | not passed, see Layout and sign-off | `make pnr` |
 
@@ -268,11 +268,20 @@ passed, the timing target is missed and the formal proofs and coverage do
 not pass as a whole.
 
 - Timing: `make synth` misses 400 MHz at the slow corner before placement.
-  The worst slack is @WORST@, and every failing path is in the subchannel:
-  @PATHS@. The host arbiter meets the clock after its move to request lists
-  per host and subchannel (its worst end point has @ARBSLACK@ to spare), and
-  so does every unit outside the subchannel. Synthesis gives slacks that
-  move by tens of picoseconds from run to run on these paths.
+  The worst slack is -207.5 ps, and every failing path is in the subchannel:
+  the write queue's merge request (-207.5 ps) and total count (-149.1 ps),
+  the replay window's head pointer (-106.5 ps) and fill count (-56.6 ps),
+  the read queue's forward request (-67.5 ps), the scheduler's stage 3
+  command and kind registers (-61.3 ps, -46.9 ps and -36.4 ps) and the read
+  return's response RAM (-11.6 ps), 61 of the 400 worst end points in all. A
+  rework of the round-robin picker, the read return's FIFO room and the
+  scheduler's stage 3 enable took a run of the tree before the window's four
+  retirement lanes from -216 ps to -82 ps, and those lanes brought the
+  window's paths back. The host arbiter meets the clock after its move to
+  request lists per host and subchannel (its worst end point has 6.3 ps to
+  spare), and so does every unit outside the subchannel. Synthesis gives
+  slacks that move by up to about 100 ps from run to run on these paths,
+  even where the logic is unchanged.
 - Replay window: the replay-hold cases with alerts fill the window to 55
   commands at most at the default build and 18 at the small one, so the
   stall above 56 commands is reached only without alerts
