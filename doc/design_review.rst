@@ -492,10 +492,10 @@ the test or run that covers it, or says that none does yet.
      - The window checker's ``never_overflows``, ``no_push_when_full`` and
        ``stall_keeps_fill_bound`` in every top-level run, and
        ``seq_unit_default.test_seq_stall_keeps_banks``, and
-       ``replay_hold_default.test_replay_window_hold_no_alerts``, which fills
-       the window past 56 without alerts. The cases that should reach it
-       with alerts fill the window to 55 at most and are listed among the
-       known failures
+       ``replay_hold_default.test_replay_window_hold``, which fills the
+       window past 56 with alerts each a few cycles after a resume (peak 58),
+       and ``test_replay_window_hold_no_alerts``. The small build's traffic
+       never reaches 56, so its cases are listed among the known failures
    * - C-3
      - high
      - Taking a RD's retirement as the sign that its line is lost poisons

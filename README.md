@@ -113,7 +113,7 @@ that measured each. `make test` runs them all.
 | Fairness, one host offering eight times its share, row-hammer tracking on | every other host at least 90% of its weighted bandwidth, worst read under 2 us (800 cycles) | 98.4%, worst read 266 cycles (0.67 us) | `make test`, `top_default.test_target_fairness` |
 | The same with patrol scrub on at its reset period | as above | 97.4%, worst read 535 cycles (1.34 us) | `make test`, `top_default.test_target_fairness_scrub` |
 | Correction cost | at most 8 cycles, no stall | 0 cycles (median 32 cycles clean and corrected) | `make test`, `top_default.test_stuck_chip_correction` |
-| Two-chip detection, model, 100,000 bursts | at least 99.9% uncorrectable | @TWOMODEL@ | `make test`, `two_chip_campaign` |
+| Two-chip detection, model, 100,000 bursts | at least 99.9% uncorrectable | 100.000% | `make test`, `two_chip_campaign` |
 | Two-chip detection, decoder RTL, 1,000 bursts | at least 99.9% uncorrectable | 100.0% (1,000 of 1,000) | `make test`, `rs_decoder.test_two_chip_detection` |
 | Full refresh debt during a read burst from all hosts | worst read under 2 us | 361 cycles (0.90 us) | `make test`, `top_default.test_dr12_refresh_debt_read_burst` |
 | One host hammering one row (limit 8) while the others stream | every other host at least 90% of its weighted bandwidth, worst read under 2 us | 100.4%, 258 cycles, at most 8 ACTs to the row between RFMs | `make test`, `rowhammer_default.test_one_host_hammers_one_row` |
@@ -282,10 +282,10 @@ not pass as a whole.
   spare), and so does every unit outside the subchannel. Synthesis gives
   slacks that move by up to about 100 ps from run to run on these paths,
   even where the logic is unchanged.
-- Replay window: the replay-hold cases with alerts fill the window to 55
-  commands at most at the default build and 18 at the small one, so the
-  stall above 56 commands is reached only without alerts
-  (`replay_hold_default.test_replay_window_hold_no_alerts`, peak 57). Up to
+- Replay window: with alerts the window passes 56 commands at the default
+  build in `replay_hold_default.test_replay_window_hold` (peak 58 over eight
+  resumes), but not in `test_replay_window_hold_settled` (53), and the small
+  build never fills it past 18, so those cases stay listed. Up to
   four window entries retire per cycle, one of them a column command. The
   specification sets no limit on the ACTs and PREs that retire with a
   column command, so where more than four fall due in one cycle the rest
