@@ -348,10 +348,29 @@ not pass as a whole.
   A row-hammer record gives source 3 (command) also for a scrub's ACT.
 - Tests: the failed-subchannel cases read ports of internal modules (the
   queue counts and the retry limit input) besides the top's ports.
-- Mutants: the table holds 41 rows, drawn in three rounds on lines spread over the units, every one enabled in `make mutants`. M03 and M41 are waived with their reasons, the limit of two. No test catches M17, M19, M21, M35, M38, M48 or M57, and eqy proves each equal, M17, M38, M48 and M57 on a cut that keeps only the signal their line assigns. M17 is proved at a `QUEUE_DEPTH` of 32 only, where the extra pass can only add a zero index to the result. The simulator's two-state start puts an out-of-range write (M57's extra loop pass) onto bit 0, so a top-level case fails on that mutant for a reason that is not in the design. Rows left the table only where their line was gone (the old host arbiter's M24, M29, M31, M32 and M39) or their fault does not build (M43, M47, M49).
+- Mutants: the table holds 41 rows, drawn in three rounds on lines spread
+  over the units, and `make mutants` runs every row but M03 and M41, which
+  are waived with their reasons, the limit of two. No test catches M17, M19,
+  M21, M35, M38, M48 or M57, and eqy proves each equal, M17, M38, M48 and
+  M57 on a cut that keeps only the signal their line assigns. M17 is proved
+  at a `QUEUE_DEPTH` of 32 only, where the extra pass can only add a zero
+  index to the result. The simulator's two-state start puts an out-of-range
+  write (M57's extra loop pass) onto bit 0, so a top-level case fails on
+  that mutant for a reason that is not in the design. Rows left the table
+  only where their line was gone (the old host arbiter's M24, M29, M31, M32
+  and M39) or their fault does not build (M43, M47, M49).
 - Linting the default build with Verilator takes about five minutes of one
   core.
 - Every top-level case runs in a simulator run of its own, because the
   random start state is drawn once per run. That costs a build and a
-  testbench import per case. `.ci/run` took @CITIME@ on two cores
-  (`taskset -c 0,1`, empty `HOME`, fresh clone).
+  testbench import per case. The two-core time of `.ci/run` has not been
+  measured to the end. A run under `taskset -c 0,1` with an empty `HOME` on
+  a fresh clone of an earlier state of this tree (before the new host
+  arbiter, still with the old arbiter's two eqy proofs of about seven
+  minutes each) took 1,340 s for lint, elab and mutants, and had finished
+  136 of its test jobs (8,240 CPU s) 69 minutes into `make test`, while the
+  machine's other six cores were fully loaded, so it was on course for well
+  over 100 minutes. On this tree `.ci/run` on six cores took 33 minutes, of
+  which `make test` took 1,705 s and 7,001 CPU s for 244 jobs, which
+  suggests about 70 minutes on two quiet cores. That is an estimate, not a
+  measurement.
