@@ -370,7 +370,7 @@ not pass as a whole.
   minutes each) took 1,340 s for lint, elab and mutants, and had finished
   136 of its test jobs (8,240 CPU s) 69 minutes into `make test`, while the
   machine's other six cores were fully loaded, so it was on course for well
-  over 100 minutes. On this tree `.ci/run` on six cores took 33 minutes, of
+  over 100 minutes. On this tree before its last timing rework, `.ci/run` on six cores took 33 minutes, of
   which `make test` took 1,705 s and 7,001 CPU s for 244 jobs, which
   suggests about 70 minutes on two quiet cores. That is an estimate, not a
   measurement.
