@@ -13,26 +13,24 @@ from mch_tb.model import (
     REG_STATUS,
     STATUS_SUBCH_FAILED_SHIFT,
 )
+from mch_tb.phy_fields import Cmd
 from test_alert import (
     RESUME_BOUND,
     STUCK_CYCLES,
     bring_up,
     check_failure_report,
     check_silent,
+    find_lines,
     finish,
     start_env,
     wait_failed,
+    whole_cycle,
 )
 from test_top import TARGET_LATENCY, Feeder, Recorder, figure, lines_on_sub, some_hosts
 
 FAILED_SUB = 1
 STATUS_SCRUB_BUSY_SHIFT = 20
 FREE_MARGIN = 16
-
-
-def subchannel(dut, sub):
-    channel, index = divmod(sub, 2)
-    return dut.g_channel[channel].g_sub[index].u_subchannel
 
 
 class SameCommand:
@@ -47,37 +45,35 @@ class SameCommand:
         return command == self.command
 
 
-class FailureProbe:
-    """Cycle by cycle: the interrupt pin, the entries held in the queues of
-    one subchannel, and whether the data channel of its port is ready."""
+class PortProbe:
+    """Cycle by cycle, the interrupt pin and whether the data channel of one
+    port is ready."""
 
-    def __init__(self, env, sub, port):
+    def __init__(self, env, port):
         self.env = env
         self.port = port
-        self.queues = subchannel(env.dut, sub).u_queues
         self.irq_rise = None
-        self.samples = []
+        self.ready = {}
         env.sample_hooks.append(self)
 
     def __call__(self, edge):
         dut = self.env.dut
         if self.irq_rise is None and str(dut.mc_cpu_irq_o.value) == "1":
             self.irq_rise = edge
-        ready = int(dut.host_mc_rsp_data_ready_i.value) >> self.port & 1
-        self.samples.append((edge, int(self.queues.queue_sched_rd_count_o.value),
-                             int(self.queues.queue_sched_wr_count_o.value), ready))
+        self.ready[edge] = int(dut.host_mc_rsp_data_ready_i.value) >> self.port & 1
 
-    def freed(self, since, reads):
-        """Cycles from since until the entries of one kind are all free,
-        counting for reads only the cycles with the data channel ready."""
-        counted = 0
-        for edge, read_entries, write_entries, ready in self.samples:
-            if edge < since:
-                continue
-            if (read_entries if reads else write_entries) == 0:
-                return counted
-            counted += ready if reads else 1
-        return None
+    def ready_cycles(self, first, last):
+        return sum(self.ready.get(edge, 0) for edge in range(first, last + 1))
+
+
+def failure_cycle(env, dimm, stuck, since):
+    """Cycle F of the Interface Specification, section Retry limit and failed
+    subchannel, from the alerts and RDs of the DIMM model's trace: the first
+    cycle at or after A + 3 in which every RD driven before has its beats."""
+    falls = [f for f in dimm.alert_falls() if f >= since]
+    decided = falls[-1] + STUCK_CYCLES if stuck else falls[-1]
+    reads = [whole_cycle(env, r) for r in dimm.commands if r.command.cmd == Cmd.RD and r.cycle <= decided + 2]
+    return max([decided + 3] + reads), decided
 
 
 async def scrub_counts(env):
@@ -104,14 +100,16 @@ async def failed_subchannel(dut, stuck):
     port = env.model.map.channel(lines_on_sub(env, SHARED_GRANULE, sub, 1)[0])
     others = [s for s in range(env.num_subch) if s != sub]
     recorder = Recorder(env)
-    probe = FailureProbe(env, sub, port)
+    probe = PortProbe(env, port)
     await env.write(REG_SCRUB_PERIOD, 32)
     await env.write(REG_SCRUB_CTRL, 1)
 
     # Queued work: reads of their own lines, partial and full writes, reads
-    # of written lines, and a chain of partial writes to one line
-    plain = lines_on_sub(env, SHARED_GRANULE, sub, 20)
-    written = lines_on_sub(env, SHARED_GRANULE, sub, 16, start=4096)
+    # of written lines, and a chain of partial writes to one line. The reads
+    # fit in the read queue, so that all of them are queued at F.
+    depth = env.queue_depth
+    written = lines_on_sub(env, SHARED_GRANULE, sub, depth // 2 - 2, start=4096)
+    plain = lines_on_sub(env, SHARED_GRANULE, sub, depth - 4 - len(written) // 2)
     chain = lines_on_sub(env, SHARED_GRANULE, sub, 1, start=8192)[0]
     for addr in plain + written + [chain]:
         env.preload(addr)
@@ -125,7 +123,7 @@ async def failed_subchannel(dut, stuck):
             before.append(env.request(host, Op.WRITE_PARTIAL, addr, byte_en=env.rng.getrandbits(LINE_BYTES)))
         else:
             before.append(env.request(host, Op.WRITE, addr))
-    for index in range(8):
+    for index in range(len(written) // 2):
         before.append(env.request(hosts[index % len(hosts)], Op.READ, written[index * 2 + 1]))
     for link in range(4):
         if link:
@@ -146,17 +144,23 @@ async def failed_subchannel(dut, stuck):
         dimm.hold_alert(start + 1)
     else:
         dimm.inject_parity_error(faulty, count=env.retry_limit)
+
+    # Reads that find the read queue full, so that they reach it only after
+    # the failure and leave with POISON
+    late = lines_on_sub(env, SHARED_GRANULE, sub, depth, start=16384)
+    for addr in late:
+        env.preload(addr)
+    late_reads = [env.request(hosts[index % len(hosts)], Op.READ, addr) for index, addr in enumerate(late)]
     bound = STUCK_CYCLES + 2 * RESUME_BOUND * env.retry_limit + 2 * 400
     env.watchdog_limit = 2 * bound
     await env.wait_for(lambda: probe.irq_rise is not None, bound, "mc_cpu_irq_o after the failure")
-    failed_at = probe.irq_rise
     seen = await wait_failed(env, sub, bound)
+    failed_at, decided = failure_cycle(env, dimm, stuck, start)
+    assert probe.irq_rise >= decided + 3, \
+        f"mc_cpu_irq_o rose in cycle {probe.irq_rise}, the failure was decided in cycle {decided}"
     env.model.failure_read(sub, seen)
     dimm.disarm_refresh_check()
     if stuck:
-        falls = dimm.alert_falls()
-        assert failed_at >= falls[-1] + STUCK_CYCLES + 3, \
-            f"failed in cycle {failed_at}, alert low since {falls[-1]}"
         dimm.release_alert(env.cycle)
     else:
         runs = [r for r in dimm.commands if r.cycle >= start and r.command == faulty.command]
@@ -164,18 +168,28 @@ async def failed_subchannel(dut, stuck):
             f"{faulty.command} with a parity error on every run was driven {len(runs)} times, " \
             f"limit {env.retry_limit}"
 
-    # Entries free within their bounds, the data channel released first
-    # for the reads
+    # A read entry is free once its response has left, so the queued reads
+    # must all be answered within the bound, counted in ready cycles from F
     free_cycles = env.queue_depth + FREE_MARGIN
-    await env.wait_cycles(free_cycles + 1)
-    writes_freed = probe.freed(failed_at, reads=False)
-    assert writes_freed is not None and writes_freed <= free_cycles, \
-        f"write entries held {writes_freed} cycles after the failure in cycle {failed_at}, bound {free_cycles}"
     env.link.hold.discard(("data", port))
-    await env.wait_cycles(3 * free_cycles)
-    reads_freed = probe.freed(failed_at, reads=True)
-    assert reads_freed is not None and reads_freed <= free_cycles, \
-        f"read entries held {reads_freed} ready cycles after the failure in cycle {failed_at}, bound {free_cycles}"
+    await env.wait_for(lambda: all(r.response_cycle is not None for r in reads_before), 4 * free_cycles,
+                       "the queued reads of the failed subchannel")
+    last_read = max(r.response_cycle for r in reads_before)
+    reads_freed = probe.ready_cycles(failed_at, last_read)
+    assert reads_freed <= free_cycles, \
+        f"queued reads answered until cycle {last_read}, {reads_freed} ready cycles after F in cycle " \
+        f"{failed_at}, bound {free_cycles}"
+
+    # The write entries are free by then, so new writes to the subchannel
+    # go in and are completed ERROR
+    await env.wait_for(lambda: env.cycle >= failed_at + free_cycles, 4 * free_cycles, "the write bound")
+    refill = lines_on_sub(env, SHARED_GRANULE, sub, env.queue_depth - 1, start=12288)
+    writes_after = [env.request(hosts[index % len(hosts)], Op.WRITE, addr) for index, addr in enumerate(refill)]
+    await env.wait_for(lambda: all(r.response_cycle is not None for r in writes_after), 4 * free_cycles,
+                       "the writes sent after the write bound")
+    for request in writes_after:
+        assert request.status == Status.ERROR, f"{request} answered {request.status} by a failed subchannel"
+    writes_freed = max(r.latency for r in writes_after)
 
     status = await env.read(REG_STATUS)
     assert status >> STATUS_SUBCH_FAILED_SHIFT & 0xF == 1 << sub, f"STATUS 0x{status:08x}"
@@ -213,14 +227,14 @@ async def failed_subchannel(dut, stuck):
         assert request.status == wanted, f"{request} answered {request.status}"
     per_host = {host: sum(1 for r in served if r.host == host) for host in hosts}
     slowest = max((r for r in served if not r.is_write), key=lambda r: r.latency)
-    poisoned_before = sum(1 for r in reads_before if r.status == Status.POISON)
+    poisoned_before = sum(1 for r in reads_before + late_reads if r.status == Status.POISON)
     after = await scrub_counts(env)
     debt_after = (await env.read(REG_REFRESH_DEBT)) >> (4 * sub) & 0xF
     figure(dut, "sub_failed_stuck" if stuck else "sub_failed_retry", failed_at=failed_at - start,
-           reads_before=len(reads_before), poisoned_before=poisoned_before, writes_freed_after=writes_freed,
+           reads_before=len(reads_before), poisoned_before=poisoned_before, write_latency_after=writes_freed,
            reads_freed_after=reads_freed, served=len(served), failed_answers=len(on_failed),
            min_per_host=min(per_host.values()), worst_latency=slowest.latency, scrubs=after)
-    assert all(r.response_cycle is not None for r in before), "a request of the failed queues was lost"
+    assert all(r.response_cycle is not None for r in before + late_reads), "a request of the failed queues was lost"
     assert poisoned_before > 0, "no queued read was answered POISON"
     assert min(per_host.values()) > 0, f"a host got nothing from the other subchannels: {per_host}"
     assert slowest.latency < TARGET_LATENCY, f"worst latency {slowest.latency} cycles on the serving subchannels"
@@ -258,8 +272,7 @@ async def bring_up_without_init(dut):
 @cocotb.test()
 async def test_alert_count(dut):
     """Alert pulses of one cycle from the DIMM models before init count in
-    ALERT_COUNT per subchannel and saturate at 255, and the retry limit
-    reaches the subchannels as written, 0 as 1."""
+    ALERT_COUNT per subchannel and saturate at 255."""
     env = await bring_up_without_init(dut)
     pulses = {0: 3, env.num_subch - 1: 260}
     first = env.cycle + 4
@@ -272,11 +285,60 @@ async def test_alert_count(dut):
         wanted = min(pulses.get(sub, 0), 255)
         assert word >> (8 * sub) & 0xFF == wanted, f"ALERT_COUNT 0x{word:08x}"
 
-    for value, delivered in ((7, 7), (0, 1), (15, 15)):
-        await env.write(REG_REPLAY_RETRY_LIMIT, value)
-        await env.wait_cycles(2)
-        for sub in range(env.num_subch):
-            seen = int(subchannel(dut, sub).regs_sub_retry_limit_i.value)
-            assert seen == delivered, f"retry limit {value} reaches subchannel {sub} as {seen}"
-        assert (await env.read(REG_REPLAY_RETRY_LIMIT)) == value
     env.scoreboard.raise_if_errors()
+
+
+async def retry_limit_reached(dut, value, limit):
+    """REPLAY_RETRY_LIMIT written as value: a parity error on limit - 1 runs
+    of one command leaves subchannel 0 serving, and on limit runs fails the
+    last subchannel at the last one."""
+    env = await bring_up(dut, refresh=False)
+    await env.write(REG_REPLAY_RETRY_LIMIT, value)
+    assert (await env.read(REG_REPLAY_RETRY_LIMIT)) == value
+    env.retry_limit = limit
+    serving, failing = 0, env.num_subch - 1
+    faults = {failing: SameCommand()}
+    if limit > 1:
+        faults[serving] = SameCommand()
+    for sub, fault in faults.items():
+        env.dimms[sub].inject_parity_error(fault, count=limit if sub == failing else limit - 1)
+    env.model.may_fail(failing, env.cycle)
+    lines = {sub: find_lines(env, sub, 1, start=300)[0] for sub in (serving, failing)}
+    for addr in lines.values():
+        env.preload(addr)
+    reads = {sub: env.request(0, Op.READ, addr) for sub, addr in lines.items()}
+
+    seen = await wait_failed(env, failing, 2 * RESUME_BOUND * (limit + 1))
+    env.model.failure_read(failing, seen)
+    await env.drain()
+    assert reads[serving].status == Status.OK, f"{reads[serving]} answered {reads[serving].status}"
+    assert reads[failing].status == Status.POISON, f"{reads[failing]} answered {reads[failing].status}"
+    for sub, fault in faults.items():
+        runs = [r for r in env.dimms[sub].commands if r.command == fault.command]
+        wanted = limit
+        assert len(runs) == wanted, f"subchannel {sub}: {fault.command} driven {len(runs)} times, " \
+                                    f"wanted {wanted} at a limit of {limit}"
+    status = await env.read(REG_STATUS)
+    assert status >> STATUS_SUBCH_FAILED_SHIFT & 0xF == 1 << failing, f"STATUS 0x{status:08x}"
+    await check_failure_report(env, failing, irq=False)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_retry_limit_as_written(dut):
+    """REPLAY_RETRY_LIMIT at 7 fails a subchannel at the seventh alert in a
+    row and not at the sixth."""
+    await retry_limit_reached(dut, 7, 7)
+
+
+@cocotb.test()
+async def test_retry_limit_zero_as_one(dut):
+    """REPLAY_RETRY_LIMIT at 0 acts as 1, so the first alert fails the
+    subchannel."""
+    await retry_limit_reached(dut, 0, 1)
+
+
+@cocotb.test()
+async def test_retry_limit_largest(dut):
+    """REPLAY_RETRY_LIMIT at 15, its largest value."""
+    await retry_limit_reached(dut, 15, 15)
