@@ -7,7 +7,8 @@ import cocotb
 from mch_tb.env import WatchdogError
 from mch_tb.host_fields import LINE_BYTES, Op
 from mch_tb.phy_fields import Cmd
-from test_alert import BURST_CLOCKS, bring_up, finish, find_lines, open_rows, whole_cycle
+from mch_tb.model import REG_REPLAY_RETRY_LIMIT, REG_REPLAY_WINDOW
+from test_alert import BURST_CLOCKS, check_alert_counts, find_lines, open_rows, start_env, whole_cycle
 from test_top import Feeder, figure, some_hosts
 
 SUB = 0
@@ -26,18 +27,32 @@ REPLAY_SHOWN = 80
 # Short row and write recovery timing, so that the replayed commands are not
 # yet due at the resume and stay in the window while new traffic enters.
 # A long read latency keeps every RD in the window until its burst is whole,
-# some 32 cycles, so the window fills well past what REPLAY_WINDOW alone
+# some 50 cycles, so the window fills well past what REPLAY_WINDOW alone
 # allows. T_RTW is raised with it to keep WR beats off the read bursts.
-READ_LATENCY = 120
-LONGEST_READ = 160
+READ_LATENCY = 200
+LONGEST_READ = 200
 WRITE_LATENCY = 16
 FAST_ROWS = {"T_RCD": 16, "T_RP": 16, "T_RAS": 32, "T_RC": 48, "T_RRD_S": 4, "T_RRD_L": 4, "T_FAW": 16, "T_RTP": 8,
              "T_WR": 8, "T_CWL": WRITE_LATENCY}
 
+# The small build's queues hold 16 column commands, far fewer than the
+# window. Its cases take the longest read latency, so that one RD holds the
+# window for some 260 cycles, and same-bank refresh forced at every tick, so
+# that PREsb, REFsb and the ACTs that reopen the banks fill it behind that RD.
+# The debt limit is 8, because refreshes wait through every hold and
+# recovery, and ticks keep adding to the debt meanwhile. A tick that finds
+# the debt at 8 is lost and counted, as the specification allows.
+SMALL_READ_LATENCY = 1023
+CHURN = {"T_REFI": 128, "T_RFC": 64, "T_RFCSB": 32, "T_REFSBRD": 8}
+CHURN_DEBT_LIMIT = 8
+
 
 def fast_rows(read_latency):
     return dict(FAST_ROWS, T_CL=read_latency, T_RTW=read_latency + BURST_CLOCKS + 2 - WRITE_LATENCY)
+
+
 ROW_STEP = 40000
+HOLD_SEARCH = 400
 
 
 def mixed_request(env, host, addresses):
@@ -57,11 +72,16 @@ class Entry:
         self.command = record.command
         self.slot = record.slot
         self.closing = closing
+        self.ran = False
+        self.reruns = 0
         self.driven(record, index)
 
     def driven(self, record, index):
         self.last = record.cycle
         self.index = index
+        if record.executed and self.ran and self.command.cmd in (Cmd.REFAB, Cmd.REFSB):
+            self.reruns += 1
+        self.ran = self.ran or record.executed
 
         # A dropped RD waits for its replay
         self.whole = 0
@@ -110,6 +130,7 @@ class WindowMonitor:
         self.modes = []
         self.at_falls = {}
         self.backlog = {}
+        self.every_entry = []
 
         for cycle in range(self.start, end + 1):
             if cycle in falls:
@@ -125,6 +146,7 @@ class WindowMonitor:
                 command, slot = record.command, record.slot
                 if mode == "normal":
                     entries.append(Entry(self.env, record, index))
+                    self.every_entry.append(entries[-1])
                     self.new_commands.append(cycle)
                 elif mode == "stopped":
                     if command.cmd == Cmd.PREAB and slot == 0:
@@ -195,11 +217,46 @@ class WindowMonitor:
         return found
 
 
-async def hold_under_alerts(dut, settled=False, alerts=ALERTS, read_latency=READ_LATENCY):
+async def bring_up_for_hold(dut, read_latency):
+    env = await start_env(dut)
+    churn = 2 * env.queue_depth < HOLD_LEVEL
+    timing = fast_rows(SMALL_READ_LATENCY if churn else read_latency)
+    if churn:
+        timing.update(CHURN)
+    await env.setup(refresh=churn, same_bank=churn, timing=timing,
+                    debt_limit=CHURN_DEBT_LIMIT if churn else None)
+    env.read_refresh_lost = churn
+    # Refreshes wait through every recovery and hold here, which the
+    # specification allows, so the DIMM model's interval check stays off
+    for dimm in env.dimms:
+        dimm.disarm_refresh_check()
+    await env.write(REG_REPLAY_WINDOW, WINDOW)
+    env.window = WINDOW
     # Nothing may retire between two of these alerts, so the retry limit is
     # set above their number
-    env = await bring_up(dut, refresh=False, window=WINDOW, retry_limit=RETRY_LIMIT,
-                         timing=fast_rows(read_latency))
+    await env.write(REG_REPLAY_RETRY_LIMIT, RETRY_LIMIT)
+    env.retry_limit = RETRY_LIMIT
+    return env, churn
+
+
+async def next_fall(env, dimm, start, rp_cycles, resume, in_hold):
+    """The cycle for the next alert: AFTER_RESUME cycles after the resume,
+    or with in_hold the first cycle after that in which the window is over
+    56, if one comes within HOLD_SEARCH cycles."""
+    fall = resume + AFTER_RESUME
+    await env.wait_for(lambda: dimm.cycle >= fall - 1, 100, "the resume")
+    if not in_hold:
+        return fall
+    while dimm.cycle < resume + AFTER_RESUME + HOLD_SEARCH:
+        monitor = WindowMonitor(env, SUB, start, WINDOW, rp_cycles).run(dimm.cycle - 1)
+        if monitor.levels[dimm.cycle - 1] > HOLD_LEVEL:
+            return dimm.cycle + 1
+        await env.wait_cycles(2 if monitor.levels[dimm.cycle - 1] < HOLD_LEVEL - 2 else 1)
+    return dimm.cycle + 1
+
+
+async def hold_under_alerts(dut, settled=False, alerts=ALERTS, read_latency=READ_LATENCY):
+    env, churn = await bring_up_for_hold(dut, read_latency)
     # Wrong answers are collected rather than raised at once, so that the
     # window's levels are still reported with them
     env.scoreboard.fail_fast = False
@@ -222,7 +279,7 @@ async def hold_under_alerts(dut, settled=False, alerts=ALERTS, read_latency=READ
         dimm.hold_alert(fall, ALERT_WIDTH)
 
         # Rebuild the window to place the next alert after its resume
-        limit = env.cycle + 2000
+        limit = env.cycle + 4000
         while True:
             monitor = WindowMonitor(env, SUB, start, WINDOW, rp_cycles).run(dimm.cycle - 1)
             if len(monitor.resume_cycles) > index:
@@ -238,8 +295,9 @@ async def hold_under_alerts(dut, settled=False, alerts=ALERTS, read_latency=READ
                 raise WatchdogError(f"no resume after the alert of cycle {fall} by cycle {env.cycle}, "
                                     f"recovery steps {monitor.modes[-6:]}, problems {monitor.problems[:3]}")
             await env.wait_cycles(2)
-        fall = monitor.resume_cycles[index] + AFTER_RESUME
-        await env.wait_for(lambda: dimm.cycle >= fall - 1, 100, "the resume")
+        # Every other alert of the unsettled run comes inside a hold
+        fall = await next_fall(env, dimm, start, rp_cycles, monitor.resume_cycles[index],
+                               in_hold=not settled and index % 2 == 0)
 
         # Wait for the commands that fell due during the recovery to retire
         while settled:
@@ -250,18 +308,25 @@ async def hold_under_alerts(dut, settled=False, alerts=ALERTS, read_latency=READ
                 raise WatchdogError(f"commands due at the resume of cycle {monitor.resume_cycles[index]} "
                                     f"still not retired by cycle {env.cycle}")
             await env.wait_cycles(1)
-        fall = dimm.cycle + 1
+        fall = max(fall, dimm.cycle + 1)
     await env.wait_cycles(300)
     feeder.stop()
-    await env.drain()
+    await env.drain(limit=20000)
     end = dimm.cycle - 1
 
     monitor = WindowMonitor(env, SUB, start, WINDOW, rp_cycles).run(end)
+    for entry in monitor.every_entry:
+        for _ in range(entry.reruns):
+            dimm.count_repeated_refresh(entry.command)
     highest = max(monitor.levels.values())
     over = sum(1 for level in monitor.levels.values() if level > HOLD_LEVEL)
     breaches = monitor.stall_breaches()
     holds = monitor.holds()
+    # An alert in cycle c meets the stall when N(c - 2) is over 56
+    in_hold = [f for f in dimm.alert_falls(end) if monitor.levels.get(f - HOLD_DELAY, 0) > HOLD_LEVEL]
+    lifts = [after - back for _, back, after in holds if after is not None]
     figure(dut, "replay_hold", highest=highest, cycles_over_56=over, holds=len(holds), resumes=len(monitor.resumes),
+           alerts_in_hold=len(in_hold), first_new_after_lift=max(lifts, default=None),
            new_commands=len(monitor.new_commands), stall_breaches=len(breaches))
     env.log.info(f"alerts {dimm.alert_falls()}, recovery steps {monitor.modes}")
     env.log.info(f"holds (over 56, back at 56, next new command): {holds[:20]}")
@@ -272,6 +337,8 @@ async def hold_under_alerts(dut, settled=False, alerts=ALERTS, read_latency=READ
     assert highest > HOLD_LEVEL, f"the window held at most {highest} commands, the test never reached the hold"
     assert not breaches, f"new commands driven during the hold, first in cycle {breaches[0][0]} " \
                          f"two cycles after the window held {breaches[0][1]}"
+    if alerts and not settled:
+        assert in_hold, "no alert came while the window was over 56"
 
     for first, back, after in holds:
         assert after is not None, f"no new command after the hold from cycle {first} to {back}"
@@ -279,7 +346,9 @@ async def hold_under_alerts(dut, settled=False, alerts=ALERTS, read_latency=READ
     for host, host_lines in lines.items():
         for addr in host_lines:
             env.request(host, Op.READ, addr)
-    await finish(env)
+    await env.drain(limit=20000)
+    await check_alert_counts(env)
+    await env.finish(limit=20000, refresh_lost_allowed=churn)
 
 
 @cocotb.test()
