@@ -1103,8 +1103,23 @@ chosen again later. A forced refresh needs no room of its own, because its
 PREab and REFab use the same two lanes as every other command and wait like
 them. With the window at 64 the threshold could go up to 59. We keep 56, so
 three entries are spare if the stall ever has to be registered for timing
-(that costs two entries). The stall costs nothing when no alert comes,
-because 48 is below 57.
+(that costs two entries). The stall costs nothing when no alert comes and
+every RD is whole by the time it falls due, because 48 is below 57.
+
+A RD that waits for its burst also holds every command driven after it, so a
+long read latency fills the window without any alert. Take the small build
+(one host, ``QUEUE_DEPTH`` 8). Its queues bound only the column commands in
+the window. A RD or WR keeps its read or write entry until it retires, and a
+partial write's merge RD and a scrub's RD retire before the WR of their
+entry can go out, so the window never holds more than 2 x ``QUEUE_DEPTH``
+column commands, 16 at depth 8. No queue bounds the ACTs, PREs and refresh
+commands in between. At a ``T_CL`` of 1,023 nCK a RD is whole some 260
+cycles after it was driven, and with same-bank refresh forced every 32
+cycles each refresh adds up to four PREsb and four REFsb, and then the ACTs
+that reopen the banks of the queued requests. The small build then passes 56
+as well (57 in ``replay_hold_small.test_replay_window_hold_no_alerts``). So no
+bound below 56 follows from the queue depths, and the small build needs the
+stall as much as the default build does.
 
 The stall leaves the scheduler running. Its tracker keeps every bank open and
 its timing counters running, the lookups and the drain mode carry on, and
