@@ -39,7 +39,7 @@ from test_alert import (
     touches,
     wait_failed,
 )
-from test_top import some_hosts, wait_idle
+from test_top import Feeder, figure, some_hosts, wait_idle
 
 SUB = 0
 SCRUB_ROW_OFFSET = 44
@@ -129,7 +129,30 @@ async def merge_read_target(env):
     return addr, lambda: env.request(0, Op.WRITE_PARTIAL, addr, byte_en=env.rng.getrandbits(LINE_BYTES))
 
 
-async def lose_one_read(dut, half, source):
+def first_beat_error(env, loss):
+    """Cycle E of the first beat error of a lost burst: the cycle of the last
+    expected beat of its first half that misses beats."""
+    last_beat = 3 if loss.kind in ("first", "all") else BURST_CLOCKS - 1
+    return (loss.cycle * 4 + loss.slot + env.timing["T_CL"] + last_beat) // 4
+
+
+def check_recovery_start(env, loss):
+    """With no alert, the recovery starts as an alert first low in cycle
+    A = E + REPLAY_WINDOW + 1 would. Normal traffic is driven up to A + 2 at
+    the latest and not after, and the PREab waits for A + 1."""
+    dimm = env.dimms[SUB]
+    start = first_beat_error(env, loss) + env.window + 1
+    preab = next(r for r in dimm.commands if r.cycle > loss.cycle and r.command.cmd == Cmd.PREAB)
+    before = [r.cycle for r in dimm.commands if loss.cycle < r.cycle < preab.cycle]
+    assert preab.cycle >= start + 1, f"recovery PREab in cycle {preab.cycle}, the beat error starts it in {start}"
+    assert max(before) <= start + 2, \
+        f"commands driven up to cycle {max(before)} before the PREab, the recovery starts in {start}"
+    assert max(before) >= start - 1, \
+        f"the last command before the PREab went out in cycle {max(before)}, the recovery starts in {start}"
+    return start, max(before)
+
+
+async def lose_one_read(dut, half, source, busy=False):
     env = await bring_up(dut, refresh=False)
     await env.write(REG_IRQ_ENABLE, IRQ_PHY_ERROR)
     dimm = env.dimms[SUB]
@@ -149,9 +172,24 @@ async def lose_one_read(dut, half, source):
         addr = dram_to_line(selects, env.num_channels, SUB, *dimm.read_losses[0].location)
     else:
         addr, send = await (host_read_target(env) if source == "host" else merge_read_target(env))
+        feeder = None
+        if busy:
+            # Reads of other banks keep commands going out until the
+            # recovery stops them
+            place = env.location(addr)
+            others = find_lines(env, SUB, 24, start=5000,
+                                where=lambda p, found: (p.bg, p.bank) != (place.bg, place.bank))
+            for line in others:
+                env.preload(line)
+            feeder = Feeder(env, some_hosts(env), lambda host: env.request(host, Op.READ, env.rng.choice(others)),
+                            depth=2)
+            await env.wait_cycles(50)
         dimm.lose_read_beats(half, is_read_of(env, addr))
         first = send()
         await wait_losses(env, 1)
+        if feeder is not None:
+            await env.wait_cycles(env.window + RESUME_BOUND)
+            feeder.stop()
         await env.drain()
         if source == "host":
             assert first.status == Status.OK, f"{first} answered {first.status} after a recovery"
@@ -161,6 +199,10 @@ async def lose_one_read(dut, half, source):
     replayed = [r for r in reads_of(env, addr) if r.cycle > loss.cycle]
     assert replayed, f"the RD of cycle {loss.cycle} that lost its {LOST_PART[half]} was never driven again"
     assert dimm.alert_falls() == [], "the DIMM model raised an alert"
+    if busy:
+        start, last = check_recovery_start(env, loss)
+        figure(dut, "lost_beats_start", beat_error=first_beat_error(env, loss), recovery_start=start,
+               last_command=last)
     await check_phy_error(env, [loss])
 
     requests, last = await same_bank_and_line(env, addr)
@@ -170,8 +212,10 @@ async def lose_one_read(dut, half, source):
 
 @cocotb.test()
 async def test_lost_first_half_host_read(dut):
-    """A host read whose RD returns only its second half."""
-    await lose_one_read(dut, "first", "host")
+    """A host read whose RD returns only its second half, while other hosts
+    keep reading other banks. Commands go out until REPLAY_WINDOW + 3 cycles
+    after the beat error and none after, until the recovery's PREab."""
+    await lose_one_read(dut, "first", "host", busy=True)
 
 
 @cocotb.test()
