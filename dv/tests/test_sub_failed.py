@@ -176,9 +176,17 @@ async def failed_subchannel(dut, stuck):
                        "the queued reads of the failed subchannel")
     last_read = max(r.response_cycle for r in reads_before)
     reads_freed = probe.ready_cycles(failed_at, last_read)
-    assert reads_freed <= free_cycles, \
-        f"queued reads answered until cycle {last_read}, {reads_freed} ready cycles after F in cycle " \
-        f"{failed_at}, bound {free_cycles}"
+    await env.wait_for(lambda: all(r.response_cycle is not None for r in late_reads), 8 * free_cycles,
+                       "the late reads of the failed subchannel")
+    late_first = sum(1 for r in late_reads if r.response_cycle <= last_read)
+    # Checked at the end, so that the service of the other subchannels is
+    # still measured when this fails
+    late_problems = []
+    if reads_freed > free_cycles:
+        late_problems.append(f"queued reads answered until cycle {last_read}, {reads_freed} ready cycles after "
+                             f"F in cycle {failed_at}, bound {free_cycles}, with {late_first} later reads "
+                             f"answered before the last of them")
+        env.log.error(late_problems[-1])
 
     # The write entries are free by then, so new writes to the subchannel
     # go in and are completed ERROR
@@ -231,8 +239,9 @@ async def failed_subchannel(dut, stuck):
     after = await scrub_counts(env)
     debt_after = (await env.read(REG_REFRESH_DEBT)) >> (4 * sub) & 0xF
     figure(dut, "sub_failed_stuck" if stuck else "sub_failed_retry", failed_at=failed_at - start,
+           irq_after_failure=probe.irq_rise - failed_at,
            reads_before=len(reads_before), poisoned_before=poisoned_before, write_latency_after=writes_freed,
-           reads_freed_after=reads_freed, served=len(served), failed_answers=len(on_failed),
+           reads_freed_after=reads_freed, late_reads_first=late_first, served=len(served), failed_answers=len(on_failed),
            min_per_host=min(per_host.values()), worst_latency=slowest.latency, scrubs=after)
     assert all(r.response_cycle is not None for r in before + late_reads), "a request of the failed queues was lost"
     assert poisoned_before > 0, "no queued read was answered POISON"
@@ -245,6 +254,7 @@ async def failed_subchannel(dut, stuck):
 
     status = await env.read(REG_STATUS)
     assert status >> STATUS_SUBCH_FAILED_SHIFT & 0xF == 1 << sub, f"STATUS 0x{status:08x} lost SUBCH_FAILED"
+    assert not late_problems, late_problems[0]
     await env.write(REG_SCRUB_CTRL, 0)
     await env.wait_cycles(200)
     await finish(env)
