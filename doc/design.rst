@@ -1117,7 +1117,8 @@ commands in between. At a ``T_CL`` of 1,023 nCK a RD is whole some 260
 cycles after it was driven, and with same-bank refresh forced every 32
 cycles each refresh adds up to four PREsb and four REFsb, and then the ACTs
 that reopen the banks of the queued requests. The small build then passes 56
-as well (57 in ``replay_hold_small.test_replay_window_hold_no_alerts``). So no
+as well (57 entries in ``make test``,
+``replay_hold_small.test_replay_window_hold_no_alerts``). So no
 bound below 56 follows from the queue depths, and the small build needs the
 stall as much as the default build does.
 

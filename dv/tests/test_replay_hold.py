@@ -30,7 +30,6 @@ REPLAY_SHOWN = 80
 # some 50 cycles, so the window fills well past what REPLAY_WINDOW alone
 # allows. T_RTW is raised with it to keep WR beats off the read bursts.
 READ_LATENCY = 200
-LONGEST_READ = 200
 WRITE_LATENCY = 16
 FAST_ROWS = {"T_RCD": 16, "T_RP": 16, "T_RAS": 32, "T_RC": 48, "T_RRD_S": 4, "T_RRD_L": 4, "T_FAW": 16, "T_RTP": 8,
              "T_WR": 8, "T_CWL": WRITE_LATENCY}
@@ -52,7 +51,7 @@ def fast_rows(read_latency):
 
 
 ROW_STEP = 40000
-HOLD_SEARCH = 400
+HOLD_SEARCH = 2000
 
 
 def mixed_request(env, host, addresses):
@@ -249,9 +248,11 @@ async def next_fall(env, dimm, start, rp_cycles, resume, in_hold):
         return fall
     while dimm.cycle < resume + AFTER_RESUME + HOLD_SEARCH:
         monitor = WindowMonitor(env, SUB, start, WINDOW, rp_cycles).run(dimm.cycle - 1)
-        if monitor.levels[dimm.cycle - 1] > HOLD_LEVEL:
+        level = monitor.levels[dimm.cycle - 1]
+        if level > HOLD_LEVEL:
             return dimm.cycle + 1
-        await env.wait_cycles(2 if monitor.levels[dimm.cycle - 1] < HOLD_LEVEL - 2 else 1)
+        # At most two commands enter a cycle, so the window cannot pass 56 sooner
+        await env.wait_cycles(max(1, (HOLD_LEVEL + 1 - level) // 2))
     return dimm.cycle + 1
 
 
@@ -326,7 +327,8 @@ async def hold_under_alerts(dut, settled=False, alerts=ALERTS, read_latency=READ
     in_hold = [f for f in dimm.alert_falls(end) if monitor.levels.get(f - HOLD_DELAY, 0) > HOLD_LEVEL]
     lifts = [after - back for _, back, after in holds if after is not None]
     figure(dut, "replay_hold", highest=highest, cycles_over_56=over, holds=len(holds), resumes=len(monitor.resumes),
-           alerts_in_hold=len(in_hold), first_new_after_lift=max(lifts, default=None),
+           alerts_in_hold=len(in_hold), first_new_after_lift=min(lifts, default=None),
+           last_new_after_lift=max(lifts, default=None),
            new_commands=len(monitor.new_commands), stall_breaches=len(breaches))
     env.log.info(f"alerts {dimm.alert_falls()}, recovery steps {monitor.modes}")
     env.log.info(f"holds (over 56, back at 56, next new command): {holds[:20]}")
@@ -353,13 +355,15 @@ async def hold_under_alerts(dut, settled=False, alerts=ALERTS, read_latency=READ
 
 @cocotb.test()
 async def test_replay_window_hold(dut):
-    """REPLAY_WINDOW at 24, T_CL at 120, REPLAY_RETRY_LIMIT at 15, and every
-    host reading and writing lines of subchannel 0 as fast as it can. Eight
-    alerts come, each four cycles after the previous recovery resumes, so
-    that the replayed commands and new traffic fill the window past 56. The
-    window never holds more than 61, no new command goes out two cycles after
-    it held more than 56, traffic comes back after each hold and resumes T_RP
-    after each closing PREab, and every request completes with its data."""
+    """REPLAY_WINDOW at 24, T_CL at 200 (1,023 with forced same-bank refresh
+    at the small build), REPLAY_RETRY_LIMIT at 15, and every host reading and
+    writing lines of subchannel 0 as fast as it can. Eight alerts come, each
+    four cycles after the previous recovery resumes or, for every other one,
+    in the first stalled cycle after that. The window never holds more than
+    61, no new command goes out two cycles after it held more than 56, a
+    recovery that starts in a stall runs to its end, traffic comes back after
+    each hold and resumes T_RP after each closing PREab, and every request
+    completes with its data."""
     await hold_under_alerts(dut, settled=False)
 
 
@@ -373,6 +377,6 @@ async def test_replay_window_hold_settled(dut):
 
 @cocotb.test()
 async def test_replay_window_hold_no_alerts(dut):
-    """T_CL at 160 and no alert, so that RDs waiting for their bursts alone
-    fill the window past 56 and normal traffic meets the hold."""
-    await hold_under_alerts(dut, alerts=0, read_latency=LONGEST_READ)
+    """No alert, so that RDs waiting for their bursts alone fill the window
+    past 56 and normal traffic meets the hold."""
+    await hold_under_alerts(dut, alerts=0)
