@@ -28,6 +28,7 @@ module mch_arb_select
     input logic [ROOM_LEVELS-1:0]                  pool_room_i,
 
     input logic [SUBCH_PER_CHANNEL-1:0] write_block_i,
+    input logic [SUBCH_PER_CHANNEL-1:0] block_i,
     input logic [           GROUPS-1:0] group_empty_i,
 
     // Pick, and the same registered as the grant
@@ -70,7 +71,7 @@ module mch_arb_select
 
     assign write_ok = !group_write_i[g] || (pool_ok && !write_block_i[SUBCH]);
     assign eligible[g] = group_valid_i[g] && !grant_onehot_q[g] && group_cap_ok_i[g] && write_ok
-                         && queue_ok[{1'(SUBCH), group_write_i[g]}];
+                         && !block_i[SUBCH] && queue_ok[{1'(SUBCH), group_write_i[g]}];
   end
 
   assign aged_eligible = eligible & group_aged_i;

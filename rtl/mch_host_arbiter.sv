@@ -32,6 +32,7 @@ module mch_host_arbiter
     output logic         [           MASK_W-1:0] arb_sub_wmask_o,
     input  mch_release_t [SUBCH_PER_CHANNEL-1:0] sub_arb_release_i,
     input  logic         [SUBCH_PER_CHANNEL-1:0] sub_arb_wr_block_i,
+    input  logic         [SUBCH_PER_CHANNEL-1:0] sub_arb_block_i,
     input  logic         [SUBCH_PER_CHANNEL-1:0] sub_arb_failed_i,
 
     // Write completions
@@ -261,16 +262,19 @@ module mch_host_arbiter
   mch_release_t [SUBCH_PER_CHANNEL-1:0] release_q;
   logic                                 completion_release_q;
   logic         [SUBCH_PER_CHANNEL-1:0] write_block_q;
+  logic         [SUBCH_PER_CHANNEL-1:0] block_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_q            <= '0;
       completion_release_q <= 1'b0;
       write_block_q        <= '0;
+      block_q              <= '0;
     end else begin
       release_q            <= sub_arb_release_i;
       completion_release_q <= rsp_arb_cpl_release_i;
       write_block_q        <= sub_arb_wr_block_i;
+      block_q              <= sub_arb_block_i;
     end
   end
 
@@ -469,6 +473,7 @@ module mch_host_arbiter
       .queue_room_i  (queue_room_after_q),
       .pool_room_i   (pool_room_after_q),
       .write_block_i (write_block_q),
+      .block_i       (block_q),
       .group_empty_i (group_empty),
       .pick_o        (pick),
       .grant_valid_o (grant_valid_q),

@@ -18,6 +18,7 @@ module mch_subchannel
     input  logic         [MASK_W-1:0] arb_sub_wmask_i,
     output mch_release_t              sub_arb_release_o,
     output logic                      sub_arb_wr_block_o,
+    output logic                      sub_arb_block_o,
 
     // Data responses
     output logic                  sub_rsp_valid_o,
@@ -364,6 +365,7 @@ module mch_subchannel
 
   // A late scrub bars host writes until it has its entry
   assign sub_arb_wr_block_o = wrp_arb_wr_block || scrub_arb_wr_block;
+  assign sub_arb_block_o    = 1'b0;
 
   // Command events go to the error log on two ports of their own
   assign sub_log_replay_event_o = phy_log_event;

@@ -117,6 +117,7 @@ module mch_top
   logic [NUM_CHANNELS-1:0][MASK_W-1:0] arb_sub_wmask;
   mch_release_t [NUM_SUBCH-1:0] sub_arb_release;
   logic [NUM_SUBCH-1:0] sub_arb_wr_block;
+  logic [NUM_SUBCH-1:0] sub_arb_block;
   logic [NUM_CHANNELS-1:0] arb_rsp_cpl_valid;
   mch_rsp_t [NUM_CHANNELS-1:0] arb_rsp_cpl;
   logic [NUM_CHANNELS-1:0] rsp_arb_cpl_release;
@@ -274,6 +275,7 @@ module mch_top
         .arb_sub_wmask_o      (arb_sub_wmask[channel]),
         .sub_arb_release_i    (sub_arb_release[SUBCH_PER_CHANNEL*channel+:SUBCH_PER_CHANNEL]),
         .sub_arb_wr_block_i   (sub_arb_wr_block[SUBCH_PER_CHANNEL*channel+:SUBCH_PER_CHANNEL]),
+        .sub_arb_block_i      (sub_arb_block[SUBCH_PER_CHANNEL*channel+:SUBCH_PER_CHANNEL]),
         .sub_arb_failed_i     (sub_regs_failed[SUBCH_PER_CHANNEL*channel+:SUBCH_PER_CHANNEL]),
         .arb_rsp_cpl_valid_o  (arb_rsp_cpl_valid[channel]),
         .arb_rsp_cpl_o        (arb_rsp_cpl[channel]),
@@ -294,6 +296,7 @@ module mch_top
           .arb_sub_wmask_i         (arb_sub_wmask[channel]),
           .sub_arb_release_o       (sub_arb_release[S]),
           .sub_arb_wr_block_o      (sub_arb_wr_block[S]),
+          .sub_arb_block_o         (sub_arb_block[S]),
           .sub_rsp_valid_o         (sub_rsp_valid[S]),
           .sub_rsp_o               (sub_rsp[S]),
           .sub_rsp_line_o          (sub_rsp_line[S]),
