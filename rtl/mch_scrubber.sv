@@ -1,8 +1,9 @@
 // Patrol scrubber of one subchannel. A scrub falls due every period, and we
 // put the next line of the walk into the write queue's scrub entry, as a
 // partial write with an empty mask, once it is due and the previous scrub has
-// ended. A scrub still waiting when the next one falls due is late and is
-// treated as aged, so the period holds under host load. A corrected line goes
+// ended. A placed scrub counts as aged in the write queue. A scrub still
+// unplaced when the next one falls due is late, and until it is placed the
+// arbiter grants nothing to the subchannel. A corrected line goes
 // through the merge unit into the scrub entry's buffer line before the queue
 // is told to write it back. Any other line ends the scrub unwritten.
 module mch_scrubber
@@ -27,7 +28,7 @@ module mch_scrubber
     output logic           scrub_queue_late_o,
 
     // Arbiter
-    output logic scrub_arb_wr_block_o,
+    output logic scrub_arb_block_o,
 
     // Read and write paths
     input logic            rdp_scrub_result_valid_i,
@@ -107,8 +108,16 @@ module mch_scrubber
   // The oldest scrub has seen the next one fall due, so it has waited a full
   // period. It stays late until it ends.
   assign late = (due_count_q == 2'd2);
-  assign scrub_queue_late_o = late;
-  assign scrub_arb_wr_block_o = late && !busy_q;
+
+  // Every placed scrub goes ahead of host requests in the queue. Aged only
+  // once late, a scrub under load finished near the next due point, and the
+  // count per window then swung by one.
+  assign scrub_queue_late_o = busy_q;
+
+  // The block is worked out from running every cycle and never held. A scrub
+  // dropped on disable, or refused by a failed subchannel, is never placed,
+  // and a block that outlived it would starve the subchannel.
+  assign scrub_arb_block_o = running && late && !busy_q;
 
   // Insert
   assign scrub_queue_insert_valid_o = running && !busy_q && (due_count_q != '0);

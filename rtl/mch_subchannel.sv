@@ -139,7 +139,7 @@ module mch_subchannel
   logic                                               queue_scrub_done_valid;
   logic                                               scrub_queue_late;
   logic                                               queue_scrub_busy;
-  logic                                               scrub_arb_wr_block;
+  logic                                               scrub_arb_block;
   logic                                               wrp_arb_wr_block;
   logic                                               rdp_scrub_result_valid;
   logic                                               rdp_scrub_result_corrected;
@@ -202,7 +202,7 @@ module mch_subchannel
       .scrub_queue_result_write_back_o(scrub_queue_result_write_back),
       .queue_scrub_done_valid_i       (queue_scrub_done_valid),
       .scrub_queue_late_o             (scrub_queue_late),
-      .scrub_arb_wr_block_o           (scrub_arb_wr_block),
+      .scrub_arb_block_o              (scrub_arb_block),
       .rdp_scrub_result_valid_i       (rdp_scrub_result_valid),
       .rdp_scrub_result_corrected_i   (rdp_scrub_result_corrected),
       .wrp_scrub_merge_done_i         (wrp_queue_merge_done),
@@ -363,9 +363,9 @@ module mch_subchannel
   assign sub_regs_failed_o = phy_sub_failed;
   assign sub_regs_alert_o  = phy_regs_alert;
 
-  // A late scrub bars host writes until it has its entry
-  assign sub_arb_wr_block_o = wrp_arb_wr_block || scrub_arb_wr_block;
-  assign sub_arb_block_o    = 1'b0;
+  // A late scrub bars every host request until it has its entry
+  assign sub_arb_wr_block_o = wrp_arb_wr_block;
+  assign sub_arb_block_o    = scrub_arb_block;
 
   // Command events go to the error log on two ports of their own
   assign sub_log_replay_event_o = phy_log_event;

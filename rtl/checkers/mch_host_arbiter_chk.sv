@@ -25,6 +25,8 @@ module mch_host_arbiter_chk
     input mch_ingress_new_t [        NUM_PORTS-1:0] ingress_arb_new_i,
     input mch_slot_sel_t    [        NUM_PORTS-1:0] arb_ingress_grant_o,
     input mch_release_t     [SUBCH_PER_CHANNEL-1:0] sub_arb_release_i,
+    input logic             [SUBCH_PER_CHANNEL-1:0] sub_arb_block_i,
+    input mch_insert_t      [SUBCH_PER_CHANNEL-1:0] arb_sub_insert_o,
     input logic                                     rsp_arb_cpl_release_i,
 
     // Internal state
@@ -49,7 +51,8 @@ module mch_host_arbiter_chk
     input logic [           GROUPS-1:0]      group_cap_two_q,
     input logic [           QUEUES-1:0][2:0] queue_room_q,
     input logic [                  2:0]      pool_room_q,
-    input logic [SUBCH_PER_CHANNEL-1:0]      write_block_q
+    input logic [SUBCH_PER_CHANNEL-1:0]      write_block_q,
+    input logic [SUBCH_PER_CHANNEL-1:0]      block_q
 );
 
   localparam int RUN_W = $clog2(GROUPS + 1);
@@ -233,6 +236,23 @@ module mch_host_arbiter_chk
     end
   end
 
+  // Subchannel block: no pick while the registered block is set, so a block
+  // in cycle t leaves only the three grants already in flight to insert
+  for (genvar s = 0; s < SUBCH_PER_CHANNEL; s++) begin : g_block
+    logic [GROUPS-1:0] of_subch;
+
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      assign of_subch[g] = (g % 2 == s);
+    end
+
+    no_pick_while_blocked_a :
+    assert property (@(posedge clk) disable iff (!rst_n) block_q[s] |-> (pick & of_subch) == '0);
+
+    no_insert_after_block_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sub_arb_block_i[s] |-> ##4 !arb_sub_insert_o[s].valid);
+  end
+
   pool_conserved_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     int'(pool_free_q) + pool_used_q == NODATA_POOL);
@@ -251,7 +271,7 @@ module mch_host_arbiter_chk
     logic             ready;
     logic [RUN_W-1:0] run_q;
 
-    assign ready = group_valid_q[g] && group_aged_q[g] && group_cap_two_q[g]
+    assign ready = group_valid_q[g] && group_aged_q[g] && group_cap_two_q[g] && !block_q[SUBCH]
                    && queue_room_q[{1'(SUBCH), group_write_q[g]}][2]
                    && (!group_write_q[g] || (pool_room_q[2] && !write_block_q[SUBCH]))
                    && !(grant_valid_q && (grant_group_q == GROUP_W'(g)));

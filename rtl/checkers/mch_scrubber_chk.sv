@@ -7,6 +7,7 @@ module mch_scrubber_chk
 
     input mch_scrub_cfg_t regs_scrub_cfg_i,
     input logic           phy_scrub_init_done_i,
+    input logic           phy_scrub_failed_i,
 
     input logic           scrub_queue_insert_valid_o,
     input mch_dram_addr_t scrub_queue_insert_addr_o,
@@ -15,7 +16,7 @@ module mch_scrubber_chk
     input logic           scrub_queue_result_write_back_o,
     input logic           queue_scrub_done_valid_i,
     input logic           scrub_queue_late_o,
-    input logic           scrub_arb_wr_block_o,
+    input logic           scrub_arb_block_o,
     input logic           rdp_scrub_result_valid_i,
     input logic           written,
     input logic           insert_accept,
@@ -24,7 +25,8 @@ module mch_scrubber_chk
     input logic                      write_back_wait_q,
     input logic [SCRUB_PERIOD_W-1:0] period_count_q,
     input logic [               1:0] due_count_q,
-    input logic                      tick
+    input logic                      tick,
+    input logic                      late
 );
 
   // Insert
@@ -98,11 +100,23 @@ module mch_scrubber_chk
 
   late_until_end_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    scrub_queue_late_o && busy_q && !queue_scrub_done_valid_i |=> scrub_queue_late_o);
+    late && busy_q && !queue_scrub_done_valid_i |=> late);
 
+  // Arbiter block of a late scrub
   block_only_before_placement_a :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_arb_block_o |-> late && !busy_q);
+
+  block_only_while_running_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    scrub_arb_wr_block_o |-> scrub_queue_late_o && !busy_q);
+    scrub_arb_block_o |-> regs_scrub_cfg_i.enable && phy_scrub_init_done_i && !phy_scrub_failed_i);
+
+  // A block seen by the arbiter in cycle t stops its inserts from t + 4 on,
+  // and the scrub takes the first cycle without one
+  localparam int PLACE_CYCLES = 4;
+
+  late_placed_in_time_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scrub_arb_block_o |-> ##[0:PLACE_CYCLES] (insert_accept || !scrub_arb_block_o));
 
   period_reload_a :
   assert property (@(posedge clk) disable iff (!rst_n)
