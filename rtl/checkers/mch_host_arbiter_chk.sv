@@ -250,7 +250,7 @@ module mch_host_arbiter_chk
 
     no_insert_after_block_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      sub_arb_block_i[s] |-> ##4 !arb_sub_insert_o[s].valid);
+      sub_arb_block_i[s] |-> ##WR_BLOCK_LEAD !arb_sub_insert_o[s].valid);
   end
 
   pool_conserved_a :

@@ -110,9 +110,9 @@ module mch_scrubber_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     scrub_arb_block_o |-> regs_scrub_cfg_i.enable && phy_scrub_init_done_i && !phy_scrub_failed_i);
 
-  // A block seen by the arbiter in cycle t stops its inserts from t + 4 on,
-  // and the scrub takes the first cycle without one
-  localparam int PLACE_CYCLES = 4;
+  // A block in cycle t stops host inserts from t + WR_BLOCK_LEAD on, and the
+  // scrub takes the first cycle without one
+  localparam int PLACE_CYCLES = WR_BLOCK_LEAD;
 
   late_placed_in_time_a :
   assert property (@(posedge clk) disable iff (!rst_n)
