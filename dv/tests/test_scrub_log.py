@@ -20,6 +20,8 @@ from mch_tb.errlog import (
     REG_RECORD_INFO,
     REG_RECORD_POP,
     REG_SCRUB_COUNT,
+    REG_SCRUB_CTRL,
+    REG_SCRUB_PERIOD,
     REG_SCRUB_ROWS,
     SOURCE_HOST,
     SOURCE_MERGE,
@@ -55,6 +57,9 @@ from mch_tb.model import (
     map_reset,
 )
 from mch_tb.phy_fields import Cmd
+from test_alert import RESUME_BOUND, wait_failed
+from test_alert import bring_up as bring_up_alert
+from test_alert import finish as finish_alert
 from test_rowhammer import (
     KIND_ROW_HAMMER,
     REG_RH_CLEAR_PERIOD,
@@ -70,6 +75,9 @@ from test_top import streaming_map
 
 # Rows of the walk lie well inside a granule, away from the lines of other tests
 WALK_ROW_OFFSET = 40
+# At a period of 1 the next scrub is late as soon as the one before it ends,
+# so a late scrub waits for its entry for a few cycles after every scrub
+LATE_PERIOD = 1
 # Record or counter of an event is in place this many cycles after its RD
 LOG_LATENCY = 120
 
@@ -513,9 +521,10 @@ async def test_scrub_rate_period_1024(dut):
 
 @cocotb.test()
 async def test_scrub_period_under_load(dut):
-    """The same streams with the scrub at period 64. A scrub that has waited
-    one full period goes ahead of host requests, so every subchannel must
-    finish at least 2,500 / 64 - 1 scrubs in 2,500 cycles."""
+    """The same streams with the scrub at period 64. A placed scrub goes
+    ahead of host requests, and a late one holds back the host requests of
+    its subchannel until it is placed, so every subchannel must finish at
+    least 2,500 / 64 - 1 scrubs in 2,500 cycles."""
     env, log = await bring_up_untapped(dut, refresh=False)
     feed, _ = stream_hosts(env, hosts_of(env))
     period = 64
@@ -535,6 +544,97 @@ async def test_scrub_period_under_load(dut):
     assert not short, f"scrubs per subchannel {counts} in {window} cycles at period {period}, expected " \
         f"at least {least} each"
     await env.finish()
+
+
+# Late scrubs against disable and failure
+
+async def stop_feed(env, feed):
+    env.drive_hooks.remove(feed)
+    for queue in env.link.queues:
+        queue.clear()
+
+
+@cocotb.test()
+async def test_scrub_disable_while_late(dut):
+    """2:1 streams from every host with the scrub at period 1, where a late
+    scrub waits for its entry after every scrub. In each round software sets
+    SCRUB_CTRL.ENABLE, clears it again after a random 24 to 87 cycles, and the
+    streams stop. Every request sent so far must then be answered. A hold on
+    host requests that outlived the dropped scrub would keep the subchannel's
+    requests, and with them their hosts' credits, for good."""
+    env, log = await bring_up_untapped(dut, refresh=False)
+    await env.write(REG_SCRUB_PERIOD, LATE_PERIOD)
+    await env.write(REG_SCRUB_ROWS, scrub_rows_word(0, 0xFFFF))
+    rounds = 16 if env.default_build else 40
+    before = await log.scrub_counts()
+    feed, _ = stream_hosts(env, hosts_of(env))
+    drains = []
+    for index in range(rounds):
+        if index:
+            env.drive_hooks.append(feed)
+        await env.write(REG_SCRUB_CTRL, 1)
+        await env.wait_cycles(env.rng.randrange(24, 88))
+        await env.write(REG_SCRUB_CTRL, 0)
+        await stop_feed(env, feed)
+        start = env.cycle
+        await env.drain(2000)
+        drains.append(env.cycle - start)
+    after = await log.scrub_counts()
+    counts = [(b - a) & 0xFFFFFFFF for a, b in zip(before, after)]
+    figure(dut, "scrub_disable_while_late", rounds=rounds, scrubs="/".join(map(str, counts)),
+           longest_drain=max(drains))
+    assert all(counts), f"scrubs per subchannel {counts}: a subchannel never scrubbed"
+    await env.finish()
+
+
+@cocotb.test()
+async def test_scrub_failed_while_late(dut):
+    """2:1 streams from every host with the scrub at period 1 on every
+    subchannel. The DIMM model gives one command of the last subchannel a
+    parity error on every replay until the retry limit fails it, while
+    traffic between the replays keeps scrubs ending and late scrubs waiting.
+    The streams go on for 1,000 cycles after the failure is read. Every
+    request must be answered, those of the failed subchannel POISON or
+    ERROR, and the other subchannels must keep scrubbing."""
+    env = await bring_up_alert(dut, refresh=False)
+    log = LogReader(env)
+    sub = env.num_subch - 1
+    feed, served = stream_hosts(env, hosts_of(env))
+    await log.start_scrub(LATE_PERIOD, 0, 0xFFFF)
+    await env.wait_cycles(400)
+
+    faulty = []
+
+    def same_command(command, cycle, slot):
+        if not faulty:
+            faulty.append(command)
+        return command == faulty[0]
+
+    env.model.may_fail(sub, env.cycle)
+    dimm = env.dimms[sub]
+    dimm.inject_parity_error(same_command, count=env.retry_limit)
+    bound = 2 * RESUME_BOUND * env.retry_limit + 800
+    env.watchdog_limit = 2 * bound
+    seen = await wait_failed(env, sub, bound)
+    env.model.failure_read(sub, seen)
+    dimm.disarm_refresh_check()
+    scrubbed = await log.scrub_counts()
+    answered = len(served)
+    await env.wait_cycles(1000)
+    after = await log.scrub_counts()
+    answered_after = len(served) - answered
+    await stop_streams(env, feed, log)
+
+    runs = [r.cycle for r in dimm.commands if faulty and r.command == faulty[0]]
+    figure(dut, "scrub_failed_while_late", failed_seen=seen, faulty_runs=len(runs),
+           answered_after_failure=answered_after, scrubs_before="/".join(map(str, scrubbed)),
+           scrubs_after="/".join(map(str, after)))
+    assert len(runs) >= env.retry_limit, f"the faulty command ran {len(runs)} times, limit {env.retry_limit}"
+    assert answered_after > 0, "no request answered in the 1,000 cycles after the failure"
+    for other in range(env.num_subch):
+        if other != sub:
+            assert after[other] > scrubbed[other], f"subchannel {other} stopped scrubbing"
+    await finish_alert(env)
 
 
 # Error log
