@@ -108,6 +108,11 @@ arbiter registers the block and stage 2 applies it directly to the pick of
 *t* + 1, whose insert follows ``ARB_INSERT_LAT`` cycles later, so the lead is
 one more than that latency.
 
+``sub_arb_block_i`` works the same way for both kinds: high in cycle *t*, it
+bars every insert to that subchannel in cycle *t* + ``WR_BLOCK_LEAD``. The
+scrubber raises it while a late scrub waits for its entry (see Patrol
+scrubber). The arbiter keeps it in ``block_q`` beside ``write_block_q``.
+
 At the insert of a write the arbiter also pushes its completion
 (``arb_rsp_cpl_o``, status OK) into the response unit of its port. The
 response unit holds ``NODATA_POOL`` (32) completions, and the arbiter counts
@@ -230,7 +235,7 @@ A group is eligible when its stage-1 entry is valid, it was not picked in
 *t* - 1 (``grant_onehot_q``), its cap flag is set, its queue shows two free
 entries if ``grant_q`` uses the queue and one otherwise, and for a write the
 pool shows the same against a write in ``grant_q`` and the subchannel is not
-write-blocked. Note that a host cap belongs to one group only, and the group
+write-blocked. No group of a subchannel with ``block_q`` set is eligible. Note that a host cap belongs to one group only, and the group
 sits out *t* - 1, so only the pick of *t* - 2 can count against it.
 
 If any eligible head is aged, we pick the first aged eligible group after the
@@ -305,7 +310,9 @@ each for its own kind:
 * its host holds at most ``HOST_CAP`` - 2 entries of its kind in the
   subchannel,
 * for a write, at least three completion places are free and the registered
-  write block of the subchannel is low.
+  write block of the subchannel is low,
+* for either kind, the registered block of the subchannel (``block_q``) is
+  low.
 
 Then *r* is picked by cycle *a* + ``G`` + *k* (``G`` + 1), which is
 *a* + ``G`` when *r* heads its group. The older requests count because they
@@ -337,8 +344,8 @@ because the argument starts from any cycle in which the head is aged.
 The bound checker tracks the argument per group. It calls *g* ready in a
 cycle when its stage-1 entry is valid and aged, the stage-1 flags show three
 free queue entries, room for two under the cap and, for a write, three free
-completion places, the registered write block is low, and ``grant_q`` does
-not name *g*. A ready group is eligible. A run is a stretch of consecutive
+completion places, the registered write block is low, the registered block
+of its subchannel is low, and ``grant_q`` does not name *g*. A ready group is eligible. A run is a stretch of consecutive
 cycles in which *g* is ready and not picked. The run plus *d* never exceeds
 ``G`` - 1, so no run reaches ``G`` cycles. Note that ready uses the
 registered stage-1 flags, not the state of the current cycle, which would see
@@ -379,6 +386,9 @@ Bound checker
   pool without a free place, and a deficit never wraps.
 * No group is picked in two consecutive cycles, and no queue by the round
   robin.
+* Subchannel block: no group of a subchannel is picked while its
+  ``block_q`` is set, and a block in cycle *t* leaves no insert to the
+  subchannel in *t* + ``WR_BLOCK_LEAD``.
 
 Subchannel
 ----------
@@ -1451,23 +1461,63 @@ without a host insert, so the offer may wait a few cycles. The walk moves on
 at every accepted insert, also when the scrub is dropped. Clearing
 ``enable`` drops the count to what is in the queue.
 
-A count of 2 means the oldest scrub has seen the next tick, so it has waited a
-full period, and we call it late. The count only falls at a done, so a scrub
-stays late until it ends. The write queue then marks the scrub entry's WR and
-merge RD candidates aged, and the scheduler treats them like any aged entry,
-ahead of every entry that is not aged and across a read or write drain. A
-late scrub that is not yet in the queue also raises ``sub_arb_wr_block_o``
-(ORed with the write path's block), so host write inserts stop four cycles
-later and the compare port comes free as soon as no host read is inserted.
-Reads cannot take every cycle for long, because a subchannel returns at most
-one line every two cycles and its read queue then fills.
-Everything involved is a flop or one gate after one, so the timing is not
-touched.
+The scrubber reports every scrub in the queue on ``scrub_queue_late_o``
+(``busy_q``), and the write queue marks the scrub entry's WR and merge RD
+candidates aged for as long as the entry is held. The scheduler treats them
+like any aged entry, ahead of every entry that is not aged and across a read
+or write drain. We first marked the entry aged only once the scrub was late.
+Under a full load from every host a scrub was then served only after the
+next tick had made it late, and it ended well into the next period. The
+number that ended in a window of 2,500 cycles at a period of 64 then depended
+on where the window fell, and came out at 38 on one subchannel
+(``scrub_log_default.test_scrub_period_under_load``).
 
-For example, at ``period`` 64 a scrub that falls due at cycle 1,000 and cannot
-get ahead of the host traffic is late at 1,064. If it ends at 1,100, the scrub
-that fell due at 1,064 is offered at once and is late at 1,128, so under a
-steady load scrubs end one per period, about one period behind their ticks.
+A count of 2 with no scrub in the queue means the older scrub has seen the
+next tick without being placed, and we call it late. The scrubber then
+raises ``scrub_arb_block_o``, which leaves the subchannel as
+``sub_arb_block_o`` and blocks every host insert to it. The block is the
+combinational term ``running && late && !busy_q``, and nothing holds it. When
+software clears ``enable``, init is lost or the subchannel fails, ``running``
+falls and the block goes with it in the same cycle. This matters because such
+a scrub is never placed (the count is cleared, and a failed subchannel's
+queue refuses the insert), and a block that waited for the placement would
+keep the subchannel from every grant. Its requests would then hold their
+hosts' credits and stop every host that streams to it.
+
+The bound from late to placed follows from the arbiter's pipeline:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Scrubber
+     - Arbiter and queue
+   * - *t*
+     - count at 2 and no scrub in the queue, block high
+     - the pick of *t* is not masked
+   * - *t* + 1
+     - offer held
+     - ``block_q`` set, no pick for the subchannel; the pick of *t* - 2
+       inserts
+   * - *t* + 2, *t* + 3
+     - offer held
+     - the picks of *t* - 1 and *t* insert
+   * - *t* + 4
+     - accepted at the latest
+     - no host insert, the compare port is free
+
+The queue accepts the offer in any earlier cycle without a host insert. The
+scrub entry is always free here, because the scrubber's ``busy_q`` clears
+only after the queue's done, which follows the release of the entry.
+``late_placed_in_time_a`` in the scrubber checker asserts that the block ends
+within ``WR_BLOCK_LEAD`` (4) cycles, by a placement or by the scrub no longer
+being late and running. The block is one gate after flops and the enable
+register, and the arbiter registers it, so the timing is not touched.
+
+For example, at ``period`` 64 a scrub that falls due at cycle 1,000 is
+normally placed within a few cycles. Should a host insert reach the
+subchannel in every cycle until the tick at 1,064, the count is 2 in 1,065,
+``block_q`` is set in 1,066 and the scrub is placed by 1,069.
 
 A scrub is a partial write with an empty mask in the last write entry. Its RD
 takes a return slot of kind ``RET_SCRUB``, and when the slot is consumed the

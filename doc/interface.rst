@@ -327,10 +327,11 @@ grant, these conditions hold for the request and for each of the *k* older
 ones, each for its own kind: its queue has at least three free entries, its
 host holds at most ``HOST_CAP`` - 2 entries of that kind in that subchannel,
 and for a write at least three of the port's 32 completion places are free
-and no merge write-back blocks the subchannel's write buffer. An older
-request counts because the younger one waits behind it. A full queue holds
-the grant back, and the bound then counts from the cycle in which the
-conditions hold again, with *k* taken in that cycle. The bound assumes that
+and no merge write-back blocks the subchannel's write buffer. For either
+kind, no late scrub of the subchannel waits to be placed (see Patrol scrub).
+An older request counts because the younger one waits behind it. A full
+queue holds the grant back, and the bound then counts from the cycle in which
+the conditions hold again, with *k* taken in that cycle. The bound assumes that
 ``ARB_AGE_LIMIT`` is not changed while the requests wait. The granted
 request's slot is freed in the cycle after its grant.
 
@@ -895,17 +896,34 @@ A scrub takes the write entry reserved for it, so it never takes an entry
 from a host. Its RD and WR compete with host commands like any other write
 entry, and refresh and RFM are never held back by them.
 
-A scrub that has not ended when the next one falls due is late, because it
-has waited one full period. From then until it ends it goes ahead of host
-requests as an aged request does (see Scheduling), and this holds for its
-RD, its write-back WR and the ACT and PRE that they need. While a late scrub
-waits to be placed in its entry, host writes to the subchannel are held back
-from the fourth cycle on. The placement still needs a cycle in which no host
-request enters the subchannel's queues, and host reads are not held back for
-it. For example, at a period of 64 with every host streaming, each scrub that
-cannot start on time becomes late 64 cycles after it fell due, and as long as
-a late scrub ends within one period the subchannel completes one scrub every
-64 cycles on average.
+A placed scrub goes ahead of host requests as an aged request does (see
+Scheduling), from its placement until it ends, and this holds for its RD,
+its write-back WR and the ACT and PRE that they need. A scrub is placed in a
+cycle in which no host request enters the subchannel's queues. Under host
+load that is usually within a few cycles of its due point.
+
+When two scrubs are due and neither has been placed, the older one is late.
+While a late scrub waits, the channel's arbiter grants no host request to its
+subchannel, read or write, and the scrub is placed at most four cycles after
+the first cycle in which it is late. The four cycles come from the arbiter's
+pipeline. The arbiter sees the late scrub one cycle after it becomes late and
+picks nothing for the subchannel from then on, but up to three requests that
+it picked earlier still enter the queues, one per cycle. The cycle after
+them is free of host inserts, and the scrub takes it if it has not found a
+free cycle before. ``STATUS.SCRUB_BUSY[S]`` is set one cycle after the
+placement.
+
+The hold on host requests lasts only while the late scrub is due, unplaced
+and allowed to start. Clearing ``SCRUB_CTRL.ENABLE``, a loss of
+``STATUS.INIT_DONE[S]`` or a failed subchannel ends it in the same cycle,
+and the scrub then does not start.
+
+For example, at a period of 64 take scrubs that fall due in cycles 1,000 and
+1,064, where a host request has entered the subchannel in every cycle since
+1,000, so the first scrub is still unplaced. It is late from cycle 1,065. The
+arbiter picks nothing for the subchannel from cycle 1,066, the requests it
+picked in cycles 1,063 to 1,065 enter in cycles 1,066 to 1,068, and the scrub
+is placed in cycle 1,069 at the latest.
 
 Error log
 ---------

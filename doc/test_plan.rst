@@ -547,9 +547,24 @@ checks, because the specification does not say whether a waiting scrub keeps
        build no DRAM tap, because they judge only counts and responses.
    * - ``test_scrub_period_under_load``
      - The same streams with the scrub at period 64 for one window of
-       2,500 cycles. A scrub that has waited a full period goes ahead of
-       host requests, so every subchannel must count at least
-       2,500 / 64 - 1 scrubs, rounded up to 39.
+       2,500 cycles. A placed scrub goes ahead of host requests and a late
+       one holds back its subchannel's host requests until it is placed, so
+       every subchannel must count at least 2,500 / 64 - 1 scrubs, rounded
+       up to 39.
+   * - ``test_scrub_disable_while_late``
+     - The same streams with the scrub at period 1, so that a late scrub
+       waits for its entry after every scrub. In each of 16 rounds (40 at
+       the small build) software sets ``SCRUB_CTRL.ENABLE``, clears it after
+       24 to 87 cycles drawn at random, and the streams stop. Every request
+       must be answered within 2,000 cycles, and every subchannel must have
+       scrubbed.
+   * - ``test_scrub_failed_while_late``
+     - The same streams with the scrub at period 1. One command of the last
+       subchannel gets a parity error on every replay until the retry limit
+       fails the subchannel, and the streams run 1,000 cycles more. Every
+       request must be answered, those of the failed subchannel POISON or
+       ERROR as the model allows, and the other subchannels must go on
+       scrubbing.
    * - ``test_chip_threshold``
      - Chip 5 of subchannel 0 is stuck and ``ERROR_THRESHOLD`` is 6. Host
        reads, one at a time, and the scrub of one row reach it. After each
