@@ -35,12 +35,13 @@ module mch_scrubber_chk
     scrub_queue_insert_valid_o
     |-> !busy_q && regs_scrub_cfg_i.enable && phy_scrub_init_done_i && (due_count_q != '0));
 
+  // An offer is held until taken, unless the scrubber stops running
   insert_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    scrub_queue_insert_valid_o && !queue_scrub_insert_ready_i && regs_scrub_cfg_i.enable
-    && $stable(
+    scrub_queue_insert_valid_o && !queue_scrub_insert_ready_i ##1 regs_scrub_cfg_i.enable
+    && phy_scrub_init_done_i && !phy_scrub_failed_i && $stable(
       regs_scrub_cfg_i
-  ) |=> scrub_queue_insert_valid_o && $stable(
+  ) |-> scrub_queue_insert_valid_o && $stable(
       scrub_queue_insert_addr_o
   ));
 
