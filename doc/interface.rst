@@ -693,7 +693,8 @@ The record of a hot row holds:
    * - ``KIND``
      - 2 (row hammer)
    * - ``SOURCE``
-     - 3 (command)
+     - 2 (scrub) when a scrub's ACT made the row hot, 3 (command) for any
+       other ACT
    * - Subchannel and DRAM address
      - The subchannel, and the bank group, bank and row of the hot row, with
        column 0

@@ -647,6 +647,11 @@ checks, because the specification does not say whether a waiting scrub keeps
        distance from each hot ACT to the nearest read data. The internal latencies of
        the two paths are not specified, so whether the two events reach the
        log in the same cycle is not checked.
+   * - ``test_row_hammer_record_of_scrub``
+     - ``RH_LIMIT`` 1 and no host traffic, so the first ACT of the walk row
+       on each subchannel, placed for a scrub, makes the row hot. Every
+       subchannel must give a row-hammer record, and each must name the walk
+       row with ``SOURCE`` 2 (scrub) and ``HOST`` 0.
 
 The specification gives no tolerance for the hosts' bandwidth with the scrub
 on. We allow the scrub's own share of the data bus, one RD burst of two data

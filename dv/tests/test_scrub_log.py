@@ -637,6 +637,40 @@ async def test_scrub_failed_while_late(dut):
     await finish_alert(env)
 
 
+@cocotb.test()
+async def test_row_hammer_record_of_scrub(dut):
+    """Row-hammer limit 1 and no host traffic, so the first ACT of each walk
+    row, which a scrub places, makes the row hot. Every row-hammer record
+    must name the walk row of its subchannel, with SOURCE 2 (scrub) and
+    HOST 0."""
+    env, tap, log = await bring_up(dut, refresh=False)
+    await env.write(REG_RH_LIMIT, 1)
+    await env.write(REG_RH_CLEAR_PERIOD, 0)
+    await env.write(REG_RH_CTRL, RH_ENABLE)
+    row = walk_row(env)
+    for sub in range(env.num_subch):
+        env.preload(walk_line(env, sub, row, 0))
+        env.preload(walk_line(env, sub, row, 1))
+    mark = tap.mark()
+    await log.start_scrub(200, row, row)
+    for sub in range(env.num_subch):
+        await wait_scrub_read(env, tap, sub, dram_location(env, walk_line(env, sub, row, 0)), mark, 1000)
+    await log.stop_scrub()
+    await wait_quiet(env)
+
+    records = await log.pop_all()
+    hammer = [r for r in records if r.kind == KIND_ROW_HAMMER]
+    figure(dut, "row_hammer_record_of_scrub", records=len(records),
+           sources="/".join(str(r.source) for r in hammer))
+    assert {r.sub for r in hammer} == set(range(env.num_subch)), \
+        f"row-hammer records {[str(r) for r in hammer]}, expected one per subchannel"
+    for record in hammer:
+        assert record.row == row and record.host == 0, f"row-hammer record {record}, expected row {row} host 0"
+        assert record.source == SOURCE_SCRUB, \
+            f"row-hammer record {record} of a scrub's ACT gives source {record.source}, expected {SOURCE_SCRUB}"
+    await env.finish()
+
+
 # Error log
 
 @cocotb.test()
