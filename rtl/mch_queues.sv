@@ -69,8 +69,7 @@ module mch_queues
   localparam int INDEX_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
 
   logic               scrub_done_cancelled;
-  logic               scrub_queued_q;
-  logic               scrub_in_queue;
+  logic               wq_host_idle;
   logic [INDEX_W-1:0] issue_index;
   logic               unused_scrub;
 
@@ -160,6 +159,7 @@ module mch_queues
       .queue_sched_mrd_cand_o         (queue_sched_mrd_cand_o),
       .queue_sched_wr_older_o         (queue_sched_wr_older_o),
       .queue_sched_wr_count_o         (queue_sched_wr_count_o),
+      .wq_host_idle_o                 (wq_host_idle),
       .queue_wrp_alloc_o              (queue_wrp_alloc_o),
       .queue_wrp_merge_req_o          (queue_wrp_merge_req_o),
       .wrp_queue_merge_ready_i        (wrp_queue_merge_ready_i),
@@ -187,22 +187,7 @@ module mch_queues
           wr_host: wq_arb_release_host
       };
 
-  // Scrub entry in the write queue. An insert that finds the line's tail is
-  // dropped and never takes the entry. The entry is free again in the cycle
-  // its done is reported.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_queued_q <= 1'b0;
-    end else if (queue_scrub_insert_ready_o || queue_scrub_done_valid_o) begin
-      scrub_queued_q <= (scrub_queue_insert_valid_i && queue_scrub_insert_ready_o && !wq_rq_hit)
-          || (scrub_queued_q && !queue_scrub_done_valid_o);
-    end
-  end
-
-  assign scrub_in_queue = scrub_queued_q && !queue_scrub_done_valid_o;
-
   // Idle counts host requests only, so a scrub never holds back a refresh
-  assign queue_ref_idle_o = (queue_sched_rd_count_o == '0)
-      && (queue_sched_wr_count_o == (QIDX_W + 1)'(scrub_in_queue));
+  assign queue_ref_idle_o = (queue_sched_rd_count_o == '0) && wq_host_idle;
 
 endmodule

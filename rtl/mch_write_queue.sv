@@ -48,6 +48,7 @@ module mch_write_queue
     output mch_sched_cand_t [QUEUE_DEPTH-1:0]                  queue_sched_mrd_cand_o,
     output logic            [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] queue_sched_wr_older_o,
     output logic            [       QIDX_W:0]                  queue_sched_wr_count_o,
+    output logic                                               wq_host_idle_o,
 
     // Write and read paths
     output mch_wbuf_idx_t  queue_wrp_alloc_o,
@@ -141,9 +142,7 @@ module mch_write_queue
   mch_merge_req_t                   merge_request_q;
   logic                             scrub_done_valid_q;
   logic                             scrub_done_cancelled_q;
-  logic           [       QIDX_W:0] count_total_q;
-  logic                             count_up;
-  logic           [            1:0] count_down;
+  logic           [    COUNT_W-1:0] host_count_q;
   logic                             unused_fields;
 
   for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_vectors
@@ -576,19 +575,19 @@ module mch_write_queue
       .older_o (queue_sched_wr_older_o)
   );
 
-  // Valid entries, the scrub entry included
-  assign count_up   = host_write || scrub_alloc;
-  assign count_down = {1'b0, release_grant_valid} + {1'b0, scrub_free};
-
+  // Valid entries. Only host entries are counted in a register, and the scrub
+  // entry is added from its state flop, so that the scrubber's line compare
+  // stays off the count.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_total_q <= '0;
-    end else if (count_up || (count_down != '0)) begin
-      count_total_q <= count_total_q + (QIDX_W + 1)'(count_up) - (QIDX_W + 1)'(count_down);
+      host_count_q <= '0;
+    end else if (host_write != release_grant_valid) begin
+      host_count_q <= host_write ? host_count_q + COUNT_W'(1) : host_count_q - COUNT_W'(1);
     end
   end
 
-  assign queue_sched_wr_count_o = count_total_q;
+  assign queue_sched_wr_count_o = host_count_q + COUNT_W'(valid[SCRUB]);
+  assign wq_host_idle_o = (host_count_q == '0);
 
   // Return slot owner of a merge or scrub RD, in its issue cycle
   always_comb begin

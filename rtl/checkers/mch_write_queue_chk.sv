@@ -62,7 +62,8 @@ module mch_write_queue_chk
     input logic [INDEX_W-1:0] issue_index,
     input logic [INDEX_W-1:0] retire_index,
     input logic [QUEUE_DEPTH-1:0] release_grant,
-    input logic release_grant_valid
+    input logic release_grant_valid,
+    input logic wq_host_idle_o
 );
 
   // Encodings of the queue's entry and merge states
@@ -120,6 +121,10 @@ module mch_write_queue_chk
 
   count_matches_entries_a :
   assert property (@(posedge clk) disable iff (!rst_n) queue_sched_wr_count_o == valid_entries);
+
+  host_idle_when_no_host_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wq_host_idle_o == ((valid & ~(QUEUE_DEPTH'(1) << SCRUB)) == '0));
 
   one_tail_per_line_a :
   assert property (@(posedge clk) disable iff (!rst_n) tails_unique);
