@@ -131,11 +131,15 @@ module mch_write_queue
   logic                             retire_wr;
   logic           [    INDEX_W-1:0] issue_index;
   logic           [    INDEX_W-1:0] retire_index;
+  logic           [QUEUE_DEPTH-1:0] merge_waiting;
   logic           [QUEUE_DEPTH-1:0] merge_eligible;
+  logic           [QUEUE_DEPTH-1:0] merge_eligible_q;
+  logic           [QUEUE_DEPTH-1:0] merge_pick_request;
   logic           [QUEUE_DEPTH-1:0] merge_grant;
   logic                             merge_grant_valid;
   logic           [    INDEX_W-1:0] merge_grant_index;
   logic                             merge_load;
+  logic                             merge_launch;
   logic           [QUEUE_DEPTH-1:0] release_request;
   logic           [QUEUE_DEPTH-1:0] release_grant;
   logic                             release_grant_valid;
@@ -214,20 +218,37 @@ module mch_write_queue
   assign issue_index = sched_queue_issue_i.index[INDEX_W-1:0];
   assign retire_index = phy_queue_retire_i.index[INDEX_W-1:0];
 
-  // Merge requests from a buffer source
+  // Merge requests from a buffer source. The eligible vector is registered
+  // to keep the predecessor read off the pick, and the pick qualifies it again
+  // with each entry's own merge state, so an entry that was granted or dropped
+  // since is never picked. A predecessor that holds full data keeps it while a
+  // merge counts on it, so that half of the condition cannot go stale. The
+  // failure, which comes late from the recovery, only masks the grant.
   assign merge_load = !merge_request_q.valid || wrp_queue_merge_ready_i;
+  assign merge_launch = merge_load && !phy_queue_failed_i;
 
   for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_merge_eligible
-    assign merge_eligible[k] = valid[k] && (merge_q[k] == MG_WAIT_SOURCE) && !phy_queue_failed_i
+    assign merge_waiting[k] = valid[k] && (merge_q[k] == MG_WAIT_SOURCE);
+    assign merge_eligible[k] = merge_waiting[k] && !phy_queue_failed_i
         && wq_rq_full_o[predecessor_q[k][INDEX_W-1:0]];
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_eligible_q <= '0;
+    end else begin
+      merge_eligible_q <= merge_eligible;
+    end
+  end
+
+  assign merge_pick_request = merge_eligible_q & merge_waiting;
 
   mch_rr_pick #(
       .N(QUEUE_DEPTH)
   ) u_merge_pick (
       .clk          (clk),
       .rst_n        (rst_n),
-      .req_i        (merge_eligible),
+      .req_i        (merge_pick_request),
       .advance_i    (merge_load),
       .grant_o      (merge_grant),
       .grant_valid_o(merge_grant_valid),
@@ -238,7 +259,7 @@ module mch_write_queue
     if (!rst_n) begin
       merge_request_q <= '0;
     end else if (merge_load) begin
-      merge_request_q.valid <= merge_grant_valid;
+      merge_request_q.valid <= merge_grant_valid && !phy_queue_failed_i;
       merge_request_q.dst_index <= QIDX_W'(merge_grant_index);
       merge_request_q.src_index <= predecessor_q[merge_grant_index];
     end
@@ -415,7 +436,7 @@ module mch_write_queue
       end else begin
         unique case (merge_q[k])
           MG_WAIT_SOURCE: begin
-            if (merge_grant[k] && merge_load) begin
+            if (merge_grant[k] && merge_launch) begin
               merge_next[k] = MG_REQUESTED;
             end
           end

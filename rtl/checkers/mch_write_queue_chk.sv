@@ -63,6 +63,10 @@ module mch_write_queue_chk
     input logic [INDEX_W-1:0] retire_index,
     input logic [QUEUE_DEPTH-1:0] release_grant,
     input logic release_grant_valid,
+    input logic [QUEUE_DEPTH-1:0] merge_eligible,
+    input logic merge_grant_valid,
+    input logic [INDEX_W-1:0] merge_grant_index,
+    input logic merge_launch,
     input logic wq_host_idle_o
 );
 
@@ -172,6 +176,12 @@ module mch_write_queue_chk
       && predecessor_q[queue_wrp_merge_req_o.dst_index[INDEX_W-1:0]] == queue_wrp_merge_req_o.src_index
       && valid[queue_wrp_merge_req_o.src_index[INDEX_W-1:0]]
       && merge_q[queue_wrp_merge_req_o.src_index[INDEX_W-1:0]] == MG_FULL);
+
+  // The pick works from last cycle's eligible entries, so a merge it
+  // launches must still be eligible now
+  merge_launch_still_eligible_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    merge_grant_valid && merge_launch |-> merge_eligible[merge_grant_index]);
 
   merge_done_expected_a :
   assert property (@(posedge clk) disable iff (!rst_n)
