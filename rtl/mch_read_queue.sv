@@ -64,21 +64,25 @@ module mch_read_queue
   read_state_e    [QUEUE_DEPTH-1:0] state_q;
   read_state_e    [QUEUE_DEPTH-1:0] state_next;
   logic           [QUEUE_DEPTH-1:0] ready_q;
-  logic           [      AGE_W-1:0] age_q               [QUEUE_DEPTH];
-  logic           [     HOST_W-1:0] host_q              [QUEUE_DEPTH];
-  logic           [      TAG_W-1:0] tag_q               [QUEUE_DEPTH];
-  logic           [     QIDX_W-1:0] source_q            [QUEUE_DEPTH];
-  mch_dram_addr_t                   addr_q              [QUEUE_DEPTH];
+  logic           [      AGE_W-1:0] age_q                [QUEUE_DEPTH];
+  logic           [     HOST_W-1:0] host_q               [QUEUE_DEPTH];
+  logic           [      TAG_W-1:0] tag_q                [QUEUE_DEPTH];
+  logic           [     QIDX_W-1:0] source_q             [QUEUE_DEPTH];
+  mch_dram_addr_t                   addr_q               [QUEUE_DEPTH];
 
   logic           [QUEUE_DEPTH-1:0] free;
   logic           [QUEUE_DEPTH-1:0] alloc_onehot;
   logic                             read_insert;
   logic           [QUEUE_DEPTH-1:0] insert_onehot;
+  logic           [QUEUE_DEPTH-1:0] forward_waiting;
   logic           [QUEUE_DEPTH-1:0] forward_eligible;
+  logic           [QUEUE_DEPTH-1:0] forward_eligible_q;
+  logic           [QUEUE_DEPTH-1:0] forward_pick_request;
   logic           [QUEUE_DEPTH-1:0] forward_grant;
   logic                             forward_grant_valid;
   logic           [    INDEX_W-1:0] forward_grant_index;
   logic                             forward_load;
+  logic                             forward_launch;
   logic           [QUEUE_DEPTH-1:0] release_request;
   logic           [QUEUE_DEPTH-1:0] release_grant;
   logic                             release_grant_valid;
@@ -138,20 +142,36 @@ module mch_read_queue
   assign retire_index = phy_queue_retire_i.index[INDEX_W-1:0];
   assign forward_done_index = rdp_queue_fwd_done_i.rq_index[INDEX_W-1:0];
 
-  // Forward picks
+  // Forward picks. The eligible vector is registered to keep the source read
+  // off the pick, and the pick checks each entry's own state again, so an
+  // entry that was granted or poisoned since is never picked. The source write
+  // keeps its full data while the read counts on it. The failure, which comes
+  // late from the recovery, only masks the grant.
   assign forward_load = !forward_request_q.valid || rdp_queue_fwd_ready_i;
+  assign forward_launch = forward_load && !phy_queue_failed_i;
 
   for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_forward_eligible
-    assign forward_eligible[k] = (state_q[k] == RQ_FORWARD) && !phy_queue_failed_i
+    assign forward_waiting[k] = (state_q[k] == RQ_FORWARD);
+    assign forward_eligible[k] = forward_waiting[k] && !phy_queue_failed_i
         && wq_rq_full_i[source_q[k][INDEX_W-1:0]];
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_eligible_q <= '0;
+    end else begin
+      forward_eligible_q <= forward_eligible;
+    end
+  end
+
+  assign forward_pick_request = forward_eligible_q & forward_waiting;
 
   mch_rr_pick #(
       .N(QUEUE_DEPTH)
   ) u_forward_pick (
       .clk          (clk),
       .rst_n        (rst_n),
-      .req_i        (forward_eligible),
+      .req_i        (forward_pick_request),
       .advance_i    (forward_load),
       .grant_o      (forward_grant),
       .grant_valid_o(forward_grant_valid),
@@ -162,7 +182,7 @@ module mch_read_queue
     if (!rst_n) begin
       forward_request_q <= '0;
     end else if (forward_load) begin
-      forward_request_q.valid <= forward_grant_valid;
+      forward_request_q.valid <= forward_grant_valid && !phy_queue_failed_i;
       forward_request_q.rq_index <= QIDX_W'(forward_grant_index);
       forward_request_q.wq_index <= source_q[forward_grant_index];
       forward_request_q.host <= host_q[forward_grant_index];
@@ -291,7 +311,7 @@ module mch_read_queue
           end
         end
         RQ_FORWARD: begin
-          if (forward_grant[k] && forward_load) begin
+          if (forward_grant[k] && forward_launch) begin
             state_next[k] = RQ_FORWARD_SENT;
           end else if (failed_settled_i) begin
             state_next[k] = RQ_POISON;
@@ -337,7 +357,7 @@ module mch_read_queue
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         linked_q[k] <= 1'b0;
-      end else if (insert_onehot[k] || (forward_grant[k] && forward_load) || unlink_grant[k]) begin
+      end else if (insert_onehot[k] || (forward_grant[k] && forward_launch) || unlink_grant[k]) begin
         linked_q[k] <= insert_onehot[k] && wq_rq_hit_i;
       end
     end

@@ -48,7 +48,10 @@ module mch_read_queue_chk
     input logic            [    INDEX_W-1:0]      retire_index,
     input logic            [    INDEX_W-1:0]      forward_done_index,
     input logic            [QUEUE_DEPTH-1:0]      release_grant,
-    input logic                                   release_grant_valid
+    input logic                                   release_grant_valid,
+    input logic                                   forward_grant_valid,
+    input logic            [    INDEX_W-1:0]      forward_grant_index,
+    input logic                                   forward_launch
 );
 
   // Encodings of the queue's entry states
@@ -158,6 +161,12 @@ module mch_read_queue_chk
     queue_rdp_fwd_req_o.valid |->
       state_q[queue_rdp_fwd_req_o.rq_index[INDEX_W-1:0]] == RQ_FORWARD_SENT
       && source_q[queue_rdp_fwd_req_o.rq_index[INDEX_W-1:0]] == queue_rdp_fwd_req_o.wq_index);
+
+  // The pick works from last cycle's eligible entries, so a forward it
+  // launches must still be eligible now
+  forward_launch_still_eligible_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    forward_grant_valid && forward_launch |-> forward_eligible[forward_grant_index]);
 
   forward_source_full_a :
   assert property (@(posedge clk) disable iff (!rst_n)
