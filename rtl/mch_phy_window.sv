@@ -50,7 +50,6 @@ module mch_phy_window
   localparam int ENTRIES = 64;
   localparam int STALL_LEVEL = 56;
   localparam int POINTER_W = $clog2(ENTRIES);
-  localparam int POP_W = $clog2(RETIRE_LANES + 1);
   localparam logic [GAP_W-1:0] GAP_MAX = '1;
 
   typedef struct packed {
@@ -74,7 +73,7 @@ module mch_phy_window
 
   window_entry_t                 entry_q       [ENTRIES];
   logic          [   TIME_W-1:0] age_q         [ENTRIES];
-  logic          [POINTER_W-1:0] head_q;
+  logic          [POINTER_W-1:0] head;
   logic          [POINTER_W-1:0] tail_q;
   logic          [  POINTER_W:0] count_q;
   logic          [POINTER_W-1:0] replay_q;
@@ -128,7 +127,6 @@ module mch_phy_window
   logic          [             1:0] push_space;
   logic          [     POINTER_W:0] free_entries;
   logic          [RETIRE_LANES-1:0] pop;
-  logic          [       POP_W-1:0] pop_count;
 
   // A push comes only with a valid lane, so the lane's valid bit, which a
   // replay decides late, stays off the write enables
@@ -159,13 +157,6 @@ module mch_phy_window
   // A push that finds the FIFO full is dropped and reported. Places freed by
   // this cycle's retirements are not counted, which keeps the retirement
   // logic off the write enables and costs nothing below the 55 entries used.
-  always_comb begin
-    pop_count = '0;
-    for (int i = 0; i < RETIRE_LANES; i++) begin
-      pop_count = pop_count + POP_W'(pop[i]);
-    end
-  end
-
   assign free_entries = (POINTER_W + 1)'(ENTRIES) - count_q;
   assign push_space = (free_entries >= (POINTER_W + 1)'(2)) ? 2'd2 : free_entries[1:0];
   assign push_count   = ((2'(kept[0]) + 2'(kept[1])) > push_space) ?
@@ -223,13 +214,18 @@ module mch_phy_window
   // Retirement. An entry was placed the cycle before it was driven and the
   // retirement is registered, so an age of W cycles here reports it W cycles
   // after it was driven. A second column command waits for the next cycle,
-  // and so does everything behind it. Every entry's age is checked at once,
-  // so the head only selects a flag.
-  window_entry_t                    head_entry    [RETIRE_LANES];
+  // and so does everything behind it. Every entry's flags are made at once
+  // from flops, and each lane only selects them through its own registered
+  // pointer.
   logic          [     ENTRIES-1:0] entry_due;
   logic          [     ENTRIES-1:0] entry_overdue;
+  logic          [     ENTRIES-1:0] entry_ready;
+  logic          [     ENTRIES-1:0] entry_column;
+  logic          [   POINTER_W-1:0] lane_q        [RETIRE_LANES];
+  window_entry_t                    head_entry    [RETIRE_LANES];
   logic          [RETIRE_LANES-1:0] head_due;
   logic          [RETIRE_LANES-1:0] head_column;
+  logic          [RETIRE_LANES-1:0] retire_run;
 
   for (genvar k = 0; k < ENTRIES; k++) begin : g_age
     assign entry_due[k] = age_q[k] >= TIME_W'(regs_window_cycles_i);
@@ -238,49 +234,88 @@ module mch_phy_window
 
   // A RD also needs its whole burst or its read margin behind it, and one
   // that lost beats stays until its replay, holding up everything behind it
-  for (genvar i = 0; i < RETIRE_LANES; i++) begin : g_head
-    logic [POINTER_W-1:0] where;
-    logic                 burst_done;
+  for (genvar k = 0; k < ENTRIES; k++) begin : g_entry_ready
+    logic burst_done;
 
-    assign where = head_q + POINTER_W'(i);
-    assign head_entry[i] = entry_q[where];
-    assign head_column[i] = column(head_entry[i].command.cmd);
-    assign burst_done = (head_entry[i].command.cmd != CMD_RD) || (!seq_window_lost_i[head_entry[i].ret_slot] &&
-          (seq_window_whole_i[head_entry[i].ret_slot] || entry_overdue[where]));
-    assign head_due[i] = (count_q > (POINTER_W + 1)'(i)) && entry_due[where] && burst_done;
+    assign burst_done = (entry_q[k].command.cmd != CMD_RD) || (!seq_window_lost_i[entry_q[k].ret_slot]
+        && (seq_window_whole_i[entry_q[k].ret_slot] || entry_overdue[k]));
+    assign entry_ready[k] = entry_due[k] && burst_done;
+    assign entry_column[k] = column(entry_q[k].command.cmd);
   end
 
+  for (genvar i = 0; i < RETIRE_LANES; i++) begin : g_head
+    assign head_entry[i]  = entry_q[lane_q[i]];
+    assign head_column[i] = entry_column[lane_q[i]];
+    assign head_due[i]    = (count_q > (POINTER_W + 1)'(i)) && entry_ready[lane_q[i]];
+  end
+
+  // The stop comes late from the alert pin, so it only masks the run at the
+  // end
   always_comb begin
     logic open;
     logic column_seen;
-    open        = !seq_window_stop_i;
+    open        = 1'b1;
     column_seen = 1'b0;
     for (int i = 0; i < RETIRE_LANES; i++) begin
-      open        = open && head_due[i] && !(column_seen && head_column[i]);
-      pop[i]      = open;
-      column_seen = column_seen || head_column[i];
+      open          = open && head_due[i] && !(column_seen && head_column[i]);
+      retire_run[i] = open;
+      column_seen   = column_seen || head_column[i];
+    end
+  end
+
+  assign pop = seq_window_stop_i ? '0 : retire_run;
+
+  // Head lanes and fill level. The run is a prefix of the lanes, so every
+  // outcome is made from flops beforehand and the run only picks one.
+  logic [POINTER_W-1:0] lane_next  [RETIRE_LANES];
+  logic [  POINTER_W:0] count_kept;
+  logic [  POINTER_W:0] count_next;
+
+  assign count_kept = count_q + (POINTER_W + 1)'(push_count);
+
+  always_comb begin
+    for (int i = 0; i < RETIRE_LANES; i++) begin
+      lane_next[i] = lane_q[i];
+    end
+    count_next = count_kept;
+    for (int run = 1; run <= RETIRE_LANES; run++) begin
+      if (retire_run[run-1]) begin
+        for (int i = 0; i < RETIRE_LANES; i++) begin
+          lane_next[i] = lane_q[0] + POINTER_W'(run + i);
+        end
+        count_next = count_kept - (POINTER_W + 1)'(run);
+      end
+    end
+    if (seq_window_stop_i) begin
+      count_next = count_kept;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_q  <= '0;
+      for (int i = 0; i < RETIRE_LANES; i++) begin
+        lane_q[i] <= POINTER_W'(i);
+      end
       tail_q  <= '0;
       count_q <= '0;
     end else begin
-      if (pop_count != '0) begin
-        head_q <= head_q + POINTER_W'(pop_count);
+      if (pop[0]) begin
+        lane_q <= lane_next;
       end
       if (push_count != '0) begin
         tail_q <= tail_q + POINTER_W'(push_count);
       end
-      if ((pop_count != '0) || (push_count != '0)) begin
-        count_q <= count_q + (POINTER_W + 1)'(push_count) - (POINTER_W + 1)'(pop_count);
+      if (pop[0] || (push_count != '0)) begin
+        count_q <= count_next;
       end
     end
   end
 
-  // The column command of the cycle, if any, goes to the queues
+  assign head = lane_q[0];
+
+  // The column command of the cycle, if any, goes to the queues. Only the
+  // first column lane can retire, so the fields are taken from it whether or
+  // not it does.
   logic                            column_pop;
   logic         [RETIRE_LANES-1:0] column_lanes;
   mch_cmd_src_e                    retired_src;
@@ -291,15 +326,18 @@ module mch_phy_window
   assign column_pop   = |column_lanes;
 
   always_comb begin
+    logic found;
+    found            = 1'b0;
     retired_src      = head_entry[0].src;
     retired_index    = head_entry[0].index;
     retired_ret_slot = head_entry[0].ret_slot;
-    for (int i = 1; i < RETIRE_LANES; i++) begin
-      if (column_lanes[i]) begin
+    for (int i = 0; i < RETIRE_LANES; i++) begin
+      if (head_column[i] && !found) begin
         retired_src      = head_entry[i].src;
         retired_index    = head_entry[i].index;
         retired_ret_slot = head_entry[i].ret_slot;
       end
+      found = found || head_column[i];
     end
   end
 
@@ -331,7 +369,7 @@ module mch_phy_window
       replay_q      <= '0;
       replay_left_q <= '0;
     end else if (seq_window_rewind_i) begin
-      replay_q      <= head_q;
+      replay_q      <= head;
       replay_left_q <= count_q;
     end else if (seq_window_take_i[0]) begin
       replay_q <= replay_q + POINTER_W'(1) + POINTER_W'(seq_window_take_i[1]);

@@ -18,7 +18,8 @@ module mch_phy_window_chk
     input logic           [RETIRE_LANES-1:0] pop,
     input logic           [             1:0] push_count,
     input logic           [             6:0] count_q,
-    input logic           [             5:0] head_q,
+    input logic           [             5:0] head,
+    input logic           [             5:0] lane_q              [RETIRE_LANES],
     input logic           [             5:0] tail_q,
     input logic           [             5:0] replay_q
 );
@@ -111,8 +112,14 @@ module mch_phy_window_chk
     columns_popped = '0;
     for (int i = 0; i < RETIRE_LANES; i++) begin
       popped         = popped + 7'(pop[i]);
-      columns_popped = columns_popped + 7'(pop[i] && column_q[head_q+6'(i)]);
+      columns_popped = columns_popped + 7'(pop[i] && column_q[head+6'(i)]);
     end
+  end
+
+  // Each lane keeps its own copy of the head pointer plus its number
+  for (genvar i = 1; i < RETIRE_LANES; i++) begin : g_lane
+    lane_follows_head :
+    assert property (@(posedge clk) disable iff (!rst_n) lane_q[i] == head + 6'(i));
   end
 
   one_column_retires :
