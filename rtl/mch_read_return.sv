@@ -52,7 +52,7 @@ module mch_read_return
   localparam int HALF_W = LINE_W / 2;
   localparam int FWD_HIDE_CYCLES = 3;
   localparam int CLAIM_AGE_W = 2;
-  localparam int OUT_DEPTH = 2;
+  localparam int OUT_DEPTH = 3;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   typedef struct packed {
@@ -405,23 +405,34 @@ module mch_read_return
   logic                            pick_no_line_q;
   mch_ret_kind_e                   pick_kind_q;
 
-  // An output FIFO entry counts as free in the cycle it is popped, which keeps
-  // one line per cycle going through two entries. Both compares are made from
-  // the counts alone so that the late pop only picks between them.
-  logic                            rsp_room_now;
-  logic                            rsp_room_on_pop;
-  logic                            merge_room_now;
-  logic                            merge_room_on_pop;
+  // Room in the output FIFOs for a line picked now, registered from the
+  // counts of the cycle before so that the pick starts from flops. It leaves
+  // out the pop of its own cycle, which the third FIFO entry makes up for,
+  // and it takes every merge line as pushed, although a clean scrub line is
+  // not, which can hold back a pick for one cycle.
+  logic                            rsp_room_q;
+  logic                            merge_room_q;
+  logic          [  OUT_COUNT_W:0] rsp_total_next;
+  logic          [  OUT_COUNT_W:0] merge_total_next;
 
-  assign rsp_room_now = (rsp_count + OUT_COUNT_W'(rsp_inflight_q)) < OUT_COUNT_W'(OUT_DEPTH);
-  assign rsp_room_on_pop = (rsp_count + OUT_COUNT_W'(rsp_inflight_q))
-      < (OUT_COUNT_W'(OUT_DEPTH) + OUT_COUNT_W'(1));
-  assign rsp_room = rsp_pop ? rsp_room_on_pop : rsp_room_now;
+  assign rsp_total_next = (OUT_COUNT_W + 1)'(rsp_count) + (OUT_COUNT_W + 1)'(rsp_inflight_q)
+      - (OUT_COUNT_W + 1)'(rsp_pop) + (OUT_COUNT_W + 1)'(pick_valid && pick_to_rsp);
+  assign merge_total_next = (OUT_COUNT_W + 1)'(merge_count)
+      + (OUT_COUNT_W + 1)'(merge_inflight_q) - (OUT_COUNT_W + 1)'(merge_pop)
+      + (OUT_COUNT_W + 1)'(pick_valid && !pick_to_rsp);
 
-  assign merge_room_now = (merge_count + OUT_COUNT_W'(merge_inflight_q)) < OUT_COUNT_W'(OUT_DEPTH);
-  assign merge_room_on_pop = (merge_count + OUT_COUNT_W'(merge_inflight_q))
-      < (OUT_COUNT_W'(OUT_DEPTH) + OUT_COUNT_W'(1));
-  assign merge_room = merge_pop ? merge_room_on_pop : merge_room_now;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_room_q   <= 1'b1;
+      merge_room_q <= 1'b1;
+    end else begin
+      rsp_room_q   <= rsp_total_next < (OUT_COUNT_W + 1)'(OUT_DEPTH);
+      merge_room_q <= merge_total_next < (OUT_COUNT_W + 1)'(OUT_DEPTH);
+    end
+  end
+
+  assign rsp_room   = rsp_room_q;
+  assign merge_room = merge_room_q;
 
   always_comb begin
     for (int s = 0; s < RET_SLOTS; s++) begin

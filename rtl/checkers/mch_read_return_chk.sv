@@ -31,6 +31,10 @@ module mch_read_return_chk
     input logic [RET_SLOTS-1:0] ready_slots,
 
     input logic rsp_inflight_q,
+    input logic rsp_room_q,
+    input logic merge_room_q,
+    input logic [1:0] rsp_count,
+    input logic [1:0] merge_count,
     input logic rsp_push_ready,
     input logic merge_inflight_q,
     input logic merge_push_ready,
@@ -160,6 +164,12 @@ module mch_read_return_chk
 
   free_means_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) (ret_sched_free_o & busy) == '0);
+
+  // The registered room flags may only err on the safe side
+  room_flags_safe_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rsp_room_q |-> (3'(rsp_count) + 3'(rsp_inflight_q)) < 3'd3)
+    and (merge_room_q |-> (3'(merge_count) + 3'(merge_inflight_q)) < 3'd3));
 
   output_room_a :
   assert property (@(posedge clk) disable iff (!rst_n)
