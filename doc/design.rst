@@ -400,7 +400,9 @@ entry for host reads (``rd_cand``), for writes whose WR may issue
 goes, and once set it stays set until the entry's command issues. ``aged``
 means the entry has waited at least the age cap. The older matrices give, for
 each entry *i*, the set of valid entries older than *i* (bit *j* of row *i*).
-The counts are the valid entries of each queue.
+The counts are the valid entries of each queue. The write queue keeps its
+count of host entries in a register and adds the scrub entry from that
+entry's state, so the scrubber's line compare never reaches the count.
 
 An issue (``sched_queue_issue_o``, ``mch_col_issue_t``) names the source and
 entry of the column command that the scheduler placed in that cycle. For a RD
@@ -410,6 +412,14 @@ the queues answer in the same cycle with ``queue_rdp_ret_alloc_o``
 A read entry is released when its RD retires or its forward is done. A write
 entry is released when its WR has retired and no forward or merge still
 depends on its line (DR-4).
+
+Forwards and merges from the write buffer are each picked by round robin, one
+per cycle, from a registered vector of the entries that were eligible in the
+cycle before, that is, whose tail held full data. The pick checks each
+entry's own state again, so an entry that was granted or dropped in between
+is never picked. The other half of the condition cannot go stale, because a
+tail keeps its full data while a forward or merge counts on it. A forward or
+merge therefore starts one cycle after its tail holds full data.
 
 Each line has at most one *tail*, the youngest host write of the line whose WR
 has not retired. Reads and partial writes match only the tail, and the tail's
@@ -1042,13 +1052,18 @@ The window retires in order, up to four entries per cycle, and at most one of
 them may be a column command, because ``phy_retire_o`` carries one. Each
 entry's age is a counter that is set to 1 in the cycle after the entry is
 placed and counts up from there, wrapping at 512 as a difference of cycle
-counts would. Every entry compares its age with ``REPLAY_WINDOW`` in every
-cycle, so the head only selects a due flag. The four entries at the head
-retire from the front for as long as each is due and is not a second column
-command. The first one that fails waits for the next cycle, and so does
-everything behind it. In normal traffic this never delays anything, since
-column commands are at least two cycles apart and fall due at the same
-spacing. After a recovery it does. Take RDs driven in cycles 100 and 102
+counts would. Every entry works out in every cycle whether it could retire
+(its age has reached ``REPLAY_WINDOW``, and for a RD its burst is whole or
+overdue and has lost no beats). Each of the four lanes at the head selects
+that flag through a pointer of its own, the head plus the lane number, kept
+in a register. The next pointers and fill level are prepared for every number
+of retiring entries, so the retirement only chooses one of them, and the stop
+that comes late from the alert pin masks the retirement last. The four
+entries at the head retire from the front for as long as each is due and is
+not a second column command. The first one that fails waits for the next
+cycle, and so does everything behind it. In normal traffic this never delays
+anything, since column commands are at least two cycles apart and fall due at
+the same spacing. After a recovery it does. Take RDs driven in cycles 100 and 102
 with a parity error on the second. Both are replayed, fall due while the
 recovery is still closing, and would retire in the first cycle of the
 resume. The first RD retires in that cycle, together with any ACTs and PREs
@@ -1530,6 +1545,13 @@ buffer through ``rdp_wrp_fwd_rd_o`` and report ``rdp_queue_fwd_done_o`` once
 the line is in the slot. A slot used for a forward is removed from
 ``rdp_sched_ret_free_o`` at least three cycles before the write buffer read,
 so it can never meet an RD issue.
+
+Consumed lines go through two output FIFOs of three entries, one for data
+responses and one for merge lines. A slot is picked only while its FIFO has
+room, and that room is registered from the counts of the cycle before, so the
+pick starts from flops. The registered room leaves out the pop of its own
+cycle, and the third entry makes up for it, so one line per cycle still goes
+through while the consumer takes one per cycle.
 
 The decoder outcome of each line (status, chip, whether the failed chip was
 decoded as an erasure, and the syndromes of the first codeword whose
