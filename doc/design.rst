@@ -648,6 +648,37 @@ flags show the lowered counts, and the tracker, which saw the RFM in *d* + 1,
 must have released its row and moved its request, four cycles later. Without
 the pause the old request would fetch a second, useless RFM.
 
+**ACT hold ahead of a forced refresh.** A row opened shortly before a tick
+that forces a refresh is closed again by the refresh before its RD can go,
+because from two cycles after the tick the force stops column commands to
+the banks it must close. Such an ACT costs the refresh up to ``T_RAS`` and
+wastes the ACT. So the engine times the ticks itself and holds new ACTs to
+the banks of a refresh that the next tick will force. It counts the cycles
+since the last tick and keeps the length of the last interval, which varies
+by at most one cycle because the tick keeps its remainder. From
+``ACT_HOLD_LEAD`` (6) cycles before the predicted tick, and while the debt
+is at least the limit less one, it sets the hold for the banks of the next
+refresh (all banks, or bank index ``bank`` of every bank group with same-bank
+refresh) in ``ref_sched_act_block_o``, beside the RAA maximum. The hold is
+registered, so it holds the ACTs of stage 2 from four cycles before the
+tick. An ACT placed in cycle *a* has its RD placed in *a* +
+ceil((``T_RCD`` - 2)/4) at the earliest, which is *a* + 6 at the reset
+``T_RCD`` of 26 nCK, so the first ACT held is the first one whose RD would
+meet the force. The hold ends with the tick, or one cycle after the
+predicted tick if the tick is late, so it lasts at most eight cycles.
+Until two ticks have been seen after ``CTRL.REFRESH_EN`` is set nothing is
+predicted and an ACT can still be wasted.
+
+A forced refresh never waits for a column command. A RD that waits for a
+return slot (the link's response ready held low) or for read mode (an aged
+write at the head) would otherwise keep the refresh waiting for ever, and
+ticks would be lost. The scheduler's checker asserts that a forced request
+is placed within ``FORCE_PIPELINE`` (8) + ceil((max(``T_RFC``,
+``T_RFCSB``) + ``T_RAS`` + ``T_RTP`` + ``T_CWL`` + 8 + ``T_WR`` +
+``T_RP``)/4) cycles of running, 169 at the reset timing, whatever the queues
+and return slots hold. Only init, a hold and a stall from the sequencer
+restart the count.
+
 Here is an example with the reset values (``initial_threshold`` 32,
 ``max_threshold`` 96, ``ref_decrement`` 16) and ``RFM_ALL_BANK`` clear. Bank 1
 of bank group 3 takes its 32nd ACT, reported in cycle 1000. Its count is 32 in

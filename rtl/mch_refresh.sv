@@ -5,7 +5,9 @@
 // and while the queues are idle the debt is paid back one refresh at a time.
 // Beside the debt we keep a rolling activation count per bank and ask for an
 // RFM when a count passes its threshold or the row-hammer tracker wants one,
-// after forced refreshes and before idle payback.
+// after forced refreshes and before idle payback. We also time the ticks, so
+// that a refresh about to be forced holds new ACTs to its banks a few cycles
+// ahead, since such a row would be closed again before its column command.
 module mch_refresh
   import mch_pkg::*;
 (
@@ -31,6 +33,10 @@ module mch_refresh
   localparam logic [DEBT_W-1:0] DEBT_MAX = DEBT_W'(MAX_REFRESH_DEBT);
   localparam logic [BANK_W-1:0] LAST_BANK = '1;
   localparam logic [RAA_W-1:0] RAA_MAX = '1;
+
+  // Cycles before a predicted tick from which a refresh that the tick will
+  // force holds new ACTs to its banks, sized for the reset T_RCD of 26 nCK
+  localparam int ACT_HOLD_LEAD = 6;
 
   // RFM requests wait this many cycles after a done, for the tracker and the
   // count flags to catch up with it
@@ -322,6 +328,81 @@ module mch_refresh
     end
   end
 
+  // Tick interval
+  // The tick is common to all subchannels and its spacing varies by at most
+  // one cycle, so the last interval tells when the next tick comes. Until two
+  // ticks have been seen, or when a tick is late, nothing is predicted.
+  localparam int INTERVAL_W = REFI_W;
+  localparam logic [INTERVAL_W-1:0] INTERVAL_MAX = '1;
+
+  logic                  tick_seen_q;
+  logic                  interval_known_q;
+  logic [INTERVAL_W-1:0] since_tick_q;
+  logic [INTERVAL_W-1:0] interval_q;
+  logic [  INTERVAL_W:0] soon_from;
+  logic [  INTERVAL_W:0] soon_until;
+  logic                  tick_soon;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_seen_q  <= 1'b0;
+      since_tick_q <= INTERVAL_MAX;
+    end else if (!active) begin
+      tick_seen_q  <= 1'b0;
+      since_tick_q <= INTERVAL_MAX;
+    end else if (tick) begin
+      tick_seen_q  <= 1'b1;
+      since_tick_q <= INTERVAL_W'(1);
+    end else if (since_tick_q != INTERVAL_MAX) begin
+      since_tick_q <= since_tick_q + INTERVAL_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      interval_known_q <= 1'b0;
+      interval_q       <= '0;
+    end else if (!active) begin
+      interval_known_q <= 1'b0;
+    end else if (tick) begin
+      interval_known_q <= tick_seen_q && (since_tick_q != INTERVAL_MAX);
+      interval_q       <= since_tick_q;
+    end
+  end
+
+  assign soon_from = {1'b0, since_tick_q} + (INTERVAL_W + 1)'(ACT_HOLD_LEAD);
+  assign soon_until = {1'b0, interval_q} + (INTERVAL_W + 1)'(1);
+  assign tick_soon  = interval_known_q && (soon_from >= {1'b0, interval_q})
+                      && ({1'b0, since_tick_q} <= soon_until);
+
+  // ACT hold ahead of a forced refresh
+  // The force stops column commands to its banks in stage 2 two cycles after
+  // the tick, and the hold reaches stage 2 two cycles after it is computed.
+  // So the ACTs of stage 2 are held from ACT_HOLD_LEAD - 2 cycles before the
+  // tick, the first ones whose column command could no longer go in time.
+  // With a longer T_RCD an ACT can still be opened for nothing, and with a
+  // shorter one a useful ACT waits for the refresh.
+  logic                 force_coming;
+  logic [NUM_BANKS-1:0] coming_banks;
+  logic [NUM_BANKS-1:0] refresh_hold_q;
+
+  assign force_coming = active && !phy_ref_failed_i && tick_soon
+                        && ((debt_q + DEBT_W'(1)) >= debt_limit);
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      coming_banks[b] = !same_bank || (BANK_W'(b) == bank_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refresh_hold_q <= '0;
+    end else if (force_coming || (refresh_hold_q != '0)) begin
+      refresh_hold_q <= force_coming ? coming_banks : '0;
+    end
+  end
+
   logic unused_fields;
   assign unused_fields = ^{phy_ref_act_i.replayed, phy_ref_act_i.row, phy_ref_act_i.host,
                            rh_ref_rfm_req_i.all_bank, rh_ref_rfm_req_i.bg, regs_ref_rh_i.limit,
@@ -329,7 +410,7 @@ module mch_refresh
                            request_d2_q.force_now, raa_bank[BANK_ID_W-1:BANK_W]};
 
   assign ref_sched_req_o = request_q;
-  assign ref_sched_act_block_o = block_q;
+  assign ref_sched_act_block_o = block_q | refresh_hold_q;
   assign ref_regs_debt_o = debt_q;
   assign ref_regs_lost_o = lost_q;
 

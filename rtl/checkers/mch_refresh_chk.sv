@@ -24,7 +24,12 @@ module mch_refresh_chk
     input logic                                        round_open_q,
     input logic             [   BANK_W-1:0]            bank_q,
     input logic                                        counting,
-    input logic             [NUM_BANKS-1:0][RAA_W-1:0] raa_q
+    input logic             [NUM_BANKS-1:0][RAA_W-1:0] raa_q,
+    input logic             [   DEBT_W-1:0]            debt_q,
+    input logic                                        interval_known_q,
+    input logic             [   REFI_W-1:0]            since_tick_q,
+    input logic             [   REFI_W-1:0]            interval_q,
+    input logic             [NUM_BANKS-1:0]            refresh_hold_q
 );
 
   localparam logic [DEBT_W-1:0] DEBT_MAX = DEBT_W'(MAX_REFRESH_DEBT);
@@ -37,6 +42,14 @@ module mch_refresh_chk
       blocked[b] = counts[b] >= maximum;
     end
     return blocked;
+  endfunction
+
+  function automatic logic [NUM_BANKS-1:0] block_index(logic [BANK_W-1:0] bank);
+    logic [NUM_BANKS-1:0] banks;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      banks[b] = BANK_W'(b) == bank;
+    end
+    return banks;
   endfunction
 
   logic [DEBT_W-1:0] limit_expected;
@@ -244,9 +257,46 @@ module mch_refresh_chk
   assert property (@(posedge clk) disable iff (!rst_n) !counting |=> (raa_q == '0));
 
   block_follows_count :
-  assert property (@(posedge clk) disable iff (!rst_n) ref_sched_act_block_o == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) ref_sched_act_block_o == ($past(
       counting ? block_expected(raa_q, regs_ref_raa_i.max_threshold) : '0
+  ) | refresh_hold_q));
+
+  // ACT hold ahead of a forced refresh
+  localparam int HOLD_LONGEST = 8;
+
+  int hold_run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_run_q <= 0;
+    end else if (refresh_hold_q == '0) begin
+      hold_run_q <= 0;
+    end else begin
+      hold_run_q <= hold_run_q + 1;
+    end
+  end
+
+  hold_is_short :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_run_q <= HOLD_LONGEST)
+  else $error("ACTs held %0d cycles ahead of a refresh tick", hold_run_q);
+
+  hold_needs_force :
+  assert property (@(posedge clk) disable iff (!rst_n) (refresh_hold_q != '0) |-> $past(
+      active && (debt_q + DEBT_W'(1) >= debt_limit)
   ));
+
+  hold_covers_refresh_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (refresh_hold_q != '0) |-> (refresh_hold_q == $past(
+      same_bank ? block_index(bank_q) : '1
+  )));
+
+  // A tick on time that forces a refresh finds its ACTs already held
+  held_before_forcing_tick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (tick && (since_tick_q == interval_q) && $past(
+      interval_known_q && active && !phy_ref_failed_i && (debt_q + DEBT_W'(1) >= debt_limit)
+  )) |-> (refresh_hold_q != '0));
 
   // A placed ACT must not take its bank past the maximum. Recovery ACTs are
   // never held and may.

@@ -756,6 +756,43 @@ module mch_scheduler_chk
   assert property (@(posedge clk) disable iff (!rst_n) head_wait_q <= head_limit)
   else $error("an aged entry waited %0d cycles at the head, limit %0d", head_wait_q, head_limit);
 
+  // Forced refresh to its REF
+  // A forced request closes its banks and places its command once the last
+  // ACT, RD or WR to them and any earlier refresh have run out, so it is
+  // bounded by T_RFC, T_RAS, the write recovery and T_RP whatever the queues
+  // and the return slots hold. Only init, a hold and a stall restart the count.
+  localparam longint FORCE_PIPELINE = 8;
+
+  longint force_limit;
+  longint force_wait_q;
+  logic   force_waiting;
+
+  assign force_waiting = ref_sched_req_i.valid && ref_sched_req_i.force_now;
+
+  always_comb begin
+    longint chain;
+    chain = latest(delay(regs_sched_timing_i.t_rfc), delay(regs_sched_timing_i.t_rfcsb));
+    chain += delay(regs_sched_timing_i.t_ras) + delay(regs_sched_timing_i.t_rtp);
+    chain += delay(regs_sched_timing_i.t_cwl) + BURST_CLOCKS + delay(regs_sched_timing_i.t_wr);
+    chain += delay(regs_sched_timing_i.t_rp);
+    force_limit = FORCE_PIPELINE + (chain + 3) / 4;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      force_wait_q <= 0;
+    end else if (!force_waiting || sched_ref_done_o || !phy_sched_init_done_i || phy_sched_hold_i
+                 || phy_sched_stall_i) begin
+      force_wait_q <= 0;
+    end else begin
+      force_wait_q <= force_wait_q + 1;
+    end
+  end
+
+  a_forced_refresh_placed :
+  assert property (@(posedge clk) disable iff (!rst_n) force_wait_q <= force_limit)
+  else $error("a forced refresh waited %0d cycles, limit %0d", force_wait_q, force_limit);
+
 endmodule
 
 bind mch_scheduler mch_scheduler_chk #(.QUEUE_DEPTH(QUEUE_DEPTH)) u_chk (.*);

@@ -1416,6 +1416,44 @@ async def test_forced_refresh_under_row_hits(dut):
     dut._log.info("forced refresh placement: " + ", ".join(results))
 
 
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_forced_refresh_with_return_slots_taken(dut):
+    """A forced refresh closes rows opened for aged reads whose RDs cannot go, because every
+    return slot is taken, while an aged write wants write mode."""
+    t = RESET_TIMING
+    close = max(t["t_ras"], t["t_rtp"], t["t_cwl"] + BURST_CLOCKS + t["t_wr"]) + t["t_rp"]
+    bound = pipeline_bound(close, 3)
+    results = []
+    for name, request_kwargs in (("REFab", dict(all_bank=True)),
+                                 ("REFsb bank1", dict(all_bank=False, bank=1))):
+        bench = Bench(dut, base_seed(), age_cap=16, ret_hold=(8, 16))
+        await bench.start()
+        bench.ret.pinned = set(range(RET_SLOTS))
+        await bench.step(3)
+        rng = bench.rng
+        banks = sorted(ALL_BANKS)
+        reads = [bench.add_read(random_addr(rng, banks, 1)) for _ in range(min(6, bench.depth))]
+        await bench.step(30)
+        writes = [bench.add_write(random_addr(rng, banks, 1)) for _ in range(2)]
+        await bench.step(30)
+        opened = len(bench.placed_of(Cmd.ACT))
+        assert opened, f"{name}: no row opened for the held reads"
+        assert not bench.placed_of(Cmd.RD), f"{name}: RD placed with no free return slot"
+        request = bench.request_refresh(force=True, **request_kwargs)
+        await bench.run_until(lambda: request.done_at is not None, 4 * bound,
+                              f"forced {request} placed")
+        wait = request.done_at - request.shown_at
+        if wait > bound:
+            bench.fail(f"{name}: forced {request} placed {wait} cycles after its request, "
+                       f"bound {bound}")
+        results.append(f"{name}: {wait} cycles (bound {bound}), {opened} ACTs before it")
+        bench.ret.pinned.clear()
+        await bench.drain(1500)
+        served = sum(1 for entry in reads + writes if entry.issued)
+        assert served == len(reads) + len(writes), f"{name}: {served} entries served"
+    dut._log.info("forced refresh with return slots taken: " + ", ".join(results))
+
+
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def test_return_slots(dut):
     """No RD, host or merge, goes out without a free return slot."""
