@@ -494,7 +494,15 @@ through a one-hot bank group and bank registered for each entry. A hold from
 the PHY sequencer clears the valid bits of the stage 3 registers instead of
 every candidate, because it follows the raw alert input. The payload of a
 lane loads in every cycle that runs, so the fields of a lane whose valid bit
-is low carry no meaning. None of this moves a command by a cycle.
+is low carry no meaning. The kind flags of stage 3 (read, write, PRE, ACT,
+refresh and the bank scope) are built from the choices of stage 2 (which pick
+won, whether a refresh was placed, whether the row was open) and not decoded
+from the opcode after the lane select. The column pick is the latest input of
+lane 1, so its valid bit and ACT flag are worked out for both outcomes, with
+and without a column command, and the column pick selects between them at
+the end. The PRE of a pair is valid in lane 0 when no column command is
+placed and the PRE would have been placed without one. None of this moves a
+command by a cycle.
 
 A RD names a free return slot taken from ``rdp_sched_ret_free_i``. A slot shown
 free in cycle *t* may be named by an issue in cycle *t* + 1 or *t* + 2, and the

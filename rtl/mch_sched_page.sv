@@ -75,7 +75,10 @@ module mch_sched_page
     input logic             column_page_in_ref_i,
 
     output mch_sched_cmd_t page_sched_cmd_o,
-    output mch_sched_cmd_t page_sched_pre_o
+    output logic           page_sched_refresh_o,
+    output logic           page_sched_act_o,
+    output mch_sched_cmd_t page_sched_pre_o,
+    output logic           page_sched_pre_ready_o
 );
 
   localparam logic [SLOTS-1:0] TWO_SLOT_STARTS = 4'b0111;
@@ -427,9 +430,7 @@ module mch_sched_page
   fit_t                                  other_fits;
   logic [     SLOTS-1:0]                 other_fit_any;
   logic [     SLOTS-1:0][SLOT_IDX_W-1:0] other_fit_slot;
-  logic                                  other_fits_some;
   logic [SLOT_IDX_W-1:0]                 other_slot;
-  logic                                  other_hits_col;
 
   assign other_place = ref_place || page_place;
   assign other_fits  = ref_place ? fit_around(sched_page_ref_slots_i, 1'b0) : page_fit;
@@ -440,23 +441,17 @@ module mch_sched_page
   end
 
   always_comb begin
-    other_fits_some = column_page_place_i ? 1'b0 : other_fit_any[0];
-    other_slot      = column_page_place_i ? '0 : other_fit_slot[0];
+    other_slot = '0;
     for (int c = 0; c < SLOTS - 1; c++) begin
-      other_fits_some |= column_page_start_i[c] && other_fit_any[c+1];
       other_slot |= column_page_start_i[c] ? other_fit_slot[c+1] : '0;
     end
   end
-  assign other_hits_col = ref_place && sched_page_ref_close_i && column_page_place_i
-                          && column_page_in_ref_i;
 
   mch_sched_cmd_t main_cmd;
 
   always_comb begin
     main_cmd         = '0;
-    main_cmd.valid   = other_place && other_fits_some && !other_hits_col;
     main_cmd.src     = SRC_NONE;
-    main_cmd.slot    = other_slot;
     main_cmd.cmd.cmd = CMD_NOP;
     if (ref_place) begin
       main_cmd.cmd.cmd  = ref_cmd;
@@ -480,7 +475,6 @@ module mch_sched_page
   slots_t pre_first;
   slots_t act_beside_pre;
   slots_t pre_beside_act;
-  logic   swap;
   slots_t act_final;
   slots_t pre_final;
 
@@ -492,28 +486,64 @@ module mch_sched_page
   assign act_final = page_open ? act_beside_pre : act_slots;
   assign pre_final = page_open ? pre_slots : pre_beside_act;
 
+  // Valid bit, slot and lane 1 payload are worked out for either outcome of
+  // the column select and picked by it last, because the column command is
+  // the latest input here
+  logic pair_without_column;
+  logic valid_with_column;
+  logic valid_without_column;
+  logic act_with_column;
+  logic act_without_column;
+  logic main_valid;
+
+  assign pair_without_column = !ref_place && act_valid && pre_valid;
+  assign valid_with_column = other_place
+                             && (|(column_page_start_i[SLOTS-2:0] & other_fit_any[SLOTS-1:1]))
+                             && !(ref_place && sched_page_ref_close_i && column_page_in_ref_i);
+  assign valid_without_column = (pair_without_column && page_open) ? (|act_final)
+                                                                     : (other_place && other_fit_any[0]);
+  assign act_with_column = valid_with_column && !ref_place && page_place && !page_open;
+  assign act_without_column = valid_without_column && !ref_place && page_place
+                              && (!page_open || pair_without_column);
+  assign main_valid = column_page_place_i ? valid_with_column : valid_without_column;
+
   // The ACT of a pair always takes the other command's lane, the PRE the
   // column command's, so every ACT is seen in one lane downstream. A PRE
   // picked first moves to the column lane even if the ACT then finds no slot,
   // which keeps the slot checks off the lane select of the payload.
-  assign swap = pair_allowed && page_open;
+  mch_sched_cmd_t cmd_with_column;
+  mch_sched_cmd_t cmd_without_column;
 
   always_comb begin
-    page_sched_cmd_o = main_cmd;
-    if (swap) begin
-      page_sched_cmd_o.valid    = |act_final;
-      page_sched_cmd_o.slot     = first_slot(act_final);
-      page_sched_cmd_o.cmd.cmd  = CMD_ACT;
-      page_sched_cmd_o.cmd.bg   = act_bank[BANK_ID_W-1-:BG_W];
-      page_sched_cmd_o.cmd.bank = act_bank[BANK_W-1:0];
-      page_sched_cmd_o.cmd.row  = act_row;
-      page_sched_cmd_o.host     = act_host;
+    cmd_with_column = main_cmd;
+    cmd_with_column.slot = other_slot;
+    cmd_without_column = main_cmd;
+    cmd_without_column.slot = other_fit_slot[0];
+    if (pair_without_column && page_open) begin
+      cmd_without_column.slot     = first_slot(act_final);
+      cmd_without_column.cmd.cmd  = CMD_ACT;
+      cmd_without_column.cmd.bg   = act_bank[BANK_ID_W-1-:BG_W];
+      cmd_without_column.cmd.bank = act_bank[BANK_W-1:0];
+      cmd_without_column.cmd.row  = act_row;
+      cmd_without_column.host     = act_host;
     end
+    page_sched_cmd_o = column_page_place_i ? cmd_with_column : cmd_without_column;
+    page_sched_cmd_o.valid = main_valid;
   end
+
+  // For stage 3, whether the main command is a valid ACT, and the PRE of a
+  // pair as it would be without a column command, which keeps the column
+  // select off the lane's valid bit
+  logic pre_ready;
+
+  assign pre_ready = !ref_place && act_valid && pre_valid && (|pre_final);
+  assign page_sched_refresh_o = ref_place;
+  assign page_sched_act_o = column_page_place_i ? act_with_column : act_without_column;
+  assign page_sched_pre_ready_o = pre_ready;
 
   always_comb begin
     page_sched_pre_o          = '0;
-    page_sched_pre_o.valid    = pair_allowed && (|pre_final);
+    page_sched_pre_o.valid    = !column_page_place_i && pre_ready;
     page_sched_pre_o.slot     = first_slot(pre_final);
     page_sched_pre_o.cmd.cmd  = pair_allowed ? CMD_PRE : CMD_NOP;
     page_sched_pre_o.cmd.bg   = pre_bank[BANK_ID_W-1-:BG_W];

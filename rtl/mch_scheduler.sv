@@ -692,7 +692,10 @@ module mch_scheduler
 
   // Stage 2: refresh or ACT or PRE
   mch_sched_cmd_t other_next;
+  logic           other_refresh;
+  logic           other_act;
   mch_sched_cmd_t pair_pre;
+  logic           pair_pre_ready;
 
   mch_sched_page #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
@@ -754,7 +757,10 @@ module mch_scheduler
       .column_page_start_i        (col_start),
       .column_page_in_ref_i       (col_in_ref),
       .page_sched_cmd_o           (other_next),
-      .page_sched_pre_o           (pair_pre)
+      .page_sched_refresh_o       (other_refresh),
+      .page_sched_act_o           (other_act),
+      .page_sched_pre_o           (pair_pre),
+      .page_sched_pre_ready_o     (pair_pre_ready)
   );
 
 
@@ -835,23 +841,29 @@ module mch_scheduler
   // that runs, because nothing reads the payload of an invalid command. The
   // selects run from the registered run flag, and a hold, which comes from the
   // raw alert input, clears the valid bits here instead of every candidate.
+  // The kind flags come from the choices that made each command rather than
+  // from its opcode, which is known only after the lane select.
   mch_sched_cmd_t lane_next;
+  logic           lane_keep;
+  col_kind_t      col_kind_next;
+  logic           other_keep;
+  other_kind_t    other_kind_next;
 
   assign lane_next = col_place ? col_next : pair_pre;
+  assign lane_keep = !sched_drop;
+  assign col_kind_next = '{
+          read: col_place && !col_write,
+          write: col_place && col_write,
+          pre: !col_place && pair_pre_ready
+      };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       col_s3      <= '0;
       col_kind_s3 <= '0;
     end else begin
-      col_s3.valid <= lane_next.valid && !sched_drop;
-      col_kind_s3 <= lane_next.valid && !sched_drop ?
-      '{
-          read: lane_next.cmd.cmd == CMD_RD,
-          write: lane_next.cmd.cmd == CMD_WR,
-          pre: lane_next.cmd.cmd == CMD_PRE
-      }
-      : '0;
+      col_s3.valid <= (col_place || pair_pre_ready) && lane_keep;
+      col_kind_s3  <= lane_keep ? col_kind_next : '0;
       if (run_s2) begin
         col_s3.slot     <= lane_next.slot;
         col_s3.cmd      <= lane_next.cmd;
@@ -862,6 +874,17 @@ module mch_scheduler
       end
     end
   end
+
+  // A valid lane 1 command is a refresh command of the request in stage 2,
+  // or an ACT or PRE, and the ACT flag comes with its own valid bit
+  assign other_keep = other_next.valid && !sched_drop;
+  assign other_kind_next = '{
+          one: other_keep && !other_refresh,
+          all: other_keep && other_refresh && ref_s2.all_bank,
+          index: other_keep && other_refresh && !ref_s2.all_bank,
+          act: other_act && !sched_drop,
+          refresh: other_keep && other_refresh && !ref_close_s2
+      };
 
   // Entries of the column command, one-hot for the masks of the next cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -879,16 +902,8 @@ module mch_scheduler
       other_s3      <= '0;
       other_kind_s3 <= '0;
     end else begin
-      other_s3.valid <= other_next.valid && !sched_drop;
-      other_kind_s3 <= other_next.valid && !sched_drop ?
-      '{
-          one: other_next.cmd.cmd inside {CMD_ACT, CMD_PRE, CMD_RD, CMD_WR},
-          all: other_next.cmd.cmd inside {CMD_PREAB, CMD_REFAB, CMD_RFMAB},
-          index: other_next.cmd.cmd inside {CMD_PRESB, CMD_REFSB, CMD_RFMSB},
-          act: other_next.cmd.cmd == CMD_ACT,
-          refresh: other_next.cmd.cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB}
-      }
-      : '0;
+      other_s3.valid <= other_keep;
+      other_kind_s3  <= other_kind_next;
       if (run_s2) begin
         other_s3.slot     <= other_next.slot;
         other_s3.cmd      <= other_next.cmd;
