@@ -31,7 +31,8 @@ RESET_TIMING = dict(zip(TIMING_NAMES, (
 TIMING_FIELDS = tuple((name, 16 if name == "t_refi" else 10) for name in TIMING_NAMES)
 RESET_WR_HIGH = 24
 RESET_WR_LOW = 8
-RESET_AGE_CAP = 512
+RESET_AGE_CAP = 128
+LONG_AGE_CAP = 512
 
 # Bit layouts, first field most significant
 CAND_FIELDS = (("ready", 1), ("aged", 1), ("host", 4), ("bg", 3), ("bank", 2), ("row", 16),
@@ -1152,7 +1153,7 @@ async def test_age_cap_bounds_wait(dut):
         ("write behind read hits", False, Addr(7, 2, 0x69, 8), "write",
          t["t_rtw"] + t["t_rcd"]),
     )
-    runs = [(128, case) for case in cases] + [(RESET_AGE_CAP, cases[0])]
+    runs = [(128, case) for case in cases] + [(LONG_AGE_CAP, cases[0])]
     # With a cap below the queueing delay every flood entry is aged as well, and the victim
     # may also wait for every entry that was valid when it aged, one row hit each.
     runs += [(32, case) for case in cases[1:]]
