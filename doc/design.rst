@@ -702,6 +702,64 @@ only through ACTs of an alert recovery. The RFM that such a bank asks for
 lowers it again. ``ref_decrement`` is a register value, not derived from the
 threshold, so no divider is needed.
 
+**Worst read under forced refreshes.** The failed-subchannel cases of
+``sub_failed_default`` ask that every read of the serving subchannels is
+answered within 800 cycles while they run at a debt limit of 1 and a
+``T_REFI`` of 1,600 nCK, so each of them is closed by a forced REFab every
+400 cycles. Their reads go to six banks per subchannel (bank groups 0 to 5 of
+one bank index, a row per host), so nearly every access is a row miss and
+each bank gives one line per ``T_RC``. We budget the worst read term by term
+at those settings and the reset timing, and ``SCHED_AGE_CAP`` is the term we
+choose:
+
+.. list-table:: Worst read of the failed-subchannel cases
+   :header-rows: 1
+
+   * - Term
+     - Cycles
+     - Derivation
+   * - Arbiter, behind a full read queue
+     - 195
+     - Each entry that leaves is granted to the next host in round-robin
+       order, and a round can give the 15 other hosts 4 lines each
+       (``HOST_QUANTUM``). Six banks give six lines per ``T_RC`` (19.5
+       cycles), so 60 grants take 195 cycles.
+   * - ``SCHED_AGE_CAP``
+     - 128
+     - The reset value
+   * - Aged backlog
+     - 117
+     - Up to 31 older entries aged before it, each a row miss, six banks at
+       a time: ceil(31/6) x 19.5
+   * - Forced refreshes
+     - 276
+     - A read under 800 cycles meets at most two ticks. Each refresh waits
+       ``T_RAS`` for its close, since the ACTs are held ahead of the tick,
+       then ``T_RP`` and ``T_RFC``: (52 + 26 + 472)/4 = 138
+   * - Own row miss
+     - 26
+     - ``T_RC`` from its bank's last ACT, then ``T_RCD``: (78 + 26)/4
+   * - Read return
+     - 20
+     - The RD retires ``REPLAY_WINDOW`` (16) cycles after it is driven, its
+       line has arrived by then, and the response follows
+   * - Total
+     - 762
+     -
+
+The budget leaves 38 cycles, so ``SCHED_AGE_CAP`` can be at most 166 and we
+reset it to 128. At 512 the same sum is 1,146. Note that the arbiter term
+holds only for a read that is its host's oldest for the subchannel when it
+arrives. Each older request of the same host and subchannel still waiting
+adds a round of 195 cycles, and the Interface Specification bounds the
+arbiter's wait only through its age bound (1,060 cycles at the reset
+``ARB_AGE_LIMIT``), which alone is over 800 and does not apply behind a full
+queue. So the arbiter term is the one that does not close in general. The
+ACT hold ahead of a forced refresh saves only the wasted ACT's ``T_RAS`` (13
+cycles) per refresh. With both changes the worst reads measured 616 cycles
+in ``test_failed_by_stuck_alert`` and 664 cycles in
+``test_failed_by_retry_limit`` (``make test``, entry ``sub_failed_default``).
+
 Until the PHY sequencer reports ACTs itself, the subchannel builds
 ``phy_act`` from the scheduler's lane-1 ACT, registered to the cycle in which
 the sequencer drives it, with the host of the ACT.
