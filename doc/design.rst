@@ -725,7 +725,7 @@ choose:
        (``HOST_QUANTUM``). Six banks give six lines per ``T_RC`` (19.5
        cycles), so 60 grants take 195 cycles.
    * - ``SCHED_AGE_CAP``
-     - 128
+     - 160
      - The reset value
    * - Aged backlog
      - 117
@@ -744,11 +744,16 @@ choose:
      - The RD retires ``REPLAY_WINDOW`` (16) cycles after it is driven, its
        line has arrived by then, and the response follows
    * - Total
-     - 762
+     - 794
      -
 
-The budget leaves 38 cycles, so ``SCHED_AGE_CAP`` can be at most 166 and we
-reset it to 128. At 512 the same sum is 1,146. Note that the arbiter term
+Without the cap the terms add up to 634 cycles, so ``SCHED_AGE_CAP`` can be
+at most 166. The cap also has a floor. In the utilization target
+(``test_target_utilization``) the queues are full, so entries age there too,
+and aged entries go first in either mode. The data buses were busy 90.8% of
+the cycles at a cap of 160 and 91.1% at 256 and 512, but only 74.5% at 128,
+against the 80% required, and we have not analysed that loss further. We
+reset the cap to 160, which leaves 6 cycles of the budget. At 512 the same sum is 1,146. Note that the arbiter term
 holds only for a read that is its host's oldest for the subchannel when it
 arrives. Each older request of the same host and subchannel still waiting
 adds a round of 195 cycles, and the Interface Specification bounds the
@@ -756,8 +761,8 @@ arbiter's wait only through its age bound (1,060 cycles at the reset
 ``ARB_AGE_LIMIT``), which alone is over 800 and does not apply behind a full
 queue. So the arbiter term is the one that does not close in general. The
 ACT hold ahead of a forced refresh saves only the wasted ACT's ``T_RAS`` (13
-cycles) per refresh. With both changes the worst reads measured 616 cycles
-in ``test_failed_by_stuck_alert`` and 664 cycles in
+cycles) per refresh. With both changes the worst reads measured 697 cycles
+in ``test_failed_by_stuck_alert`` and 659 cycles in
 ``test_failed_by_retry_limit`` (``make test``, entry ``sub_failed_default``).
 
 Until the PHY sequencer reports ACTs itself, the subchannel builds

@@ -1410,7 +1410,7 @@ nothing. The software header ``sw/mch_regs.h`` gives the same map.
    * - 0x0024
      - ``SCHED_AGE_CAP``
      - RW
-     - bits 15:0, cycles (128)
+     - bits 15:0, cycles (160)
    * - 0x0028
      - ``ARB_AGE_LIMIT``
      - RW

@@ -139,7 +139,7 @@ module mch_regs
   localparam logic [DEBT_W-1:0] DEBT_LIMIT_RESET = DEBT_W'(MAX_REFRESH_DEBT);
   localparam logic [QIDX_W:0] WR_HIGH_RESET = (QIDX_W + 1)'(QUEUE_DEPTH * 3 / 4);
   localparam logic [QIDX_W:0] WR_LOW_RESET = (QIDX_W + 1)'(QUEUE_DEPTH / 4);
-  localparam logic [AGE_W-1:0] SCHED_AGE_CAP_RESET = 16'd128;
+  localparam logic [AGE_W-1:0] SCHED_AGE_CAP_RESET = 16'd160;
   localparam logic [CHIP_COUNT_W-1:0] THRESHOLD_RESET = 16'd16;
   localparam logic [SCRUB_PERIOD_W-1:0] SCRUB_PERIOD_RESET = 24'd128;
   localparam logic [ROW_W-1:0] SCRUB_LAST_RESET = '1;

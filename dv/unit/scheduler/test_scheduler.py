@@ -31,7 +31,7 @@ RESET_TIMING = dict(zip(TIMING_NAMES, (
 TIMING_FIELDS = tuple((name, 16 if name == "t_refi" else 10) for name in TIMING_NAMES)
 RESET_WR_HIGH = 24
 RESET_WR_LOW = 8
-RESET_AGE_CAP = 128
+RESET_AGE_CAP = 160
 LONG_AGE_CAP = 512
 
 # Bit layouts, first field most significant
