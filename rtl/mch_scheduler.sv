@@ -850,6 +850,10 @@ module mch_scheduler
   other_kind_t    other_kind_next;
 
   assign lane_next = col_place ? col_next : pair_pre;
+
+  // The lane's valid bit is built from the picks below
+  logic unused_lane_valid;
+  assign unused_lane_valid = lane_next.valid;
   assign lane_keep = !sched_drop;
   assign col_kind_next = '{
           read: col_place && !col_write,
