@@ -514,7 +514,15 @@ through a one-hot bank group and bank registered for each entry. A hold from
 the PHY sequencer clears the valid bits of the stage 3 registers instead of
 every candidate, because it follows the raw alert input. The payload of a
 lane loads in every cycle that runs, so the fields of a lane whose valid bit
-is low carry no meaning. None of this moves a command by a cycle.
+is low carry no meaning. The kind flags of stage 3 (read, write, PRE, ACT,
+refresh and the bank scope) are built from the choices of stage 2 (which pick
+won, whether a refresh was placed, whether the row was open) and not decoded
+from the opcode after the lane select. The column pick is the latest input of
+lane 1, so its valid bit and ACT flag are worked out for both outcomes, with
+and without a column command, and the column pick selects between them at
+the end. The PRE of a pair is valid in lane 0 when no column command is
+placed and the PRE would have been placed without one. None of this moves a
+command by a cycle.
 
 A RD names a free return slot taken from ``rdp_sched_ret_free_i``. A slot shown
 free in cycle *t* may be named by an issue in cycle *t* + 1 or *t* + 2, and the
@@ -668,6 +676,37 @@ flags show the lowered counts, and the tracker, which saw the RFM in *d* + 1,
 must have released its row and moved its request, four cycles later. Without
 the pause the old request would fetch a second, useless RFM.
 
+**ACT hold ahead of a forced refresh.** A row opened shortly before a tick
+that forces a refresh is closed again by the refresh before its RD can go,
+because from two cycles after the tick the force stops column commands to
+the banks it must close. Such an ACT costs the refresh up to ``T_RAS`` and
+wastes the ACT. So the engine times the ticks itself and holds new ACTs to
+the banks of a refresh that the next tick will force. It counts the cycles
+since the last tick and keeps the length of the last interval, which varies
+by at most one cycle because the tick keeps its remainder. From
+``ACT_HOLD_LEAD`` (6) cycles before the predicted tick, and while the debt
+is at least the limit less one, it sets the hold for the banks of the next
+refresh (all banks, or bank index ``bank`` of every bank group with same-bank
+refresh) in ``ref_sched_act_block_o``, beside the RAA maximum. The hold is
+registered, so it holds the ACTs of stage 2 from four cycles before the
+tick. An ACT placed in cycle *a* has its RD placed in *a* +
+ceil((``T_RCD`` - 2)/4) at the earliest, which is *a* + 6 at the reset
+``T_RCD`` of 26 nCK, so the first ACT held is the first one whose RD would
+meet the force. The hold ends with the tick, or one cycle after the
+predicted tick if the tick is late, so it lasts at most eight cycles.
+Until two ticks have been seen after ``CTRL.REFRESH_EN`` is set nothing is
+predicted and an ACT can still be wasted.
+
+A forced refresh never waits for a column command. A RD that waits for a
+return slot (the link's response ready held low) or for read mode (an aged
+write at the head) would otherwise keep the refresh waiting for ever, and
+ticks would be lost. The scheduler's checker asserts that a forced request
+is placed within ``FORCE_PIPELINE`` (8) + ceil((max(``T_RFC``,
+``T_RFCSB``) + ``T_RAS`` + ``T_RTP`` + ``T_CWL`` + 8 + ``T_WR`` +
+``T_RP``)/4) cycles of running, 169 at the reset timing, whatever the queues
+and return slots hold. Only init, a hold and a stall from the sequencer
+restart the count.
+
 Here is an example with the reset values (``initial_threshold`` 32,
 ``max_threshold`` 96, ``ref_decrement`` 16) and ``RFM_ALL_BANK`` clear. Bank 1
 of bank group 3 takes its 32nd ACT, reported in cycle 1000. Its count is 32 in
@@ -682,6 +721,69 @@ ACT never finds a count at or above ``max_threshold``, and the count passes it
 only through ACTs of an alert recovery. The RFM that such a bank asks for
 lowers it again. ``ref_decrement`` is a register value, not derived from the
 threshold, so no divider is needed.
+
+**Worst read under forced refreshes.** The failed-subchannel cases of
+``sub_failed_default`` ask that every read of the serving subchannels is
+answered within 800 cycles while they run at a debt limit of 1 and a
+``T_REFI`` of 1,600 nCK, so each of them is closed by a forced REFab every
+400 cycles. Their reads go to six banks per subchannel (bank groups 0 to 5 of
+one bank index, a row per host), so nearly every access is a row miss and
+each bank gives one line per ``T_RC``. We budget the worst read term by term
+at those settings and the reset timing, and ``SCHED_AGE_CAP`` is the term we
+choose:
+
+.. list-table:: Worst read of the failed-subchannel cases
+   :header-rows: 1
+
+   * - Term
+     - Cycles
+     - Derivation
+   * - Arbiter, behind a full read queue
+     - 195
+     - Each entry that leaves is granted to the next host in round-robin
+       order, and a round can give the 15 other hosts 4 lines each
+       (``HOST_QUANTUM``). Six banks give six lines per ``T_RC`` (19.5
+       cycles), so 60 grants take 195 cycles.
+   * - ``SCHED_AGE_CAP``
+     - 160
+     - The reset value
+   * - Aged backlog
+     - 117
+     - Up to 31 older entries aged before it, each a row miss, six banks at
+       a time: ceil(31/6) x 19.5
+   * - Forced refreshes
+     - 276
+     - A read under 800 cycles meets at most two ticks. Each refresh waits
+       ``T_RAS`` for its close, since the ACTs are held ahead of the tick,
+       then ``T_RP`` and ``T_RFC``: (52 + 26 + 472)/4 = 138
+   * - Own row miss
+     - 26
+     - ``T_RC`` from its bank's last ACT, then ``T_RCD``: (78 + 26)/4
+   * - Read return
+     - 20
+     - The RD retires ``REPLAY_WINDOW`` (16) cycles after it is driven, its
+       line has arrived by then, and the response follows
+   * - Total
+     - 794
+     -
+
+Without the cap the terms add up to 634 cycles, so ``SCHED_AGE_CAP`` can be
+at most 166. The cap also has a floor. In the utilization target
+(``test_target_utilization``) the queues are full, so entries age there too,
+and aged entries go first in either mode. The data buses were busy 90.8% of
+the cycles at a cap of 160 and 91.1% at 256 and 512, but only 74.5% at 128,
+against the 80% required, and we have not analysed that loss further. We
+reset the cap to 160, which leaves 6 cycles of the budget. At 512 the same sum is 1,146. Note that the arbiter term
+holds only for a read that is its host's oldest for the subchannel when it
+arrives. Each older request of the same host and subchannel still waiting
+adds a round of 195 cycles, and the Interface Specification bounds the
+arbiter's wait only through its age bound (1,060 cycles at the reset
+``ARB_AGE_LIMIT``), which alone is over 800 and does not apply behind a full
+queue. So the arbiter term is the one that does not close in general. The
+ACT hold ahead of a forced refresh saves only the wasted ACT's ``T_RAS`` (13
+cycles) per refresh. With both changes the worst reads measured 697 cycles
+in ``test_failed_by_stuck_alert`` and 659 cycles in
+``test_failed_by_retry_limit`` (``make test``, entry ``sub_failed_default``).
 
 Until the PHY sequencer reports ACTs itself, the subchannel builds
 ``phy_act`` from the scheduler's lane-1 ACT, registered to the cycle in which
