@@ -73,6 +73,38 @@ The tests run with the timing registers at their reset values, which are the
 DDR5-3200AN 16 Gb x4 set of the Interface Specification, section Registers.
 A few tests change a refresh setting, and their entries below say so.
 
+Test inputs
+~~~~~~~~~~~
+
+The tables that the tests are built on are data files in
+``dv/tests/cases/``, one file for each kind of input, and the testbench reads
+them through ``dv/tb/mch_tb/cases.py``. Each file begins with a line that
+gives the fields of its rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``timing.yaml``
+     - The timing set above, which the reference model also takes as the
+       registers' reset values, and the short refresh and row cycle settings
+       of the DIMM model's self-test
+   * - ``init_tables.yaml``
+     - The power-up init table of every test and the tables of the
+       ``STATUS.INIT_DONE`` cases
+   * - ``address_maps.yaml``
+     - The reset maps of both builds and the streaming map of the
+       utilization target, written as the line address bit of every field
+   * - ``extents.yaml``
+     - The pool extents that every test writes after reset
+   * - ``faults.yaml``
+     - The size and seed of the two-chip campaign on the code reference, and
+       the chips that the top-level fault cases corrupt
+
+Every input was written for this project, so there is no folder of files
+taken from elsewhere.
+
 How a response is judged
 ------------------------
 

@@ -9,7 +9,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "dv" / "tb"))
 
-from mch_tb import rs  # noqa: E402
+from mch_tb import cases, rs  # noqa: E402
 
 TARGET = 0.999
 
@@ -29,10 +29,11 @@ def corrupt(symbols, rng):
 
 
 def main():
+    campaign = cases.faults("two_chip_model")
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--bursts", type=int, default=100_000)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--batch", type=int, default=10_000)
+    parser.add_argument("--bursts", type=int, default=campaign["bursts"])
+    parser.add_argument("--seed", type=int, default=campaign["seed"])
+    parser.add_argument("--batch", type=int, default=campaign["batch"])
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)

@@ -11,7 +11,7 @@ import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
 
-from mch_tb import rs  # noqa: E402
+from mch_tb import cases, rs  # noqa: E402
 from mch_tb.dimm import DEFAULT_TIMING, DimmCore  # noqa: E402
 from mch_tb.phy_fields import (  # noqa: E402
     CMD_W,
@@ -552,7 +552,7 @@ def test_two_chips():
 
 # Refresh rule
 
-REFRESH_TIMING = {"T_REFI": 200, "T_RFC": 50, "T_RFCSB": 40, "T_REFSBRD": 10}
+REFRESH_TIMING = cases.timing("dimm_refresh_rule")
 
 
 @pytest.mark.parametrize("late", (0, 1))
@@ -641,7 +641,7 @@ def test_rfm_is_not_a_refresh():
     assert all("not refreshed" in error.message for error in stream.core.errors)
 
 
-RAA_TIMING = {"T_RC": 40, "T_RAS": 20, "T_RP": 20, "T_RFC": 60, "T_RFCSB": 40, "T_REFSBRD": 10}
+RAA_TIMING = cases.timing("dimm_activation_counts")
 
 
 def hammer(stream, clock, bg, bank, rows, count):

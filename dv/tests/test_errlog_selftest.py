@@ -5,7 +5,7 @@ import random
 
 import pytest
 
-from mch_tb import rs
+from mch_tb import cases, rs
 from mch_tb.dimm import DimmCore
 from mch_tb.errlog import (
     KIND_CORRECTED,
@@ -33,11 +33,9 @@ from mch_tb.errlog import (
 from mch_tb.model import MAP_BANK, MAP_COL, MAP_RESET, MAP_RESET_ONE_CHANNEL, MAP_ROW, AddressMap
 from mch_tb.phy_fields import Cmd, DfiCmd
 
-SINGLE_CHANNEL_MAP = (34, 0, 1, 2, 3, 11, 12) + tuple(range(13, 29)) + tuple(range(4, 11))
-# The utilization map of the test plan, typed from its table
-STREAMING_MAP = (0, 1, 22, 23, 24, 25, 21) + tuple(range(9, 21)) + tuple(range(26, 30)) + tuple(range(2, 9))
-STREAMING_MAP_ONE_CHANNEL = (63, 0, 22, 23, 24, 25, 21) + tuple(range(8, 21)) + (26, 27, 28) \
-    + tuple(range(1, 8))
+SINGLE_CHANNEL_MAP = cases.address_map("one_channel_select_34")
+STREAMING_MAP = cases.address_map("streaming_two_channels")
+STREAMING_MAP_ONE_CHANNEL = cases.address_map("streaming_one_channel")
 
 
 def random_line(rng):

@@ -2,8 +2,9 @@
 
 import cocotb
 
+from mch_tb import cases
 from mch_tb.dimm import _element
-from mch_tb.env import MchEnv
+from mch_tb.env import MchEnv, init_word
 from mch_tb.host_fields import Op
 from mch_tb.model import (
     CTRL_INIT_START,
@@ -32,25 +33,9 @@ APB_SUBMIT_LEAD = 3
 READ_LAG = 1
 IRQ_PHY_ERROR = 1 << 0
 
-# Firmware-style entries (command, bg, bank, mr_addr, mr_op, wait). Waits
-# keep T_RP after the PREab, T_MRW between MRWs and T_MRD after the last.
-FEW_ENTRIES = (
-    (Cmd.PREAB, 0, 0, 0x00, 0x00, 8),
-    (Cmd.MRW, 1, 2, 0x00, 0x08, 1),
-    (Cmd.MRW, 3, 1, 0x02, 0x00, 4),
-    (Cmd.MRW, 0, 3, 0x0D, 0x5A, 6),
-)
-ONE_ENTRY = ((Cmd.PREAB, 0, 0, 0x00, 0x00, 8),)
-
-
-def full_table():
-    entries = [(Cmd.PREAB, 0, 0, 0x00, 0x00, 7)]
-    for index in range(1, 32):
-        if index == 16:
-            entries.append((Cmd.NOP, 0, 0, 0x00, 0x00, 5))
-            continue
-        entries.append((Cmd.MRW, index % 8, index % 4, index, (37 * index) & 0xFF, 1 + index % 4))
-    return tuple(entries)
+FEW_ENTRIES = cases.init_table("few_entries")
+ONE_ENTRY = cases.init_table("one_entry")
+FULL_TABLE = cases.init_table("full")
 
 
 class PortMonitor:
@@ -150,10 +135,9 @@ def init_done_cycle(after_table, window, low_cycles):
 
 
 async def program_table(env, table, window):
-    for index, (command, bg, bank, mr_addr, mr_op, wait) in enumerate(table):
-        word = int(command) | bg << 4 | bank << 8 | mr_addr << 16 | mr_op << 24
-        await env.write(REG_INIT_CMD + 8 * index, word)
-        await env.write(REG_INIT_WAIT + 8 * index, wait)
+    for index, entry in enumerate(table):
+        await env.write(REG_INIT_CMD + 8 * index, init_word(entry))
+        await env.write(REG_INIT_WAIT + 8 * index, entry.wait)
     await env.write(REG_INIT_LENGTH, len(table))
     if window is not None:
         await env.write(REG_REPLAY_WINDOW, window)
@@ -360,7 +344,7 @@ async def test_init_done_few_entries(dut):
 @cocotb.test()
 async def test_init_done_full_table(dut):
     """All 32 entries, one of them a NOP, and REPLAY_WINDOW at 24."""
-    env, problems = await init_case(dut, full_table(), 24)
+    env, problems = await init_case(dut, FULL_TABLE, 24)
     await close(env, problems)
 
 

@@ -4,7 +4,7 @@ import statistics
 
 import cocotb
 
-from mch_tb import rs
+from mch_tb import cases, rs
 from mch_tb.dimm import BANKS_PER_GROUP
 from mch_tb.env import SHARED_GRANULE, MchEnv, WatchdogError
 from mch_tb.errlog import REG_SCRUB_COUNT, REG_SCRUB_CTRL, REG_SCRUB_PERIOD
@@ -850,9 +850,9 @@ async def test_poisoned_writes(dut):
     await env.drain()
     await wait_idle(env)
 
-    for chip, value in ((3, 0), (9, 1)):
+    for stuck in cases.faults("poisoned_writes_stuck"):
         for dimm in env.dimms:
-            dimm.inject_stuck_chip(chip, value)
+            dimm.inject_stuck_chip(stuck["chip"], stuck["value"])
         for addr in lines:
             env.request(host, Op.READ, addr)
         await env.drain()
@@ -910,7 +910,8 @@ async def test_stuck_chip_correction(dut):
 
     clean = await isolated_reads(env, host, lines)
     clean_burst = await read_burst(env, hosts, lines * 3)
-    env.dimms[sub].inject_stuck_chip(5, 1)
+    stuck = cases.faults("stuck_chip_correction")
+    env.dimms[sub].inject_stuck_chip(stuck["chip"], stuck["value"])
     corrected = await isolated_reads(env, host, lines)
     corrected_burst = await read_burst(env, hosts, lines * 3)
     env.dimms[sub].clear_faults()
@@ -937,7 +938,7 @@ async def test_two_chip_error(dut):
     for addr in lines:
         env.preload(addr)
     recorder = Recorder(env)
-    env.dimms[sub].inject_two_chips(2, 7)
+    env.dimms[sub].inject_two_chips(*cases.faults("two_chip_error")["chips"])
     env.model.fault_start(sub, env.cycle)
     start = env.cycle
     for repeat in range(4):
@@ -962,12 +963,13 @@ async def test_failed_chip_in_flight(dut):
     env = await bring_up(dut)
     hosts = some_hosts(env)
     sub = 0
-    chip = 4
+    fault = cases.faults("failed_chip_in_flight")
+    chip = fault["chip"]
     lines = lines_on_sub(env, SHARED_GRANULE, sub, 32, start=1024)
     for addr in lines:
         env.preload(addr)
     recorder = Recorder(env)
-    env.dimms[sub].inject_stuck_chip(chip, 0)
+    env.dimms[sub].inject_stuck_chip(chip, fault["value"])
     for repeat in range(4):
         for index, addr in enumerate(lines):
             env.request(hosts[index % len(hosts)], Op.READ, addr)
@@ -976,7 +978,8 @@ async def test_failed_chip_in_flight(dut):
     await env.write(REG_FAILED_CHIP + 4 * sub, 0x10 | chip)
     await env.drain()
 
-    env.dimms[sub].inject_single_bit(6, 3, 1, every_read=True)
+    second = fault["second"]
+    env.dimms[sub].inject_single_bit(second["chip"], second["beat"], second["bit"], every_read=True)
     env.model.fault_start(sub, env.cycle)
     uncorrectable = [env.request(hosts[0], Op.READ, addr) for addr in lines]
     await env.drain()
@@ -1371,16 +1374,7 @@ async def test_reset_map_neighbours(dut):
 # Targets
 
 def streaming_map(num_channels):
-    """Address map for one read and one write stream per host. The host's
-    granule bits and the stream's half of the granule pick the bank, so every
-    stream owns one bank in each subchannel and keeps its row open for 128
-    lines there."""
-    if num_channels > 1:
-        channel, subch, column, low_rows = 0, 1, range(2, 9), range(9, 21)
-    else:
-        channel, subch, column, low_rows = 63, 0, range(1, 8), range(8, 21)
-    high_rows = range(26, 26 + 16 - len(low_rows))
-    return (channel, subch, 22, 23, 24, 25, 21) + tuple(low_rows) + tuple(high_rows) + tuple(column)
+    return cases.address_map("streaming_two_channels" if num_channels > 1 else "streaming_one_channel")
 
 
 async def enable_row_hammer(env):

@@ -8,7 +8,7 @@ from dataclasses import dataclass
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from . import rs
+from . import cases, rs
 from .phy_fields import (
     BEAT_W,
     BEATS_PER_CYCLE,
@@ -24,37 +24,8 @@ from .phy_fields import (
     unpack_slots,
 )
 
-TIMING_REGISTERS = (
-    "T_CL",
-    "T_CWL",
-    "T_RCD",
-    "T_RP",
-    "T_RAS",
-    "T_RC",
-    "T_RRD_S",
-    "T_RRD_L",
-    "T_FAW",
-    "T_CCD_S",
-    "T_CCD_L",
-    "T_CCD_L_WR",
-    "T_WTR_S",
-    "T_WTR_L",
-    "T_RTW",
-    "T_RTP",
-    "T_WR",
-    "T_MRD",
-    "T_MRW",
-    "T_RFC",
-    "T_RFCSB",
-    "T_REFSBRD",
-    "T_REFI",
-)
-DEFAULT_TIMING = dict(
-    zip(
-        TIMING_REGISTERS,
-        (26, 24, 26, 26, 52, 78, 8, 8, 32, 8, 8, 32, 4, 16, 12, 12, 48, 23, 8, 472, 208, 48, 6240),
-    )
-)
+DEFAULT_TIMING = cases.timing("ddr5_3200an")
+TIMING_REGISTERS = tuple(DEFAULT_TIMING)
 
 NUM_BANK_GROUPS = 8
 BANKS_PER_GROUP = 4

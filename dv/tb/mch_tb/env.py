@@ -9,7 +9,7 @@ from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import Event, FallingEdge, RisingEdge
 
-from . import rs
+from . import cases, rs
 from .apb import ApbMaster
 from .dimm import DimmModel
 from .host import HostLink
@@ -40,27 +40,21 @@ from .model import (
     subch_failed,
     timing_offset,
 )
-from .phy_fields import Cmd
 from .scoreboard import Scoreboard, ScoreboardError
 
 CLOCK_NS = 2.5
 GRANULE_LINES = 1 << 22
 SHARED_GRANULE = 16
 
-# Power-up sequence in the style of firmware: close every bank, then write a
-# few mode registers. Each wait keeps one cycle of margin over T_RP and T_MRD.
-INIT_SEQUENCE = (
-    (Cmd.PREAB, 0x00, 0x00, 8),
-    (Cmd.MRW, 0x00, 0x08, 7),
-    (Cmd.MRW, 0x02, 0x00, 7),
-    (Cmd.MRW, 0x04, 0x02, 7),
-    (Cmd.MRW, 0x08, 0x08, 7),
-    (Cmd.MRW, 0x0D, 0x00, 7),
-)
+INIT_SEQUENCE = cases.init_table("power_up")
 
 
 class WatchdogError(AssertionError):
     pass
+
+
+def init_word(entry):
+    return int(entry.command) | entry.bg << 4 | entry.bank << 8 | entry.mr_addr << 16 | entry.mr_op << 24
 
 
 def build_parameter(dut, name, default):
@@ -315,20 +309,17 @@ class MchEnv:
         return debts, lost
 
     async def default_extents(self):
-        """Host h owns granule h, and every host shares granule 16."""
-        for host in range(self.num_hosts):
-            await self.set_extent(host, host, host, host)
-            await self.set_extent(16 + host, SHARED_GRANULE, SHARED_GRANULE, host)
+        for extent in cases.extents("default", self.num_hosts):
+            await self.set_extent(extent.index, extent.base, extent.limit, extent.host)
 
     async def program_map(self, selects):
         for index, word in enumerate(map_sel_words(selects)):
             await self.write(REG_MAP_SEL + 4 * index, word)
 
     async def program_init_table(self, sequence=INIT_SEQUENCE):
-        for index, (command, mr_addr, mr_op, wait) in enumerate(sequence):
-            word = int(command) | mr_addr << 16 | mr_op << 24
-            await self.write(REG_INIT_CMD + 8 * index, word)
-            await self.write(REG_INIT_WAIT + 8 * index, wait)
+        for index, entry in enumerate(sequence):
+            await self.write(REG_INIT_CMD + 8 * index, init_word(entry))
+            await self.write(REG_INIT_WAIT + 8 * index, entry.wait)
         await self.write(REG_INIT_LENGTH, len(sequence))
 
     async def run_init(self, limit=2000, subchannels=None, start=True):
