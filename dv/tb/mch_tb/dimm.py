@@ -6,6 +6,7 @@ from collections import Counter, deque
 from dataclasses import dataclass
 
 import cocotb
+from cocotb.simtime import get_sim_time
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from . import cases, rs
@@ -214,6 +215,8 @@ class DimmCore:
 
     def _check_refresh(self, now):
         if not self.refresh_armed:
+            return
+        if now - min(self.last_refresh) <= (self.refresh_limit + 1) * self.timing["T_REFI"]:
             return
         for index in range(BANKS_PER_GROUP):
             self._refresh_gap(now, index)
@@ -429,6 +432,8 @@ class DimmCore:
     def read_beats(self, cycle):
         """Read beats and valid bits that the DIMM drives in `cycle`."""
         beats = [0] * BEATS_PER_CYCLE
+        if not self.pending_reads and not self.slipped_beats:
+            return beats, 0
         valid = 0
         for beat in range(BEATS_PER_CYCLE):
             self.slipped_beats.discard((cycle, beat))
@@ -440,6 +445,8 @@ class DimmCore:
         return beats, valid
 
     def _capture_writes(self, cycle, wrdata, wrdata_en):
+        if not wrdata_en and not self.pending_writes and not self.ignored_writes:
+            return
         busy = set()
         for beat in range(BEATS_PER_CYCLE):
             clock = SLOTS_PER_CYCLE * cycle + beat // 2
@@ -777,7 +784,8 @@ class _PhyBus:
     """The PHY inputs of the top, shared by the models of every subchannel.
 
     The inputs are packed arrays over all subchannels, so each model updates its
-    own element here and the whole vector is written back every cycle.
+    own element here and the vector is written back when it changes. The
+    outputs are read once per cycle for all models.
     """
 
     _buses = {}
@@ -788,6 +796,10 @@ class _PhyBus:
         if bus is None or bus.dut is not dut:
             bus = cls(dut)
             cls._buses[id(dut)] = bus
+        else:
+            # A test may have driven the inputs itself since the last model
+            # was built, so the next write goes out in full.
+            bus.written = {}
         return bus
 
     def __init__(self, dut):
@@ -797,20 +809,74 @@ class _PhyBus:
         self.rddata_valid = 0
         self.alert_n = (1 << self.subchannels) - 1
         self.init_complete = 0
+        self.inputs = (dut.phy_mc_rddata_i, dut.phy_mc_rddata_valid_i, dut.phy_mc_alert_n_i,
+                       dut.phy_mc_init_complete_i)
+        self.rst_n = dut.rst_n
+        self.cmd = dut.mc_phy_cmd_o
+        self.wrdata_en = dut.mc_phy_wrdata_en_o
+        self.wrdata = dut.mc_phy_wrdata_o
+        self.written = {}
+        self.sampled_at = None
         self.write()
 
     def drive(self, index, beats, valid, init_complete, alert_n=True):
-        self.rddata = set_element(self.rddata, index, BEATS_W, pack_beats(beats))
+        if valid or self.rddata:
+            self.rddata = set_element(self.rddata, index, BEATS_W, pack_beats(beats))
         self.rddata_valid = set_element(self.rddata_valid, index, BEATS_PER_CYCLE, valid)
         self.init_complete = set_element(self.init_complete, index, 1, int(init_complete))
         self.alert_n = set_element(self.alert_n, index, 1, int(alert_n))
         self.write()
 
     def write(self):
-        self.dut.phy_mc_rddata_i.value = self.rddata
-        self.dut.phy_mc_rddata_valid_i.value = self.rddata_valid
-        self.dut.phy_mc_alert_n_i.value = self.alert_n
-        self.dut.phy_mc_init_complete_i.value = self.init_complete
+        values = (self.rddata, self.rddata_valid, self.alert_n, self.init_complete)
+        for handle, value in zip(self.inputs, values):
+            if self.written.get(handle) != value:
+                self.written[handle] = value
+                handle.value = value
+
+    def sample(self):
+        """Reset, commands and write enables of the current cycle, read once
+        for every model. The write data is read on first use."""
+        now = get_sim_time("step")
+        if self.sampled_at != now:
+            self.sampled_at = now
+            self.in_reset = str(self.rst_n.value) != "1"
+            self.cmd_sample = _Sample(self.cmd.value)
+            self.enable_sample = _Sample(self.wrdata_en.value)
+            self.data_sample = None
+        return self
+
+    def data(self):
+        if self.data_sample is None:
+            self.data_sample = _Sample(self.wrdata.value)
+        return self.data_sample
+
+
+class _Sample:
+    """A packed output as read from the simulator, with its integer value
+    or None if it holds X or Z."""
+
+    __slots__ = ("value", "unsigned")
+
+    def __init__(self, value):
+        self.value = value
+        try:
+            self.unsigned = value.to_unsigned()
+        except ValueError:
+            self.unsigned = None
+
+    def element(self, index, width):
+        if self.unsigned is not None:
+            return get_element(self.unsigned, index, width)
+        return _element_bits(str(self.value), index, width)
+
+
+def _element_bits(bits, index, width):
+    low = len(bits) - (index + 1) * width
+    element = bits[low : low + width]
+    if any(bit not in "01" for bit in element):
+        return None
+    return int(element, 2)
 
 
 def _element(value, index, width):
@@ -821,20 +887,15 @@ def _element(value, index, width):
         return get_element(value.to_unsigned(), index, width)
     except ValueError:
         pass
-    bits = str(value)
-    low = len(bits) - (index + 1) * width
-    element = bits[low : low + width]
-    if any(bit not in "01" for bit in element):
-        return None
-    return int(element, 2)
+    return _element_bits(str(value), index, width)
 
 
-def _beats(value, index):
+def _beats(sample, index):
     """Write beats of one subchannel, None for a beat that holds X or Z."""
-    element = _element(value, index, BEATS_W)
+    element = sample.element(index, BEATS_W)
     if element is not None:
         return unpack_beats(element)
-    bits = str(value)
+    bits = str(sample.value)
     low = len(bits) - (index + 1) * BEATS_W
     element = bits[low : low + BEATS_W]
     beats = []
@@ -893,7 +954,7 @@ class DimmModel(DimmCore):
             self.bus.drive(self.index, beats, valid, self.powered, not self.alert_low(self.cycle))
 
             await ReadOnly()
-            if str(dut.rst_n.value) != "1":
+            if self.bus.sample().in_reset:
                 self.reset(self.keep_state_over_reset)
                 self.powered = False
                 self.cycles_out_of_reset = 0
@@ -905,12 +966,13 @@ class DimmModel(DimmCore):
             self.cycle += 1
 
     def _sample(self):
-        dut = self.dut
-        slots = _element(dut.mc_phy_cmd_o.value, self.index, SLOTS_W)
-        enables = _element(dut.mc_phy_wrdata_en_o.value, self.index, BEATS_PER_CYCLE)
-        wrdata = _beats(dut.mc_phy_wrdata_o.value, self.index)
+        bus = self.bus.sample()
+        slots = bus.cmd_sample.element(self.index, SLOTS_W)
+        enables = bus.enable_sample.element(self.index, BEATS_PER_CYCLE)
+        # Write data counts only where its enable is set
+        wrdata = _beats(bus.data(), self.index) if enables != 0 else None
         if slots is None or enables is None:
-            if str(dut.rst_n.value) == "1":
+            if not bus.in_reset:
                 self._error(SLOTS_PER_CYCLE * self.cycle, "unknown value on the command or write enable outputs")
             slots = 0
             enables = 0

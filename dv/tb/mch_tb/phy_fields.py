@@ -111,6 +111,8 @@ def pack_slots(commands):
 
 
 def unpack_slots(value):
+    if not value:
+        return [NOP] * SLOTS_PER_CYCLE
     mask = (1 << CMD_W) - 1
     return [unpack_cmd((value >> (slot * CMD_W)) & mask) for slot in range(SLOTS_PER_CYCLE)]
 
