@@ -804,21 +804,11 @@ class ReferenceModel:
             return ["OK with a line that holds X or Z"]
         wrong = []
         choices = False
+        allowed_of, unknown = self._byte_values(state, init_mask, byte_sources)
         for b in range(LINE_BYTES):
-            value = line[b]
-            allowed = set()
-            unknown = False
-            if init_mask >> b & 1:
-                base = state.base_bytes[b]
-                if base is None:
-                    unknown = True
-                else:
-                    allowed |= base
-            for source, mask, poison in byte_sources:
-                if mask >> b & 1 and poison is not True:
-                    allowed.add(source.data[b])
-            if not unknown and value not in allowed:
-                wrong.append((b, value, allowed))
+            allowed = allowed_of[b]
+            if not unknown >> b & 1 and line[b] not in allowed:
+                wrong.append((b, line[b], allowed))
             choices = choices or len(allowed) > 1
         self.concurrent_reads += choices
         if not wrong:
@@ -828,6 +818,32 @@ class ReferenceModel:
             for b, v, a in wrong[:3]
         )
         return [f"stale or wrong data in {len(wrong)} bytes: {first}"]
+
+    @staticmethod
+    def _byte_values(state, init_mask, byte_sources):
+        """The values each byte may hold, and a mask of the bytes whose base
+        is unknown. Poisoned sources add nothing."""
+        empty = frozenset()
+        values = []
+        unknown = 0
+        for b, base in enumerate(state.base_bytes):
+            if not init_mask >> b & 1:
+                values.append(empty)
+            elif base is None:
+                values.append(empty)
+                unknown |= 1 << b
+            else:
+                values.append(base)
+        for source, mask, poison in byte_sources:
+            if poison is True:
+                continue
+            data = source.data
+            while mask:
+                low = mask & -mask
+                b = low.bit_length() - 1
+                mask ^= low
+                values[b] = values[b] | {data[b]}
+        return values, unknown
 
     def expected_line(self, addr):
         """The single line a read after every known access must return, or
@@ -881,20 +897,8 @@ class ReferenceModel:
         folded = set(map(id, group))
         state.accesses = group
         byte_sources, init_mask, can_poison, can_clean = self.candidates(state)
-        new_bytes = []
-        for b in range(LINE_BYTES):
-            values = set()
-            unknown = False
-            if init_mask >> b & 1:
-                if state.base_bytes[b] is None:
-                    unknown = True
-                else:
-                    values |= state.base_bytes[b]
-            for source, mask, poison in byte_sources:
-                if mask >> b & 1 and poison is not True:
-                    values.add(source.data[b])
-            new_bytes.append(None if unknown else frozenset(values))
-        state.base_bytes = new_bytes
+        values, unknown = self._byte_values(state, init_mask, byte_sources)
+        state.base_bytes = [None if unknown >> b & 1 else values[b] for b in range(LINE_BYTES)]
         state.base_poison = ({True} if can_poison else set()) | ({False} if can_clean else set())
         state.accesses = [a for a in accesses if id(a) not in folded]
 
