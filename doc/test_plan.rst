@@ -94,8 +94,9 @@ gives the fields of its rows.
      - The power-up init table of every test and the tables of the
        ``STATUS.INIT_DONE`` cases
    * - ``address_maps.yaml``
-     - The reset maps of both builds and the streaming map of the
-       utilization target, written as the line address bit of every field
+     - The reset maps of both builds, the streaming map of the utilization
+       target and a one-channel map for the error log self-test, written as
+       the line address bit of every field
    * - ``extents.yaml``
      - The pool extents that every test writes after reset
    * - ``faults.yaml``
