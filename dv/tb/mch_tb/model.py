@@ -2,7 +2,6 @@
 
 from dataclasses import dataclass
 
-from . import cases
 from .host_fields import FULL_MASK, LINE_BYTES, Op, Status, granule
 
 POOL_EXTENTS = 64
@@ -55,9 +54,11 @@ TIMING_NAMES = (
     "T_FAW", "T_CCD_S", "T_CCD_L", "T_CCD_L_WR", "T_WTR_S", "T_WTR_L", "T_RTW",
     "T_RTP", "T_WR", "T_MRD", "T_MRW", "T_RFC", "T_RFCSB", "T_REFSBRD", "T_REFI",
 )
-TIMING_RESET = cases.timing("ddr5_3200an")
-if tuple(TIMING_RESET) != TIMING_NAMES:
-    raise ValueError(f"the timing set names {tuple(TIMING_RESET)}, the registers are {TIMING_NAMES}")
+# Register reset values of the Interface Specification, kept apart from the
+# test inputs so that a change to a timing set cannot move them too
+TIMING_RESET = dict(zip(TIMING_NAMES, (
+    26, 24, 26, 26, 52, 78, 8, 8, 32, 8, 8, 32, 4, 16, 12, 12, 48, 23, 8, 472, 208, 48, 6240,
+)))
 
 MAP_FIELDS = 30
 MAP_SEL_BITS = 6
@@ -67,8 +68,8 @@ MAP_BG = 2
 MAP_BANK = 5
 MAP_ROW = 7
 MAP_COL = 23
-MAP_RESET = cases.address_map("reset_two_channels")
-MAP_RESET_ONE_CHANNEL = cases.address_map("reset_one_channel")
+MAP_RESET = (0, 1, 2, 3, 4, 12, 13) + tuple(range(14, 30)) + tuple(range(5, 12))
+MAP_RESET_ONE_CHANNEL = (63, 0, 1, 2, 3, 11, 12) + tuple(range(13, 29)) + tuple(range(4, 11))
 
 
 def map_reset(num_channels):
