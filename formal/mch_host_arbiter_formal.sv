@@ -124,7 +124,20 @@ module mch_host_arbiter_formal
       .rsp_arb_cpl_release_i(rsp_arb_cpl_release_i),
       .queue_free_q         (u_arbiter.queue_free_q),
       .held_q               (u_arbiter.held_q),
-      .pool_free_q          (u_arbiter.pool_free_q)
+      .pool_free_q          (u_arbiter.pool_free_q),
+      .head_q               (u_arbiter.head_q),
+      .second_q             (u_arbiter.second_q),
+      .tail_q               (u_arbiter.tail_q),
+      .count_q              (u_arbiter.count_q),
+      .next_q               (u_arbiter.next_q),
+      .slot_write_q         (u_arbiter.write_q),
+      .age_left_q           (u_arbiter.age_left_q),
+      .grant_valid_q        (u_arbiter.grant_valid_q),
+      .grant_group_q        (u_arbiter.grant_group_q),
+      .grant_entry_q        (u_arbiter.grant_entry_q),
+      .grant_write_q        (u_arbiter.grant_write_q),
+      .grant_onehot_q       (u_arbiter.u_select.grant_onehot_q),
+      .aged_last_q          (u_arbiter.u_select.aged_last_q)
   );
 
 endmodule
