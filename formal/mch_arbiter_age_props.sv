@@ -32,6 +32,7 @@ module mch_arbiter_age_props
     input mch_slot_sel_t                         grant_i,
     input mch_release_t  [SUBCH_PER_CHANNEL-1:0] sub_arb_release_i,
     input logic          [SUBCH_PER_CHANNEL-1:0] sub_arb_wr_block_i,
+    input logic          [SUBCH_PER_CHANNEL-1:0] sub_arb_block_i,
     input logic                                  rsp_arb_cpl_release_i,
 
     // Arbiter counts
@@ -241,6 +242,7 @@ module mch_arbiter_age_props
   mch_release_t [SUBCH_PER_CHANNEL-1:0]                           release_d_q;
   logic                                                           completion_release_d_q;
   logic [SUBCH_PER_CHANNEL-1:0]                                   write_block_d_q;
+  logic [SUBCH_PER_CHANNEL-1:0]                                   block_d_q;
   logic [HOST_INDEX_W-1:0]                                        grant_host;
   logic                                                           grant_subch;
   logic                                                           grant_write;
@@ -263,10 +265,12 @@ module mch_arbiter_age_props
       release_d_q            <= '0;
       completion_release_d_q <= 1'b0;
       write_block_d_q        <= '0;
+      block_d_q              <= '0;
     end else begin
       release_d_q            <= sub_arb_release_i;
       completion_release_d_q <= rsp_arb_cpl_release_i;
       write_block_d_q        <= sub_arb_wr_block_i;
+      block_d_q              <= sub_arb_block_i;
     end
   end
 
@@ -377,8 +381,8 @@ module mch_arbiter_age_props
 
   // Conditions of the bound for one waiting request, on the counts of this
   // cycle: three free queue entries, the host at most at its cap less two
-  // (a cap of 0 counts as 1), and for a write three free completion places
-  // and no registered write block
+  // (a cap of 0 counts as 1), no registered block of the subchannel, and for
+  // a write three free completion places and no registered write block
   logic [SLOTS-1:0] room;
 
   for (genvar e = 0; e < SLOTS; e++) begin : g_room
@@ -396,6 +400,7 @@ module mch_arbiter_age_props
 
     assign room[e] = (entries - int'(queue_used[{subch, write}]) >= 3)
                      && (int'(ref_held_q[host][subch][write]) + 2 <= ((cap == 0) ? 1 : cap))
+                     && !block_d_q[subch]
                      && (!write || ((NODATA_POOL - int'(ref_pool_q) >= 3)
                                     && !write_block_d_q[subch]));
   end

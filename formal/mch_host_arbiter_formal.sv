@@ -27,6 +27,7 @@ module mch_host_arbiter_formal
 
     input mch_release_t [SUBCH_PER_CHANNEL-1:0] sub_arb_release_i,
     input logic         [SUBCH_PER_CHANNEL-1:0] sub_arb_wr_block_i,
+    input logic         [SUBCH_PER_CHANNEL-1:0] sub_arb_block_i,
     input logic                                 rsp_arb_cpl_release_i
 );
 
@@ -95,6 +96,7 @@ module mch_host_arbiter_formal
       .arb_sub_wmask_o      (arb_sub_wmask),
       .sub_arb_release_i    (sub_arb_release_i),
       .sub_arb_wr_block_i   (sub_arb_wr_block_i),
+      .sub_arb_block_i      (sub_arb_block_i),
       .sub_arb_failed_i     ('0),
       .arb_rsp_cpl_valid_o  (arb_rsp_cpl_valid),
       .arb_rsp_cpl_o        (arb_rsp_cpl),
@@ -121,6 +123,7 @@ module mch_host_arbiter_formal
       .grant_i              (arb_ingress_grant),
       .sub_arb_release_i    (sub_arb_release_i),
       .sub_arb_wr_block_i   (sub_arb_wr_block_i),
+      .sub_arb_block_i      (sub_arb_block_i),
       .rsp_arb_cpl_release_i(rsp_arb_cpl_release_i),
       .queue_free_q         (u_arbiter.queue_free_q),
       .held_q               (u_arbiter.held_q),
