@@ -16,7 +16,7 @@ selected=("$@")
 # Yosys's abc can hang under a long TMPDIR
 export TMPDIR=/tmp
 
-# Tasks of one file run side by side, at most this many at once
+# Tasks run side by side, at most this many at once
 jobs=${FORMAL_JOBS:-3}
 
 # First line of the [engines] section and the depth a task ran to
@@ -84,47 +84,90 @@ else
   done
 fi
 
+# Every task of every job goes into one pool. The longest tasks start first,
+# so that two cores finish at about the same time.
+long_first=(refresh_debt_cover_timed refresh_debt_interval refresh_debt_cover
+            arbiter_age_cover refresh_debt_lowered arbiter_age_prove)
+entries=()
 for job in "${jobs_to_run[@]}"; do
   name=${job%.sby}
   tasks=$(sby --dumptasks "$job")
   if [ -z "$tasks" ]; then
-    sby -f -j "$jobs" -d "$build/$name" "$job" > "$build/$name.log" 2>&1
-    workdirs=("$build/$name")
+    entries+=("$name")
   else
-    sby -f -j "$jobs" --prefix "$build/$name" "$job" > "$build/$name.log" 2>&1
-    workdirs=()
     for task in $tasks; do
-      workdirs+=("$build/${name}_$task")
+      entries+=("${name}_$task")
     done
   fi
+done
 
-  for workdir in "${workdirs[@]}"; do
-    proof=${workdir#"$build/"}
-    result=ERROR
-    engine="-"
-    seconds="-"
-    depth="-"
-    size=$(model_size "$workdir")
-    if [ -f "$workdir/status" ]; then
-      result=$(awk '{print $1; exit}' "$workdir/status")
-    fi
-    if [ -f "$workdir/config.sby" ]; then
-      engine=$(engine_of "$workdir/config.sby")
-      depth=$(describe_depth "$workdir/config.sby" "$workdir/logfile.txt" "$result")
-    fi
-    if [ -f "$workdir/logfile.txt" ]; then
-      seconds=$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' "$workdir/logfile.txt" | tail -1)
-      cpu=$(sed -n 's/.*Elapsed process time.*(\([0-9]*\)).*/\1/p' "$workdir/logfile.txt" | tail -1)
-      [ -n "$seconds" ] && seconds="$seconds s (${cpu:-?})"
-    fi
-    printf '%-28s %-8s %-18s %-14s %-36s %s\n' "$proof" "$result" "$engine" "${seconds:--}" \
-      "$size" "$depth"
-    if [ "$result" != "PASS" ]; then
-      status=1
-      grep -h 'failed assertion\|failed cover\|unreached cover' "$workdir/logfile.txt" 2>/dev/null | sed 's/.*\] /    /'
-    fi
+ordered=()
+for entry in "${long_first[@]}"; do
+  for candidate in "${entries[@]}"; do
+    [ "$candidate" = "$entry" ] && ordered+=("$entry")
   done
 done
+for candidate in "${entries[@]}"; do
+  case " ${long_first[*]} " in
+    *" $candidate "*) ;;
+    *) ordered+=("$candidate") ;;
+  esac
+done
+
+run_entry() {
+  local entry=$1 job task
+  for job in "${jobs_to_run[@]}"; do
+    if [ "$entry" = "${job%.sby}" ]; then
+      sby -f -d "$build/$entry" "$job" > "$build/$entry.log" 2>&1
+      return
+    fi
+    task=${entry#"${job%.sby}_"}
+    if [ "$task" != "$entry" ] && sby --dumptasks "$job" | grep -qx "$task"; then
+      sby -f --prefix "$build/${job%.sby}" "$job" "$task" > "$build/$entry.log" 2>&1
+      return
+    fi
+  done
+}
+
+started=$(date +%s)
+for entry in "${ordered[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  run_entry "$entry" &
+done
+wait
+finished=$(date +%s)
+
+for entry in "${entries[@]}"; do
+  workdir=$build/$entry
+  proof=${workdir#"$build/"}
+  result=ERROR
+  engine="-"
+  seconds="-"
+  depth="-"
+  size=$(model_size "$workdir")
+  if [ -f "$workdir/status" ]; then
+    result=$(awk '{print $1; exit}' "$workdir/status")
+  fi
+  if [ -f "$workdir/config.sby" ]; then
+    engine=$(engine_of "$workdir/config.sby")
+    depth=$(describe_depth "$workdir/config.sby" "$workdir/logfile.txt" "$result")
+  fi
+  if [ -f "$workdir/logfile.txt" ]; then
+    seconds=$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' "$workdir/logfile.txt" | tail -1)
+    cpu=$(sed -n 's/.*Elapsed process time.*(\([0-9]*\)).*/\1/p' "$workdir/logfile.txt" | tail -1)
+    [ -n "$seconds" ] && seconds="$seconds s (${cpu:-?})"
+  fi
+  printf '%-28s %-8s %-18s %-14s %-36s %s\n' "$proof" "$result" "$engine" "${seconds:--}" \
+    "$size" "$depth"
+  if [ "$result" != "PASS" ]; then
+    status=1
+    grep -h 'failed assertion\|failed cover\|unreached cover' "$workdir/logfile.txt" 2>/dev/null | sed 's/.*\] /    /'
+  fi
+done
+
+echo "formal: ${#entries[@]} tasks, $((finished - started)) s wall at $jobs at a time"
 
 if [ $status -ne 0 ]; then
   echo "formal: some proofs failed or were not decided (logs in $build)"
