@@ -49,7 +49,8 @@ module mch_host_arbiter_chk
     input logic [           GROUPS-1:0]      group_cap_two_q,
     input logic [           QUEUES-1:0][2:0] queue_room_q,
     input logic [                  2:0]      pool_room_q,
-    input logic [SUBCH_PER_CHANNEL-1:0]      write_block_q
+    input logic [SUBCH_PER_CHANNEL-1:0]      write_block_q,
+    input logic [SUBCH_PER_CHANNEL-1:0]      block_q
 );
 
   localparam int RUN_W = $clog2(GROUPS + 1);
@@ -253,6 +254,7 @@ module mch_host_arbiter_chk
 
     assign ready = group_valid_q[g] && group_aged_q[g] && group_cap_two_q[g]
                    && queue_room_q[{1'(SUBCH), group_write_q[g]}][2]
+                   && !block_q[SUBCH]
                    && (!group_write_q[g] || (pool_room_q[2] && !write_block_q[SUBCH]))
                    && !(grant_valid_q && (grant_group_q == GROUP_W'(g)));
 
