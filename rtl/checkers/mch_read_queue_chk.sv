@@ -297,6 +297,21 @@ module mch_read_queue_chk
       wq_rq_hit_i
   ) ? RQ_FORWARD : RQ_DRAM));
 
+  // Indices sent to the read path and the write queue name entries within
+  // the queue, which the checks above read only by their low bits
+  indices_in_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!queue_rdp_fwd_req_o.valid
+     || ((int'(queue_rdp_fwd_req_o.rq_index) < QUEUE_DEPTH)
+         && (int'(queue_rdp_fwd_req_o.wq_index) < QUEUE_DEPTH)))
+    && (!rq_wq_unlink_o.valid || (int'(rq_wq_unlink_o.index) < QUEUE_DEPTH)));
+
+  for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_source_range
+    source_in_range_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      linked_q[k] |-> int'(source_q[k]) < QUEUE_DEPTH);
+  end
+
 endmodule
 
 bind mch_read_queue mch_read_queue_chk #(.QUEUE_DEPTH(QUEUE_DEPTH)) u_chk (.*);

@@ -266,6 +266,96 @@ module mch_refresh_chk
         regs_ref_raa_i.max_threshold
     );
 
+  // Debt bound and refresh interval of the timed refresh proof. The proof's
+  // scheduler finishes a forced refresh before the next tick. In the
+  // controller a slow scheduler or a short T_REFI may lose ticks by design,
+  // so we check these only while no tick has come with the debt that the
+  // tick before it left at or above the limit still unpaid (an overrun).
+  logic              due_at_tick_q;
+  logic              done_since_tick_q;
+  logic              overrun_q;
+  logic              active_previous_q;
+  logic              limit_moved_q;
+  logic              limit_moved;
+  logic [DEBT_W-1:0] debt_next;
+  logic [DEBT_W-1:0] ceiling_q;
+  logic [  DEBT_W:0] ticks_since_refresh_q;
+
+  assign debt_next = debt_paid + DEBT_W'(tick && (debt_paid != DEBT_MAX));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_at_tick_q     <= 1'b0;
+      done_since_tick_q <= 1'b0;
+      overrun_q         <= 1'b0;
+    end else if (!active) begin
+      due_at_tick_q     <= 1'b0;
+      done_since_tick_q <= 1'b0;
+      overrun_q         <= 1'b0;
+    end else if (tick) begin
+      due_at_tick_q     <= debt_next >= debt_limit;
+      done_since_tick_q <= 1'b0;
+      overrun_q         <= overrun_q || (due_at_tick_q && !done_since_tick_q && !refresh_done);
+    end else if (refresh_done) begin
+      done_since_tick_q <= 1'b1;
+    end
+  end
+
+  // Limit held since refresh was turned on
+  assign limit_moved = limit_moved_q || (active_previous_q && (debt_limit != limit_previous_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_previous_q <= 1'b0;
+      limit_moved_q     <= 1'b0;
+    end else begin
+      active_previous_q <= active;
+      if (!active) begin
+        limit_moved_q <= 1'b0;
+      end else if (limit_moved) begin
+        limit_moved_q <= 1'b1;
+      end
+    end
+  end
+
+  // The limit plus one, and once the debt is above a lowered limit, the
+  // lowest debt seen since plus one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ceiling_q <= DEBT_MAX;
+    end else if (!active || (ref_regs_debt_o <= debt_limit)) begin
+      ceiling_q <= debt_limit + DEBT_W'(1);
+    end else if (ref_regs_debt_o + DEBT_W'(1) < ceiling_q) begin
+      ceiling_q <= ref_regs_debt_o + DEBT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ticks_since_refresh_q <= '0;
+    end else if (!active || refresh_done) begin
+      ticks_since_refresh_q <= (DEBT_W + 1)'(active && tick);
+    end else if (tick && (ticks_since_refresh_q != '1)) begin
+      ticks_since_refresh_q <= ticks_since_refresh_q + (DEBT_W + 1)'(1);
+    end
+  end
+
+  debt_within_ceiling :
+  assert property (@(posedge clk) disable iff (!rst_n) !overrun_q |-> ref_regs_debt_o <= ceiling_q)
+  else $error("refresh debt %0d above its ceiling %0d", ref_regs_debt_o, ceiling_q);
+
+  tick_never_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_regs_lost_o |-> overrun_q);
+
+  debt_within_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (active && !overrun_q && !limit_moved) |-> ref_regs_debt_o <= debt_limit)
+  else $error("refresh debt %0d above limit %0d", ref_regs_debt_o, debt_limit);
+
+  refresh_within_limit_ticks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (active && !overrun_q && !limit_moved) |-> ticks_since_refresh_q <= {1'b0, debt_limit});
+
 endmodule
 
 bind mch_refresh mch_refresh_chk u_chk (.*);

@@ -380,6 +380,12 @@ module mch_write_queue_chk
   predecessor_wait_only_when_valid_a :
   assert property (@(posedge clk) disable iff (!rst_n) (predecessor_wait_q & ~valid) == '0);
 
+  // Merge indices name entries within the queue
+  indices_in_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_wrp_merge_req_o.valid |-> (int'(queue_wrp_merge_req_o.dst_index) < QUEUE_DEPTH)
+                                    && (int'(queue_wrp_merge_req_o.src_index) < QUEUE_DEPTH));
+
 endmodule
 
 bind mch_write_queue mch_write_queue_chk #(.QUEUE_DEPTH(QUEUE_DEPTH)) u_chk (.*);
