@@ -1,21 +1,24 @@
-# Age bound of the host arbiter at two hosts, one port and four slots
+# Age bound of the host arbiter at two hosts and one port, proved at four
+# slots and covered at eight
 [tasks]
-bound
+prove
 cover
 
 [options]
-timeout 3600
-bound: mode bmc
-bound: depth 30
+prove: mode prove
+prove: depth 4
+prove: timeout 900
 cover: mode cover
-cover: depth 30
+cover: depth 18
+cover: timeout 1800
+vcd_sim on
 
 [engines]
-bound: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
-read_slang mch_pkg.sv mch_arb_rotate.sv mch_arb_select.sv mch_host_arbiter.sv mch_arbiter_age_props.sv mch_host_arbiter_formal.sv --top mch_host_arbiter_formal
+prove: read_slang mch_pkg.sv mch_arb_rotate.sv mch_arb_select.sv mch_host_arbiter.sv mch_arbiter_age_props.sv mch_host_arbiter_formal.sv --top mch_host_arbiter_formal
+cover: read_slang mch_pkg.sv mch_arb_rotate.sv mch_arb_select.sv mch_host_arbiter.sv mch_arbiter_age_props.sv mch_host_arbiter_formal.sv --top mch_host_arbiter_formal -G SLOTS=8
 prep -top mch_host_arbiter_formal
 
 [files]

@@ -122,7 +122,7 @@ run_entry() {
       return
     fi
     task=${entry#"${job%.sby}_"}
-    if [ "$task" != "$entry" ] && sby --dumptasks "$job" | grep -qx "$task"; then
+    if [ "$task" != "$entry" ] && sby --dumptasks "$job" | grep -x "$task" > /dev/null; then
       sby -f --prefix "$build/${job%.sby}" "$job" "$task" > "$build/$entry.log" 2>&1
       return
     fi
