@@ -533,10 +533,14 @@ module mch_arbiter_age_props
   cover property (@(posedge clk) disable iff (!rst_n)
     running_q && (left_q == '0) && watched_granted);
 
-  bound_reached_behind_older_c :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    running_q && (left_q == '0) && watched_granted
-      && (start_budget_q > LEFT_W'(GROUPS)));
+  // Behind an older request the bound is met exactly only with six requests
+  // of the other groups waiting, which takes eight slots
+  if (SLOTS >= 8) begin : g_behind_older
+    bound_reached_behind_older_c :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      running_q && (left_q == '0) && watched_granted
+        && (start_budget_q > LEFT_W'(GROUPS)));
+  end
 
   granted_after_restart_c :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -9,6 +9,7 @@ prove: mode prove
 prove: depth 4
 cover: mode cover
 cover: depth 14
+vcd_sim on
 
 [engines]
 prove: smtbmc bitwuzla

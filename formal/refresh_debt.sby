@@ -15,6 +15,9 @@ cover: mode cover
 cover: depth 40
 cover_timed: mode cover
 cover_timed: depth 100
+# The solver took minutes to write each cover trace, a simulation of the
+# witness writes it in seconds
+vcd_sim on
 
 [engines]
 bound: abc pdr

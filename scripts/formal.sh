@@ -87,7 +87,8 @@ fi
 # Every task of every job goes into one pool. The longest tasks start first,
 # so that two cores finish at about the same time.
 long_first=(refresh_debt_cover_timed refresh_debt_interval refresh_debt_cover
-            arbiter_age_cover refresh_debt_lowered arbiter_age_prove)
+            arbiter_age_cover refresh_debt_lowered arbiter_age_prove
+            arbiter_age_cover_small)
 entries=()
 for job in "${jobs_to_run[@]}"; do
   name=${job%.sby}
