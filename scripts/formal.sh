@@ -86,9 +86,8 @@ fi
 
 # Every task of every job goes into one pool. The longest tasks start first,
 # so that two cores finish at about the same time.
-long_first=(refresh_debt_cover_timed refresh_debt_interval refresh_debt_cover
-            arbiter_age_cover refresh_debt_lowered arbiter_age_prove
-            arbiter_age_cover_small)
+long_first=(refresh_debt_interval refresh_debt_cover_timed arbiter_age_cover
+            refresh_debt_lowered arbiter_age_prove refresh_debt_cover)
 entries=()
 for job in "${jobs_to_run[@]}"; do
   name=${job%.sby}
@@ -123,8 +122,9 @@ run_entry() {
       return
     fi
     task=${entry#"${job%.sby}_"}
+    # A folder per task, so that no two runs share the status database
     if [ "$task" != "$entry" ] && sby --dumptasks "$job" | grep -x "$task" > /dev/null; then
-      sby -f --prefix "$build/${job%.sby}" "$job" "$task" > "$build/$entry.log" 2>&1
+      sby -f -d "$build/$entry" "$job" "$task" > "$build/$entry.log" 2>&1
       return
     fi
   done
