@@ -27,6 +27,7 @@ module mch_host_arbiter_formal
 
     input mch_release_t [SUBCH_PER_CHANNEL-1:0] sub_arb_release_i,
     input logic         [SUBCH_PER_CHANNEL-1:0] sub_arb_wr_block_i,
+    input logic         [SUBCH_PER_CHANNEL-1:0] sub_arb_block_i,
     input logic                                 rsp_arb_cpl_release_i
 );
 
@@ -95,6 +96,7 @@ module mch_host_arbiter_formal
       .arb_sub_wmask_o      (arb_sub_wmask),
       .sub_arb_release_i    (sub_arb_release_i),
       .sub_arb_wr_block_i   (sub_arb_wr_block_i),
+      .sub_arb_block_i      (sub_arb_block_i),
       .sub_arb_failed_i     ('0),
       .arb_rsp_cpl_valid_o  (arb_rsp_cpl_valid),
       .arb_rsp_cpl_o        (arb_rsp_cpl),
@@ -121,10 +123,24 @@ module mch_host_arbiter_formal
       .grant_i              (arb_ingress_grant),
       .sub_arb_release_i    (sub_arb_release_i),
       .sub_arb_wr_block_i   (sub_arb_wr_block_i),
+      .sub_arb_block_i      (sub_arb_block_i),
       .rsp_arb_cpl_release_i(rsp_arb_cpl_release_i),
       .queue_free_q         (u_arbiter.queue_free_q),
       .held_q               (u_arbiter.held_q),
-      .pool_free_q          (u_arbiter.pool_free_q)
+      .pool_free_q          (u_arbiter.pool_free_q),
+      .head_q               (u_arbiter.head_q),
+      .second_q             (u_arbiter.second_q),
+      .tail_q               (u_arbiter.tail_q),
+      .count_q              (u_arbiter.count_q),
+      .next_q               (u_arbiter.next_q),
+      .slot_write_q         (u_arbiter.write_q),
+      .age_left_q           (u_arbiter.age_left_q),
+      .grant_valid_q        (u_arbiter.grant_valid_q),
+      .grant_group_q        (u_arbiter.grant_group_q),
+      .grant_entry_q        (u_arbiter.grant_entry_q),
+      .grant_write_q        (u_arbiter.grant_write_q),
+      .grant_onehot_q       (u_arbiter.u_select.grant_onehot_q),
+      .aged_last_q          (u_arbiter.u_select.aged_last_q)
   );
 
 endmodule
