@@ -11,7 +11,7 @@ JOBS ?= $(shell nproc)
 
 all: lint test elab
 
-ci: lint elab test mutants
+ci: lint elab test mutants formal
 
 lint:
 	scripts/lint.sh
