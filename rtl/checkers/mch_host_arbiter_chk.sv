@@ -273,7 +273,6 @@ module mch_host_arbiter_chk
 
     assign ready = group_valid_q[g] && group_aged_q[g] && group_cap_two_q[g] && !block_q[SUBCH]
                    && queue_room_q[{1'(SUBCH), group_write_q[g]}][2]
-                   && !block_q[SUBCH]
                    && (!group_write_q[g] || (pool_room_q[2] && !write_block_q[SUBCH]))
                    && !(grant_valid_q && (grant_group_q == GROUP_W'(g)));
 
