@@ -749,12 +749,13 @@ choose:
 
 Without the cap the terms add up to 634 cycles, so ``SCHED_AGE_CAP`` can be
 at most 166. The cap also has a floor. In the utilization target
-(``test_target_utilization``) the queues are full, so entries age there too,
-and aged entries go first in either mode. The data buses were busy 90.8% of
-the cycles at a cap of 160 and 91.1% at 256 and 512, but only 74.5% at 128,
+(``make test``, ``top_default.test_target_utilization``) the queues are full,
+so entries age there too, and aged entries go first in either mode. With the
+reset value changed for each run, the data buses were busy 90.8% of the
+cycles at a cap of 160 and 91.1% at 256 and 512, but only 74.5% at 128,
 against the 80% required, and we have not analysed that loss further. We
-reset the cap to 160, which leaves 6 cycles of the budget. At 512 the same sum is 1,146. Note that the arbiter term
-holds only for a read that is its host's oldest for the subchannel when it
+reset the cap to 160, which leaves 6 cycles of the budget. At 512 the same
+sum is 1,146. Note that the arbiter term holds only for a read that is its host's oldest for the subchannel when it
 arrives. Each older request of the same host and subchannel still waiting
 adds a round of 195 cycles, and the Interface Specification bounds the
 arbiter's wait only through its age bound (1,060 cycles at the reset
