@@ -183,12 +183,23 @@ module mch_phy_seq_chk
   // that it stops traffic or is reported rather than that it never happens.
   // The testbench fails every test that ends with PHY_ERROR set unless the
   // test caused it.
+  // The window pops a column command a cycle before it shows on the retire
+  // port, so the lost flags of that cycle are indexed with the slot that
+  // retires now. $past of the indexed flag would take last cycle's slot.
+  logic [RET_SLOTS-1:0] lost_before_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_before_q <= '0;
+    end else begin
+      lost_before_q <= lost_q;
+    end
+  end
+
   lost_read_never_retires :
   assert property (@(posedge clk) disable iff (!rst_n)
     (phy_retire_o.valid && (phy_retire_o.src inside {SRC_RQ, SRC_WQ_MRD}) && !phy_sub_failed_o)
-    |-> !$past(
-      lost_q[phy_retire_o.ret_slot]
-  ))
+    |-> !lost_before_q[phy_retire_o.ret_slot])
   else $error("RD of return slot %0d retired after losing beats", phy_retire_o.ret_slot);
 
   beat_error_before_init_reported :
