@@ -86,6 +86,10 @@ module mch_error_log_chk
     return line;
   endfunction
 
+  // Verilator takes $past of a net declared inside a generate block from the
+  // wrong iteration, so every net under $past here is indexed at module level.
+  logic [NUM_SUBCH-1:0][OVERFLOW_W+1:0] overflow_expected;
+
   // Input stage
   for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_sub
     event_registered_a :
@@ -151,9 +155,7 @@ module mch_error_log_chk
     ));
 
     // Overflow count, all pushes of the subchannel, saturating
-    logic [OVERFLOW_W+1:0] overflow_expected;
-
-    assign overflow_expected = (OVERFLOW_W + 2)'(log_regs_overflow_o[sub])
+    assign overflow_expected[sub] = (OVERFLOW_W + 2)'(log_regs_overflow_o[sub])
                                + (OVERFLOW_W + 2)'(event_q[sub].valid && !event_ready[sub])
                                + (OVERFLOW_W + 2)'(replay_dropped[sub])
                                + (OVERFLOW_W + 2)'(rh_dropped[sub]);
@@ -161,9 +163,9 @@ module mch_error_log_chk
     overflow_counts_full_pushes_a :
     assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> log_regs_overflow_o[sub] == (
         ($past(
-        overflow_expected
+        overflow_expected[sub]
     ) > (OVERFLOW_W + 2)'(OVERFLOW_MAX)) ? OVERFLOW_MAX : OVERFLOW_W'($past(
-        overflow_expected
+        overflow_expected[sub]
     ))));
 
     // Failed-chip mark
@@ -191,28 +193,25 @@ module mch_error_log_chk
 
     // Per-chip counters
     for (genvar chip = 0; chip < NUM_CHIPS; chip++) begin : g_chip
-      logic [CHIP_COUNT_W-1:0] count;
-
-      assign count = log_regs_chip_errors_o[sub][chip];
-
       count_hit_decode_a :
       assert property (@(posedge clk) disable iff (!rst_n)
         count_hit[sub][chip] == (event_q[sub].valid && event_q[sub].kind == EVT_CORRECTED
                                  && event_q[sub].chip == CHIP_IDX_W'(chip)));
 
       count_follows_events_a :
-      assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> count == ($past(
+      assert property (@(posedge clk) disable iff (!rst_n)
+        1'b1 |=> log_regs_chip_errors_o[sub][chip] == ($past(
           regs_log_count_clear_i[sub][chip]
       ) ? CHIP_COUNT_W'($past(
           count_hit[sub][chip]
       )) : ($past(
           count_hit[sub][chip]
       ) && $past(
-          count
+          log_regs_chip_errors_o[sub][chip]
       ) != COUNT_MAX) ? $past(
-          count
+          log_regs_chip_errors_o[sub][chip]
       ) + CHIP_COUNT_W'(1) : $past(
-          count
+          log_regs_chip_errors_o[sub][chip]
       )));
     end
   end
