@@ -86,8 +86,9 @@ module mch_error_log_chk
     return line;
   endfunction
 
-  // Verilator takes $past of a net declared inside a generate block from the
-  // wrong iteration, so every net under $past here is indexed at module level.
+  // In Verilator, $past of a net declared inside a generate block reads that
+  // net of another iteration, so every net under $past is indexed at module
+  // level.
   logic [NUM_SUBCH-1:0][OVERFLOW_W+1:0] overflow_expected;
 
   // Input stage
