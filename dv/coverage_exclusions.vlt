@@ -7,3 +7,9 @@ coverage_off -file "*/rtl/checkers/*_chk.sv"
 // The RAM macros' simulation models are replaced by the PDK's views in
 // synthesis, so their lines are not part of the design
 coverage_off -file "*/rtl/macros/*"
+
+// The cover modules (rtl/checkers/*_cov.sv) and the unit testbench tops
+// (dv/unit/) are left out of the line and branch figures by the coverage
+// script and not here, because coverage_off would drop the cover points too.
+
+// Cover points that may stay unhit, one "unhit NAME: reason" comment each

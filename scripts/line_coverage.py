@@ -32,6 +32,24 @@ PEEKED = ["mch_top", "mch_subchannel", "mch_queues", "mch_scrubber", "mch_regs_s
 MEASURED = re.compile(r"^rtl/(?!checkers/|macros/).*\.sv$")
 
 
+def timed(command, timeout=None, **options):
+    """Run a command; return its exit status (or "time-out") and the CPU seconds
+    that it and its children used."""
+    process = subprocess.Popen(command, **options)
+    start = time.monotonic()
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if timeout is not None and time.monotonic() - start > timeout:
+            process.kill()
+            pid, status, usage = os.wait4(process.pid, 0)
+            process.returncode = -9
+            return "time-out", usage.ru_utime + usage.ru_stime
+        time.sleep(0.5)
+
+
 def cocotb_settings():
     def config(*args):
         return subprocess.run(["cocotb-config", *args], check=True, capture_output=True,
@@ -55,6 +73,8 @@ def configurations(entries):
         if key not in builds:
             top_level = entry["top"] == "mch_top"
             name = ("top_small" if params else "top_default") if top_level else entry["name"]
+            if name in (build["name"] for build in builds.values()):
+                name = entry["name"]
             builds[key] = dict(name=name, top=entry["top"], sources=entry["sources"],
                                params=params, covers=top_level, entries=[])
         builds[key]["entries"].append(entry)
@@ -89,18 +109,24 @@ def build(config, settings, jobs):
                    "OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
     log = folder / "build.log"
     start = time.monotonic()
+    cpu = 0.0
     with open(log, "w") as out:
         for command in (verilate, compile_cxx):
-            if subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT).returncode:
+            status, seconds = timed(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+            cpu += seconds
+            if status:
                 raise SystemExit(f"FAIL: build of {config['name']}, see {log.relative_to(ROOT)}")
-    return time.monotonic() - start
+    return time.monotonic() - start, cpu
 
 
 def runs_of(config, costs):
     runs = []
     for entry in config["entries"]:
         cases = [c for path in run_tests.module_files(entry) for c in run_tests.cocotb_cases(path)]
-        packs = run_tests.pack(entry, cases, costs) if entry.get("split") else [cases]
+        # Top-level cases run one per simulator run, as in make test, so that
+        # a failed assertion is charged to its own case only
+        alone = run_tests.random_start(entry)
+        packs = run_tests.pack(entry, cases, costs, alone) if entry.get("split") or alone else [cases]
         for index, pack in enumerate(packs):
             runs.append(dict(entry=entry, cases=pack, name=f"{entry['name']}.{index:02d}"))
     return runs
@@ -128,34 +154,44 @@ def run(config, job, settings):
         "COCOTB_TEST_FILTER": f"(^|\\.)({'|'.join(job['cases'])})$",
         "PYTHONPATH": os.pathsep.join(str(ROOT / p) for p in entry.get("pythonpath", [])),
         "TMPDIR": env.get("TMPDIR", "/tmp"),
+        # No bytecode caches beside the sources, only the build folder is written
+        "PYTHONDONTWRITEBYTECODE": "1",
     })
     env.update({f"MCH_{name}": str(value) for name, value in entry.get("params", {}).items()})
     env.update({name: str(value) for name, value in entry.get("env", {}).items()})
     binary = BUILD / config["name"] / "Vtop"
     start = time.monotonic()
     with open(folder / "sim.log", "w") as out:
-        try:
-            # A failed assertion would stop the run and lose the cases after it,
-            # so the run goes on and its log is searched for errors instead
-            status = subprocess.run([str(binary), "+verilator+error+limit+100000",
-                                     f"+verilator+coverage+file+{folder}/coverage.dat"],
-                                    cwd=folder, env=env, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=entry.get("timeout", 1200) * len(job["cases"])).returncode
-        except subprocess.TimeoutExpired:
-            status = "time-out"
-    log = (folder / "sim.log").read_text(errors="replace")
-    if status == 0 and re.search(r"%Error|Assertion failed", log):
+        # A failed assertion would stop the run and lose the cases after it,
+        # so the run goes on and its log is searched for errors instead
+        status, cpu = timed([str(binary), "+verilator+error+limit+100000",
+                             f"+verilator+coverage+file+{folder}/coverage.dat"],
+                            timeout=entry.get("timeout", 1200) * len(job["cases"]),
+                            cwd=folder, env=env, stdout=out, stderr=subprocess.STDOUT)
+    (folder / "status").write_text(f"{status}\n")
+    (folder / "cpu_seconds").write_text(f"{cpu:.1f}\n")
+    return collect(job, folder, time.monotonic() - start)
+
+
+def collect(job, folder, wall=0.0):
+    """Outcome of every case of a finished run, from the files in its folder."""
+    status = (folder / "status").read_text().strip() if (folder / "status").is_file() else "not run"
+    log = (folder / "sim.log").read_text(errors="replace") if (folder / "sim.log").is_file() else ""
+    if status == "0" and re.search(r"%Error|Assertion failed", log):
         status = "assertion"
-    outcome = {}
     try:
         reported = {c.get("name"): c for c in ET.parse(folder / "results.xml").getroot().iter("testcase")}
     except (OSError, ET.ParseError):
         reported = {}
+    outcome = {}
     for case in job["cases"]:
         node = reported.get(case)
         good = node is not None and all(node.find(tag) is None for tag in ("failure", "error", "skipped"))
-        outcome[f"{entry['name']}.{case}"] = "pass" if good and status == 0 else "fail"
-    return dict(job, folder=folder, status=status, outcome=outcome, wall=time.monotonic() - start)
+        outcome[f"{job['entry']['name']}.{case}"] = "pass" if good and status == "0" else "fail"
+    cpu = float((folder / "cpu_seconds").read_text()) if (folder / "cpu_seconds").is_file() else 0.0
+    fired = sorted({re.sub(r"\[\d+\]", "", name) for name in
+                    re.findall(r"Assertion failed in (\S+?):", log)})
+    return dict(job, folder=folder, status=status, outcome=outcome, wall=wall, cpu=cpu, fired=fired)
 
 
 def merge(data_files):
@@ -220,6 +256,22 @@ def declared_cover_points():
     return declared
 
 
+def cover_waivers():
+    """Cover points that may stay unhit, from the "// unhit NAME: reason" lines of
+    the exclusions file (a reason can go on over further comment lines)."""
+    waivers, name = {}, None
+    for text in EXCLUSIONS.read_text().splitlines():
+        found = re.match(r"^//\s*unhit\s+(\S+):\s*(.*)$", text)
+        if found:
+            name = found.group(1)
+            waivers[name] = found.group(2).strip()
+        elif name and re.match(r"^//\s{2,}\S", text):
+            waivers[name] += " " + text[2:].strip()
+        else:
+            name = None
+    return {name: reason for name, reason in waivers.items() if reason}
+
+
 def holes(files, count=12):
     """Files with the most uncovered lines, each with its uncovered line ranges."""
     ranked = []
@@ -237,9 +289,13 @@ def holes(files, count=12):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--only", action="append", default=[], help="builds to run")
     parser.add_argument("--report-only", action="store_true", help="merge the data already there")
+    parser.add_argument("--build-only", action="store_true", help="build and stop")
+    parser.add_argument("--no-build", action="store_true", help="run on the builds already there")
+    parser.add_argument("--shortest-first", action="store_true", help="start the shortest runs first")
+    parser.add_argument("--case", default="", help="run only the cases whose ENTRY.CASE matches")
     args = parser.parse_args()
 
     started = time.monotonic()
@@ -259,30 +315,38 @@ def main():
     if not args.report_only:
         # Every build first, each on all the jobs, so that no more than --jobs
         # processes run at any time
-        for config in configs:
-            seconds = build(config, settings, args.jobs)
-            say(f"built {config['name']} in {seconds:.0f} s")
-        jobs = [(config, job) for config in configs for job in runs_of(config, costs)]
-        jobs.sort(key=lambda item: -run_cost(item[1], costs))
+        for config in configs if not args.no_build else []:
+            seconds, cpu = build(config, settings, args.jobs)
+            say(f"built {config['name']} in {seconds:.0f} s, {cpu:.0f} CPU s")
+        if args.build_only:
+            return 0
+        jobs = [(config, job) for config in configs for job in runs_of(config, costs)
+                if re.search(args.case, f"{job['entry']['name']}.{'+'.join(job['cases'])}")]
+        # Longest first gives the shortest run in all; shortest first gets the
+        # most cases done when a run must stop at a set time
+        jobs.sort(key=lambda item: run_cost(item[1], costs) * (1 if args.shortest_first else -1))
         with ThreadPoolExecutor(args.jobs) as pool:
             finished = list(pool.map(lambda item: run(item[0], item[1], settings), jobs))
     else:
         for config in configs:
             for job in runs_of(config, costs):
-                folder = BUILD / config["name"] / "runs" / job["name"]
-                finished.append(dict(job, folder=folder, status=0, wall=0.0, outcome={}))
+                if re.search(args.case, f"{job['entry']['name']}.{'+'.join(job['cases'])}"):
+                    finished.append(collect(job, BUILD / config["name"] / "runs" / job["name"]))
 
     # Test outcome
     failed = []
     for job in finished:
         for name, state in job["outcome"].items():
             if state == "fail" and name not in known:
-                failed.append(f"{name} (status {job['status']}, {job['folder'].relative_to(ROOT)})")
+                fired = f", {', '.join(job['fired'][:3])}" if job["fired"] else ""
+                failed.append(f"{name} (status {job['status']}{fired}, "
+                              f"{job['folder'].relative_to(ROOT)})")
     missing = [job["folder"] / "coverage.dat" for job in finished
                if not (job["folder"] / "coverage.dat").is_file()]
     data_files = [job["folder"] / "coverage.dat" for job in finished if job["folder"] / "coverage.dat" not in missing]
     say(f"{len(finished)} simulator runs in {len(configs)} builds, "
-        f"{sum(len(j['outcome']) for j in finished)} cases, {len(failed)} failed")
+        f"{sum(len(j['outcome']) for j in finished)} cases, {len(failed)} failed, "
+        f"{sum(j['cpu'] for j in finished):.0f} CPU s in the runs")
     for name in failed:
         say(f"FAIL {name}")
     for path in missing:
@@ -322,15 +386,23 @@ def main():
             by_name[name] = by_name.get(name, 0) + counts[key]
         else:
             by_name.setdefault(name, None)
+    waivers = cover_waivers()
     say()
     say("Cover points:")
-    unhit = []
+    unhit, waived = [], []
     for name, hits in sorted(by_name.items()):
         state = "not built" if hits is None else ("hit" if hits else "NOT HIT")
-        say(f"  {name:60s} {state}{'' if not hits else f' ({hits})'}")
-        if not hits:
+        if not hits and name in waivers:
+            state += f", listed: {waivers[name]}"
+            waived.append(name)
+        elif not hits:
             unhit.append(name)
-    say(f"{len(by_name) - len(unhit)} of {len(by_name)} cover points hit")
+        say(f"  {name:60s} {state}{'' if not hits else f' ({hits})'}")
+    for name in sorted(set(waivers) - set(by_name)):
+        say(f"FAIL listed cover point {name} is not declared")
+        unhit.append(name)
+    hit = sum(1 for hits in by_name.values() if hits)
+    say(f"{hit} of {len(by_name)} cover points hit, {len(waived)} unhit and listed with a reason")
     say(f"wall time {time.monotonic() - started:.0f} s with {args.jobs} jobs")
     (BUILD / "report.txt").write_text("\n".join(lines_out) + "\n")
 
