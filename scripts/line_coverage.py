@@ -202,36 +202,51 @@ def merge(data_files):
     return merged, info
 
 
-def line_branch(info):
-    """Per measured file: {line: count} and {(line, block, branch): count} from the lcov file."""
+def points_of(merged):
+    """Every point of the merged data as (fields, count)."""
+    for text in merged.read_text(errors="replace").splitlines():
+        if text.startswith("C '"):
+            body, count = text[3:].rsplit("' ", 1)
+            yield dict(item.split("\x02", 1) for item in body.split("\x01") if "\x02" in item), int(count)
+
+
+def line_branch(info, merged):
+    """Per measured file: {line: count} from the lcov file, and {(line, column,
+    side): count} of every branch (if and else, and the two sides of every
+    ternary) from the merged data.
+
+    The lcov file lists the branches of a line by kind only, so two branches
+    of one line, or one branch seen in two builds, cannot be told apart there.
+    A point is the same branch in every build and instance when its file, line,
+    column and side agree.
+    """
     files, current = {}, None
     for text in info.read_text().splitlines():
         if text.startswith("SF:"):
             path = os.path.relpath(text[3:], ROOT)
             current = files.setdefault(path, ({}, {})) if MEASURED.match(path) else None
-        elif current is None:
-            continue
-        elif text.startswith("DA:"):
+        elif current is not None and text.startswith("DA:"):
             line, count = text[3:].split(",")[:2]
             current[0][int(line)] = max(current[0].get(int(line), 0), int(count))
-        elif text.startswith("BRDA:"):
-            line, block, branch, count = text[5:].split(",")
-            key = (int(line), block, branch)
-            current[1][key] = max(current[1].get(key, 0), 0 if count == "-" else int(count))
+    for fields, count in points_of(merged):
+        if fields.get("t") != "branch":
+            continue
+        path = os.path.relpath(fields.get("f", ""), ROOT)
+        if not MEASURED.match(path):
+            continue
+        branches = files.setdefault(path, ({}, {}))[1]
+        key = (int(fields.get("l", 0)), int(fields.get("n", 0)), fields.get("o", ""))
+        branches[key] = max(branches.get(key, 0), count)
     return files
 
 
 def cover_points(merged):
     """Hit count of every cover property, keyed by file and line, from the merged data."""
     points = {}
-    for text in merged.read_text(errors="replace").splitlines():
-        if not text.startswith("C '"):
-            continue
-        body, count = text[3:].rsplit("' ", 1)
-        fields = dict(item.split("\x02", 1) for item in body.split("\x01") if "\x02" in item)
+    for fields, count in points_of(merged):
         if fields.get("page", "").startswith("v_user"):
             key = (os.path.basename(fields.get("f", "")), int(fields.get("l", 0)))
-            points[key] = points.get(key, 0) + int(count)
+            points[key] = points.get(key, 0) + count
     return points
 
 
@@ -356,7 +371,7 @@ def main():
         return 1
 
     merged, info = merge(data_files)
-    files = line_branch(info)
+    files = line_branch(info, merged)
     line_total = sum(len(lines) for lines, _ in files.values())
     line_hit = sum(1 for lines, _ in files.values() for hits in lines.values() if hits)
     branch_total = sum(len(branches) for _, branches in files.values())
