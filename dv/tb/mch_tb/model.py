@@ -124,7 +124,7 @@ class RegisterModel:
         self._add(REG_REFRESH_DEBT_LIMIT, 8, 0xF)
         high, low = self.queue_depth * 3 // 4, self.queue_depth // 4
         self._add(REG_WRITE_WATERMARK, high | low << 8, 0x3F3F)
-        self._add(REG_SCHED_AGE_CAP, 512, 0xFFFF)
+        self._add(REG_SCHED_AGE_CAP, 160, 0xFFFF)
         self._add(REG_ARB_AGE_LIMIT, 1024, 0xFFFF)
         self._add(REG_REFRESH_DEBT, 0, 0, "RO")
         self._add(REG_REFRESH_LOST, 0, 0, "RO")
