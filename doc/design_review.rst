@@ -11,7 +11,12 @@ refresh management (H-cases). The C-cases come from the review of the host
 arbiter over per-group request lists together with the replay-window stall,
 lost read beats and the scrub status (C-1 to C-5), and from a second review of
 the arbiter's design before its RTL, with only the Interface Specification and
-the design section in hand (C-6 to C-8, which also found C-1 fixed). Each
+the design section in hand (C-6 to C-8, which also found C-1 fixed). The
+D-cases come from a review of the planned closure fixes (the placement of a
+late scrub, forced refreshes against an aged read, and the layout
+constraints). The E-cases come from a reading of the landed closure work as a
+reviewer of a production block would read it, and from the tests and
+reasoning of the fixes that followed. Each
 finding below held for the plan or change, and its fix
 is in the design or, for a part not built yet, in the Interface
 Specification, except where the row says it is open. The last column names
@@ -493,9 +498,8 @@ the test or run that covers it, or says that none does yet.
        ``stall_keeps_fill_bound`` in every top-level run, and
        ``seq_unit_default.test_seq_stall_keeps_banks``, and
        ``replay_hold_default.test_replay_window_hold``, which fills the
-       window past 56 with alerts each a few cycles after a resume (peak 58),
-       and ``test_replay_window_hold_no_alerts``. The small build's traffic
-       never reaches 56, so its cases are listed among the known failures
+       window past 56 with alerts placed inside a stall, and
+       ``test_replay_window_hold_no_alerts``, at both builds (see E-1)
    * - C-3
      - high
      - Taking a RD's retirement as the sign that its line is lost poisons
@@ -551,9 +555,10 @@ the test or run that covers it, or says that none does yet.
        condition and still waited without limit.
      - The conditions apply to the request and to every older request of its
        group, each for its own kind, and the count restarts when one fails.
-     - ``arbiter_age_bound`` of Formal proofs, whose conditions follow the new
-       text. Its bounded run has not reached the depth of this case yet, and
-       no simulation test drives it
+     - ``arbiter_age_prove`` of Formal proofs, a full proof by k-induction
+       at four slots whose conditions follow the new text, and
+       ``arbiter_age_cover``, which reaches the exact bound behind an older
+       request at eight slots. No simulation test drives it
    * - C-7
      - medium
      - The checker's age assertion was one cycle stricter than the
@@ -571,3 +576,175 @@ the test or run that covers it, or says that none does yet.
      - A cap of 0 counts as 1, and the cap condition is ``HOST_CAP`` - 2,
        since only the pick of two cycles before can use the group's cap.
      - None for a cap of 0. The proof's caps are 0 to 3
+   * - D-1
+     - high
+     - A forced refresh that waits for the column command of a row opened
+       for an aged read deadlocks. An aged write becomes the head and
+       switches the scheduler to write mode, so the read's RD cannot go, and
+       the write's own ACT or PRE is blocked by the pending refresh. With the
+       link's response ready held low the RD cannot issue either, so the
+       refresh waits for the link and a tick is lost.
+     - A forced refresh never waits for a column command. From a few cycles
+       before a tick that will force a refresh, the refresh engine holds new
+       ACTs to that refresh's banks, so no row is opened only to be closed.
+     - Scheduler checker's ``a_forced_refresh_placed`` (169 cycles at reset
+       timing, link ready left free) and the refresh checker's hold
+       assertions in every run. ``scheduler_d8`` and ``scheduler_d32``:
+       ``test_forced_refresh_with_return_slots_taken``.
+       ``sub_failed_default`` and ``top_default.test_dr12_refresh_debt_read_burst``
+   * - D-2
+     - high
+     - A late scrub that blocks every host grant to its subchannel until it
+       is placed hangs when software clears ``SCRUB_CTRL.ENABLE`` (the scrub
+       is dropped and never placed) or the subchannel fails (scrub inserts
+       are refused). The subchannel never gets a grant, its requests hold
+       their hosts' credits, and every streaming host stops.
+     - The block is derived in every cycle from a scrub that is late,
+       unplaced and running, and is never held in a flop, so it drops on
+       disable, loss of init and failure. A late scrub is placed within
+       four cycles. The block is among the conditions of the arbiter's age
+       bound.
+     - Scrubber checker's ``late_placed_in_time_a`` and
+       ``block_only_while_running_a``, arbiter checker's
+       ``no_pick_while_blocked_a``, ``no_insert_after_block_a`` and
+       ``age_bound_a`` in every run. ``scrub_log_default`` and
+       ``scrub_log_small``: ``test_scrub_disable_while_late``,
+       ``test_scrub_failed_while_late`` (both fail through the ports on a
+       copy whose block is held until placement) and
+       ``test_scrub_period_under_load``. ``arbiter_age_prove``
+   * - D-3
+     - high
+     - Cutting the hold uncertainty to a skew figure with the 50 ps port
+       minimum delays unchanged leaves a register-to-port-to-register path
+       between two units (the 1,000-odd line bits into the response unit)
+       checked by neither unit, and turns the reset's 4.3 ps removal miss
+       green with no change to the reset path.
+     - Setup and hold have their own uncertainty. A unit's output minimum
+       delay and its neighbour's input minimum delay add up to the hold
+       uncertainty, so every path between two units is checked by the pair.
+       The port clock keeps the built tree's latency.
+     - ``make pnr`` at both corners for every unit, with the figures and
+       their reasons in the README's layout section
+   * - D-4
+     - medium
+     - Holding the ACT ahead of a forced refresh saves only the wasted ACT's
+       ``T_RAS`` (about 13 cycles). The failed-subchannel reads still took
+       940 to 960 cycles, since a read waiting near 800 cycles meets two
+       forced refreshes at debt limit 1, and the arbiter's stated bound
+       alone (1,060 cycles at 16 hosts) is over 800.
+     - The worst-read budget of those cases is written term by term in the
+       design document and closes at 794 cycles with ``SCHED_AGE_CAP`` reset
+       to 160 (at most 166 by the budget, and the utilization target fell
+       to 74.5% at 128). The arbiter term holds only for a read that is its
+       host's oldest for its subchannel; behind older requests of the same
+       host the specification gives no bound under 800 cycles.
+     - ``sub_failed_default`` (worst reads 697 and 659 cycles),
+       ``top_default.test_target_utilization`` (90.8%),
+       ``test_target_fairness`` and ``test_dr12_refresh_debt_read_burst``,
+       and the ``rowhammer_default`` cases
+   * - E-1
+     - medium
+     - Four replay-hold cases were listed as failing because their traffic
+       never filled the window past 56 (15 to 18 commands at the small
+       build, 53 at the default build), so neither the stall nor an alert
+       during it was tested.
+     - The cases use a longer ``T_CL`` and, at the small build, same-bank
+       refresh forced at every tick, and place alerts inside a stall. The
+       queue depths give no bound below 56 at the small build, because
+       nothing in the queues limits the ACTs, PREs and refreshes queued
+       behind a RD that waits for its burst (design document, Window stall).
+     - ``replay_hold_default`` and ``replay_hold_small``, every case past 56
+       in every run (57 to 60 entries)
+   * - E-2
+     - high
+     - A late scrub held back host writes only and still needed a cycle
+       without a host insert, so its wait had no bound, and at a period of
+       64 under 16 streaming hosts one subchannel got 38 of the 39 scrubs
+       asked.
+     - As D-2, and a placed scrub counts as aged in the write queue from its
+       placement, so scrubs end at similar delays after their due points.
+     - As D-2 (40, 39, 40 and 39 scrubs at the default build, 40 and 39 at
+       the small build)
+   * - E-3
+     - high
+     - A forced refresh closed a row just opened for an aged read before its
+       RD, and the failed-subchannel cases' worst reads took 952 and 975
+       cycles against 800.
+     - As D-1 and D-4.
+     - As D-1 and D-4
+   * - E-4
+     - medium
+     - The error log checker's ``count_follows_events_a`` failed in
+       Verilator and not in the simulator, and the PHY sequencer checker
+       watched the lost flag of the previous cycle's retirement. Cases that
+       read or forced signals inside generate blocks could not run in
+       Verilator and tested the testbench's reach.
+     - The checker takes ``$past`` of module-level nets only, and the
+       sequencer checker looks at the slot that retires now. The
+       failed-subchannel and PHY alert cases use only the top's ports, APB
+       and the DIMM model.
+     - ``error_log`` unit testbench (the log's counters on their own),
+       ``sub_failed_default``, ``sub_failed_small`` and ``phy_alert_default``
+   * - E-5
+     - high
+     - The arbiter's age bound had only a bounded check, stopped at step 13
+       of 30, while the earliest deadline behind three older requests falls
+       at step 25, so nothing about the bound was proved. The harness's
+       arrival matrix also kept stale bits, so a slot refilled after the
+       watched request counted as older and loosened the bound.
+     - Invariants on the lists, ages and the remaining budget make the bound
+       inductive, and the harness tracks each request's place in its list.
+     - ``arbiter_age_prove`` (k-induction at depth 4, two hosts, four slots,
+       ``QUEUE_DEPTH`` 4), ``arbiter_age_cover`` and
+       ``arbiter_age_cover_small`` in ``make formal``, which runs in CI
+   * - E-6
+     - medium
+     - The layout SDC applied its 100 ps clock uncertainty to hold as well
+       as setup. Hold repair then added about 10,300 buffers to the response
+       unit, which ended 96% full and still missed hold at the fast corner.
+       Extra Tcl hooks stood in for stock flow variables.
+     - As D-3, and the hooks are replaced by stock flow variables and SDC
+       lines where one exists.
+     - ``make pnr``
+   * - E-7
+     - medium
+     - ``make synth`` missed by 207.5 ps in the subchannel: the write queue's
+       merge request read each source write's full flag through a 32-way
+       select before the round-robin pick, its total count went through the
+       scrubber's line compare, and the window's retirement ran from the
+       head through a 64-way read into an adder.
+     - Registered eligible vectors for the merge and forward picks, checked
+       again against each entry's current state at launch, a registered host
+       count plus the scrub entry's state, per-lane registered window
+       pointers, and a registered room flag in the read return.
+     - ``make synth``. Assertions ``merge_launch_still_eligible_a``,
+       ``forward_launch_still_eligible_a``, ``host_idle_when_no_host_entry_a``,
+       ``lane_follows_head`` and ``room_flags_safe_a`` in every run
+   * - E-8
+     - low
+     - The test plan's timing set, the init command tables, the address
+       maps, the extent tables and the fault campaigns lived inside Python,
+       the timing set twice.
+     - They are data files in the test cases folder, read through one
+       loader. The register reset values stay in the reference model, apart
+       from the test inputs.
+     - ``model_selftest``, ``dimm_selftest``, ``init_*`` and ``top_small``,
+       same pass set before and after
+   * - E-9
+     - medium
+     - A row made hot by a scrub's ACT gave a row-hammer record with source
+       3 (command), where the Interface Specification asks for 2 (scrub).
+     - See the README's known issues while it is open.
+     - ``scrub_log_default`` and ``scrub_log_small``:
+       ``test_row_hammer_record_of_scrub``
+   * - E-10
+     - low
+     - The interrupt of a failed subchannel rose one cycle after
+       ``STATUS.SUBCH_FAILED``, while one section of the Interface
+       Specification set both in cycle F and the register table set the
+       bit when the status bit becomes set.
+     - The specification now states that every interrupt bit is set in the
+       cycle after its event, so ``IRQ_STATUS.SUBCH_FAILED`` follows in
+       F + 1.
+     - ``phy_alert_default``: ``test_alert_retry_limit``,
+       ``test_alert_stuck_low`` and ``test_faulty_close_fails_subchannel``

@@ -1266,7 +1266,8 @@ Everything below starts in cycle F:
 
 * The subchannel drives no command, refresh included, and its DRAM contents
   are lost.
-* ``STATUS.SUBCH_FAILED[S]`` and ``IRQ_STATUS.SUBCH_FAILED`` are set, and the
+* ``STATUS.SUBCH_FAILED[S]`` is set (``IRQ_STATUS.SUBCH_FAILED`` follows in
+  cycle F + 1, as every interrupt bit follows its event), and the
   error log receives one record of kind 3 (replay failure) and source 3
   (command) with the bank group and bank of the oldest unretired command,
   row 0, column 0, chip 0 and host 0. Bank group and bank are 0 when that command names no
@@ -1394,8 +1395,8 @@ nothing. The software header ``sw/mch_regs.h`` gives the same map.
    * - 0x000C
      - ``IRQ_STATUS``
      - W1C
-     - One bit per source, each set by its event and cleared by writing 1
-       (0): bit 0 ``PHY_ERROR`` (a subchannel's ``STATUS.PHY_ERROR``
+     - One bit per source, each set in the cycle after its event and
+       cleared by writing 1 (0): bit 0 ``PHY_ERROR`` (a subchannel's ``STATUS.PHY_ERROR``
        becomes set), bit 1 ``RECORD`` (a record enters the record queue),
        bit 2 ``CHIP_FAILED`` (the error log marks a chip failed), bit 3
        ``SUBCH_FAILED`` (a subchannel's ``STATUS.SUBCH_FAILED`` becomes set), bit 4

@@ -156,12 +156,14 @@ def failure_timing(env, probe, since, failed_at, what, reads=None, field=None):
     if reads is not None:
         try:
             name, bit = field
-            check_set_from(probe, reads, bit, failed_at, name)
+            # Interrupt bits follow their event by a cycle
+            first = failed_at + 1 if name.startswith("IRQ_STATUS") else failed_at
+            check_set_from(probe, reads, bit, first, name)
         except AssertionError as error:
             problems.append(str(error).splitlines()[0])
     rise = probe.irq_rise(since)
-    if rise != failed_at:
-        problems.append(f"mc_cpu_irq_o rose in cycle {rise}, expected cycle F = {failed_at}")
+    if rise != failed_at + 1:
+        problems.append(f"mc_cpu_irq_o rose in cycle {rise}, expected cycle F + 1 = {failed_at + 1}")
     if not problems:
         return None
     text = f"{what}: " + "; ".join(problems)
