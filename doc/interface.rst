@@ -1073,15 +1073,23 @@ command final:
 * A WR is not driven before every older RD of its line has retired, see
   Ordering.
 
-Commands retire in the order in which they were driven, and at most one
-column command (RD or WR) retires per cycle. When a second column command
-falls due in the same cycle, it retires in the next one, and every command
-behind it waits. This happens after a recovery, when
-every command that fell due during it retires at that rate from the resume on.
-For example, two RDs driven in cycles 100 and 102 and replayed in a recovery
-that ends after both have fallen due retire in the first and second cycle of
-the resume. A command that retires later than it fell due only holds its
-entry or slot longer.
+Commands retire in the order in which they were driven, at most four per
+cycle and at most one column command (RD or WR) among them. A command that
+would be the fifth retirement of a cycle, or its second column command,
+retires in the next cycle, and every command behind it waits. Normal traffic
+drives at most two commands per cycle and they fall due at the same spacing,
+so the limits matter only for a backlog. Such a backlog builds up behind a
+RD that waits for its burst, and during a recovery, after which every
+command that fell due during it retires at that rate from the resume on. For example, if a RD, six ACTs
+and PREs and a second RD are due in that order when the recovery resumes, the
+first RD and three of the ACTs and PREs retire in the first cycle of the
+resume, and the other three and the second RD in the second cycle.
+
+A command that retires later than it fell due only holds its entry or slot
+longer. If an alert comes before it has retired, it is replayed like any
+unretired command, and the reopening ACTs start from the rows open when it was
+last driven. That is safe, because retirement only releases the command's
+entry, line or slot, and the replay drives it again in its original place.
 
 ``REPLAY_WINDOW`` must lie between *L* + 2 and 24, where *L* is the number of
 cycles from the cycle in which a command is driven to the first cycle in which
