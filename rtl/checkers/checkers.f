@@ -8,6 +8,7 @@ mch_host_arbiter_chk.sv
 mch_ingress_chk.sv
 mch_phy_seq_chk.sv
 mch_phy_window_chk.sv
+mch_phy_head_chk.sv
 mch_phy_recovery_chk.sv
 mch_ram_1r1w_chk.sv
 mch_read_path_chk.sv
