@@ -26,6 +26,7 @@ module mch_phy_rd_align
     output logic                                 align_seq_unexpected_o,
     output logic                                 align_seq_drop_o,
     output logic           [      RET_IDX_W-1:0] align_seq_drop_slot_o,
+    output logic                                 align_seq_whole_o,
     output mch_dram_addr_t                       align_seq_head_dram_o,
     output logic                                 align_seq_idle_o
 );
@@ -199,6 +200,7 @@ module mch_phy_rd_align
                                     & ~(assemble ? previous_used : '0));
   assign align_seq_drop_o = drop;
   assign align_seq_drop_slot_o = head.ret_slot;
+  assign align_seq_whole_o = assemble && second_half_q && !drop && !align_seq_unexpected_o;
   assign align_seq_head_dram_o = head_valid ? head.dram : '0;
   assign align_seq_idle_o = !head_valid;
 

@@ -87,6 +87,7 @@ module mch_phy_seq
   logic                                              align_seq_drop;
   mch_dram_addr_t                                    align_seq_head_dram;
   logic            [      RET_IDX_W-1:0]             align_seq_drop_slot;
+  logic                                              align_seq_whole;
   logic            [      RET_SLOTS-1:0]             lost_q;
   logic                                              beat_unexpected_q;
   logic                                              unexpected_stop_q;
@@ -286,6 +287,7 @@ module mch_phy_seq
       .align_seq_unexpected_o  (align_seq_unexpected),
       .align_seq_drop_o        (align_seq_drop),
       .align_seq_drop_slot_o   (align_seq_drop_slot),
+      .align_seq_whole_o       (align_seq_whole),
       .align_seq_head_dram_o   (align_seq_head_dram),
       .align_seq_idle_o        (align_seq_idle)
   );
@@ -332,7 +334,19 @@ module mch_phy_seq
     end
   end
 
-  // Whole bursts, cleared again when their RD is driven once more
+  // Whole bursts, cleared again when their RD is driven once more. The
+  // window sees a burst whole in the cycle in which its last half is cut,
+  // so that a RD retires in the cycle after its last beat. Waiting for the
+  // registered half would retire it two cycles later and move the start of
+  // a replay whose alert falls in between.
+  logic [RET_SLOTS-1:0] whole_now;
+  logic [RET_SLOTS-1:0] window_whole;
+
+  always_comb begin
+    whole_now = '0;
+    whole_now[align_seq_drop_slot] = align_seq_whole;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       whole_q <= '0;
@@ -340,13 +354,14 @@ module mch_phy_seq
       for (int s = 0; s < RET_SLOTS; s++) begin
         if (read_issue && (column_ret_slot == RET_IDX_W'(s))) begin
           whole_q[s] <= 1'b0;
-        end else if (phy_rdp_half_o.valid && phy_rdp_half_o.half
-                     && (phy_rdp_half_o.ret_slot == RET_IDX_W'(s))) begin
+        end else if (whole_now[s]) begin
           whole_q[s] <= 1'b1;
         end
       end
     end
   end
+
+  assign window_whole = whole_q | whole_now;
 
   // Window age at which a RD in each slot may retire without a whole burst.
   // Its last half is cut ceil((slot + t_cl)/4) + 1 cycles after it is driven,
@@ -388,7 +403,7 @@ module mch_phy_seq
       .seq_window_rewind_i    (recovery_window_rewind),
       .seq_window_take_i      (recovery_window_take),
       .seq_window_close_i     (recovery_window_close),
-      .seq_window_whole_i     (whole_q),
+      .seq_window_whole_i     (window_whole),
       .seq_window_lost_i      (lost_q),
       .seq_window_read_wait_i (read_wait_q),
       .window_replay_cmd_o    (window_replay_cmd),

@@ -217,10 +217,13 @@ module mch_phy_seq_chk
     end
   end
 
+  // The retirement may come with the second half itself
   read_retires_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
     (phy_retire_o.valid && (phy_retire_o.src inside {SRC_RQ, SRC_WQ_MRD}) && !phy_sub_failed_o)
-    |-> whole_seen_q[phy_retire_o.ret_slot])
+    |-> whole_seen_q[phy_retire_o.ret_slot]
+        || (phy_rdp_half_o.valid && phy_rdp_half_o.half
+            && (phy_rdp_half_o.ret_slot == phy_retire_o.ret_slot)))
   else $error("RD of return slot %0d retired without its whole burst", phy_retire_o.ret_slot);
 
   second_half_follows :
