@@ -53,7 +53,7 @@ module mch_phy_head_chk
               end
             end
             CMD_PREAB: open_reference_next[b] = 1'b0;
-            default: ;
+            default:   ;
           endcase
         end
       end
@@ -85,7 +85,8 @@ module mch_phy_head_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       ((retired_q == '0) && open_q[b] && open_reference_q[b])
       |-> (row_q[b] == row_reference_q[b]) && (host_q[b] == host_reference_q[b]))
-    else $error("head table row %h of bank %0d, retirements give %h", row_q[b], b, row_reference_q[b]);
+    else
+      $error("head table row %h of bank %0d, retirements give %h", row_q[b], b, row_reference_q[b]);
   end
 
 endmodule
