@@ -1186,12 +1186,9 @@ is always safe, because it only holds an entry or a return slot longer.
 The retirement is registered, so the recovery lifts the window's stop in the
 last cycle of the resume, one cycle before normal traffic starts. What pops
 then retires in the first cycle of normal traffic, which is the first cycle
-in which the retirement rule allows it. The specification sets no limit on
-the ACTs and PREs that retire with a column command. When more than four
-entries could retire in one cycle, the rest wait for the next here, so they
-retire a cycle later than the rule gives. That only holds entries longer,
-but it can move the start of the next replay if an alert comes in that
-cycle.
+in which the retirement rule allows it. The specification allows four
+entries a cycle, one of them a column command, so when more fall due at
+once the rest wait for the next cycle in window order.
 
 Without alerts the window holds the commands of the last ``REPLAY_WINDOW``
 cycles, at most 48 at a window of 24. After a recovery it can hold more. The
@@ -1323,9 +1320,12 @@ recovery's lane choice and the additions out of one path.
 **Lost beats.** A RD at the head of the window retires only when it is due and
 its burst is whole or overdue, and never while its slot is marked lost. The
 sequencer keeps a whole flag and a lost flag per return slot. Both are
-cleared when a RD with that slot is driven (placed or replayed). The whole
-flag is set when the aligner passes the slot's second half, and the lost flag
-when either half misses beats. The aligner drops a burst whose first half
+cleared when a RD with that slot is driven (placed or replayed). The aligner
+reports a second half that it cuts with every beat valid and no unexpected
+beat beside it, and the window takes the burst as whole in that cycle, so a
+RD can retire in the cycle after its last beat. The whole flag holds this
+from the next cycle on, and the lost flag is set when either half misses
+beats. The aligner drops a burst whose first half
 misses beats, but a second half with missing beats still follows its first
 half to the decoder, which expects pairs. The lost flag keeps that line from
 being used. Overdue is a compare of each

@@ -91,14 +91,18 @@ class Entry:
         return command == self.command and slot == self.slot
 
 
+# Retirement rate of the Interface Specification, section Replay window
+RETIRE_PER_CYCLE = 4
+
+
 class WindowMonitor:
     """The replay window of one subchannel rebuilt from the commands that it
     drives and the alerts of its DIMM model, by the retirement rule of the
     Interface Specification, sections Replay window and Lost read beats. Each
     new command of normal traffic and each closing PREab enters, a replay
     refreshes its entry, and the oldest entries retire in order once due, a
-    RD only once its burst is whole, one column command a cycle, except from
-    the cycle after an alert until the resume."""
+    RD only once its burst is whole, at most four entries and one column
+    command a cycle, except from the cycle after an alert until the resume."""
 
     def __init__(self, env, sub, start, window, rp_cycles):
         self.env = env
@@ -179,12 +183,15 @@ class WindowMonitor:
 
             if not frozen and mode == "normal":
                 column = False
-                while entries and entries[0].last + self.window <= cycle and entries[0].whole <= cycle:
+                retired = 0
+                while (entries and retired < RETIRE_PER_CYCLE and entries[0].last + self.window <= cycle
+                       and entries[0].whole <= cycle):
                     is_column = entries[0].command.cmd in (Cmd.RD, Cmd.WR)
                     if is_column and column:
                         break
                     column = column or is_column
                     entries.pop(0)
+                    retired += 1
             # Retirement stops from the cycle after the alert is first low
             if cycle in falls:
                 frozen = True

@@ -16,7 +16,6 @@ from mch_tb.model import (
 )
 from mch_tb.phy_fields import Cmd
 from test_alert import LATE_READ, apart_from, bring_up, commands_of, find_lines, other_banks, touches
-from test_sub_failed import subchannel
 
 SUB = 1
 KIND_PHY_DATA = 4
@@ -25,6 +24,11 @@ SOURCE_COMMAND = 3
 BURST_BEATS = 16
 HALF_BEATS = 8
 RECOVERY_CYCLES = 600
+
+
+def subchannel(dut, sub):
+    channel, index = divmod(sub, 2)
+    return dut.g_channel[channel].g_sub[index].u_subchannel
 
 
 class BeatFaults:
