@@ -20,6 +20,7 @@ module mch_phy_seq
     output logic            [     INIT_IDX_W-1:0] phy_regs_init_index_o,
     input  mch_init_entry_t                       regs_phy_init_entry_i,
     input  mch_sched_cmd_t  [                1:0] sched_phy_cmd_i,
+    input  logic                                  sched_phy_act_scrub_i,
     output logic                                  phy_sched_hold_o,
     output logic                                  phy_sched_stall_o,
     input  mch_wr_burst_t                         wrp_phy_burst_i,
@@ -468,12 +469,14 @@ module mch_phy_seq
       .recovery_log_event_o            (phy_log_event_o)
   );
 
-  // ACT report, in the cycle the ACT is driven
+  // ACT report, in the cycle the ACT is driven. Placed ACTs come only in
+  // lane 1, and a recovery's ACTs never count as a scrub's.
   always_comb begin
     act_next = '0;
     for (int i = 0; i < 2; i++) begin
       if (lanes[i].valid && (lanes[i].cmd.cmd == CMD_ACT)) begin
         act_next = '{
+            scrub: (i == 1) && !recovery_seq_active && sched_phy_act_scrub_i,
             valid: 1'b1,
             replayed: recovery_seq_active,
             bg: lanes[i].cmd.bg,

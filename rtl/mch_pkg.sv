@@ -308,8 +308,11 @@ package mch_pkg;
   localparam int ALERT_COUNT_W = 8;
   localparam int READ_MARGIN_W = 8;
 
-  // ACT driven on the DFI, placed or replayed
+  // ACT driven on the DFI, placed or replayed. The scrub mark sits above
+  // valid so that the other fields keep the bit positions that the tracker's
+  // unit testbench packs.
   typedef struct packed {
+    logic              scrub;     // placed for the scrub entry, never on a replay
     logic              valid;
     logic              replayed;  // reopen or replay ACT of a recovery
     logic [BG_W-1:0]   bg;
@@ -370,6 +373,7 @@ package mch_pkg;
     logic [BANK_ID_W-1:0]       bank_id;
     logic [ROW_W-1:0]           row;
     logic [HOST_W-1:0]          host;
+    logic                       scrub;
     logic [RH_GENERATION_W-1:0] generation;
   } mch_rh_op_t;
 
@@ -395,6 +399,7 @@ package mch_pkg;
     logic [ROW_W-1:0]          row;
     logic [RH_ENTRY_IDX_W-1:0] index;
     logic [HOST_W-1:0]         host;
+    logic                      scrub;
   } mch_hot_wait_t;
 
   // Ingress to arbiter

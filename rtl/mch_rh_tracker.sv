@@ -137,6 +137,7 @@ module mch_rh_tracker
       issue_op.bank_id = {phy_rh_act_i.bg, phy_rh_act_i.bank};
       issue_op.row     = phy_rh_act_i.row;
       issue_op.host    = phy_rh_act_i.host;
+      issue_op.scrub   = phy_rh_act_i.scrub;
     end else if (|release_pick) begin
       issue_op.valid   = 1'b1;
       issue_op.bank_id = release_bank_id;
@@ -493,7 +494,8 @@ module mch_rh_tracker
           bank_id: write_op_q.bank_id,
           row: write_op_q.row,
           index: write_index_q,
-          host: write_op_q.host
+          host: write_op_q.host,
+          scrub: write_op_q.scrub
       };
 
   // Hot table: one row enters per cycle, the waiting one first
@@ -584,7 +586,7 @@ module mch_rh_tracker
       log_event_q <= '{
           valid: log_event_valid,
           kind: EVT_ROW_HAMMER,
-          src: EVT_SRC_CMD,
+          src: entering.scrub ? EVT_SRC_SCRUB : EVT_SRC_CMD,
           dram: '{
               bg: entering.bank_id[BANK_ID_W-1:BANK_W],
               bank: entering.bank_id[BANK_W-1:0],

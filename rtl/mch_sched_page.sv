@@ -77,10 +77,13 @@ module mch_sched_page
     output mch_sched_cmd_t page_sched_cmd_o,
     output logic           page_sched_refresh_o,
     output logic           page_sched_act_o,
+    output logic           page_sched_act_scrub_o,
     output mch_sched_cmd_t page_sched_pre_o,
     output logic           page_sched_pre_ready_o
 );
 
+  // The write queue keeps its last entry for the scrubber
+  localparam int SCRUB_ENTRY = QUEUE_DEPTH - 1;
   localparam logic [SLOTS-1:0] TWO_SLOT_STARTS = 4'b0111;
   localparam logic [SLOT_IDX_W-1:0] LAST_TWO_SLOT_START = 2'd2;
   localparam logic [SLOT_IDX_W-1:0] LAST_SLOT = 2'd3;
@@ -540,6 +543,15 @@ module mch_sched_page
   assign page_sched_refresh_o = ref_place;
   assign page_sched_act_o = column_page_place_i ? act_with_column : act_without_column;
   assign page_sched_pre_ready_o = pre_ready;
+
+  // Scrub mark of the lane 1 ACT, meaningful only with a valid ACT
+  logic page_scrub;
+  logic act_scrub;
+
+  assign page_scrub = from_wq && wq_grant[SCRUB_ENTRY];
+  assign act_scrub = act_from_wq && wq_act_grant[SCRUB_ENTRY];
+  assign page_sched_act_scrub_o = (!column_page_place_i && pair_without_column && page_open)
+                                  ? act_scrub : page_scrub;
 
   always_comb begin
     page_sched_pre_o          = '0;

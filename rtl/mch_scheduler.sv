@@ -38,7 +38,8 @@ module mch_scheduler
     input logic          [NUM_BANKS-1:0] ref_sched_act_block_i,
 
     output mch_col_issue_t       sched_queue_issue_o,
-    output mch_sched_cmd_t [1:0] sched_phy_cmd_o
+    output mch_sched_cmd_t [1:0] sched_phy_cmd_o,
+    output logic                 sched_phy_act_scrub_o
 );
   localparam int GROUPS = 1 << BG_W;
   localparam int BANKS_PER_GROUP = 1 << BANK_W;
@@ -694,6 +695,7 @@ module mch_scheduler
   mch_sched_cmd_t other_next;
   logic           other_refresh;
   logic           other_act;
+  logic           other_scrub;
   mch_sched_cmd_t pair_pre;
   logic           pair_pre_ready;
 
@@ -759,6 +761,7 @@ module mch_scheduler
       .page_sched_cmd_o           (other_next),
       .page_sched_refresh_o       (other_refresh),
       .page_sched_act_o           (other_act),
+      .page_sched_act_scrub_o     (other_scrub),
       .page_sched_pre_o           (pair_pre),
       .page_sched_pre_ready_o     (pair_pre_ready)
   );
@@ -901,10 +904,13 @@ module mch_scheduler
     end
   end
 
+  logic other_scrub_s3;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      other_s3      <= '0;
-      other_kind_s3 <= '0;
+      other_s3       <= '0;
+      other_kind_s3  <= '0;
+      other_scrub_s3 <= 1'b0;
     end else begin
       other_s3.valid <= other_keep;
       other_kind_s3  <= other_kind_next;
@@ -915,11 +921,13 @@ module mch_scheduler
         other_s3.index    <= other_next.index;
         other_s3.ret_slot <= other_next.ret_slot;
         other_s3.host     <= other_next.host;
+        other_scrub_s3    <= other_scrub;
       end
     end
   end
 
   assign sched_phy_cmd_o = {other_s3, col_s3};
+  assign sched_phy_act_scrub_o = other_kind_s3.act && other_scrub_s3;
   assign sched_queue_issue_o = '{
           valid: col_s3.valid && (col_s3.src != SRC_NONE),
           src: col_s3.src,

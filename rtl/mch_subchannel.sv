@@ -75,6 +75,7 @@ module mch_subchannel
 
   // Scheduler outputs
   mch_sched_cmd_t  [            1:0]                  sched_phy_cmd;
+  logic                                               sched_phy_act_scrub;
   mch_col_issue_t                                     sched_issue;
   logic                                               sched_ref_done;
 
@@ -233,7 +234,8 @@ module mch_subchannel
       .rh_sched_hot_full_i   (rh_sched_hot_full),
       .ref_sched_act_block_i (ref_sched_act_block),
       .sched_queue_issue_o   (sched_issue),
-      .sched_phy_cmd_o       (sched_phy_cmd)
+      .sched_phy_cmd_o       (sched_phy_cmd),
+      .sched_phy_act_scrub_o (sched_phy_act_scrub)
   );
 
   mch_refresh u_refresh (
@@ -284,6 +286,7 @@ module mch_subchannel
       .phy_regs_init_index_o   (sub_regs_init_index_o),
       .regs_phy_init_entry_i   (regs_sub_init_entry_i),
       .sched_phy_cmd_i         (sched_phy_cmd),
+      .sched_phy_act_scrub_i   (sched_phy_act_scrub),
       .phy_sched_hold_o        (phy_sched_hold),
       .phy_sched_stall_o       (phy_sched_stall),
       .wrp_phy_burst_i         (wrp_phy_burst),

@@ -9,6 +9,8 @@ module mch_phy_seq_chk
     input mch_timing_cfg_t                            regs_phy_timing_i,
     input logic            [                7:0]      regs_phy_replay_window_i,
     input mch_sched_cmd_t  [                1:0]      sched_phy_cmd_i,
+    input logic                                       sched_phy_act_scrub_i,
+    input mch_act_report_t                            phy_act_o,
     input mch_wr_burst_t                              wrp_phy_burst_i,
     input mch_rd_half_t                               phy_rdp_half_o,
     input mch_retire_t                                phy_retire_o,
@@ -376,6 +378,17 @@ module mch_phy_seq_chk
 
   failed_sticks :
   assert property (@(posedge clk) disable iff (!rst_n) phy_sub_failed_o |=> phy_sub_failed_o);
+
+  // The scrub mark of a placed ACT reaches its report, and a recovery's ACTs carry none
+  act_scrub_from_placed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phy_act_o.scrub == $past(
+      placed[1].valid && (placed[1].cmd.cmd == CMD_ACT) && sched_phy_act_scrub_i
+  ));
+
+  act_scrub_never_replayed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    phy_act_o.scrub |-> phy_act_o.valid && !phy_act_o.replayed);
 
   // Status
   error_sticks :

@@ -25,6 +25,7 @@ module mch_rh_tracker_chk
     input logic            [        RH_ENTRIES-1:0] hit,
     input mch_hot_entry_t  [       RH_HOT_ROWS-1:0] hot_q,
     input mch_hot_wait_t                            waiting_q,
+    input mch_hot_wait_t                            entering,
     input logic            [       RH_HOT_ROWS-1:0] enter,
     input logic                                     wait_check,
     input logic            [       RH_HOT_ROWS-1:0] claim,
@@ -64,7 +65,8 @@ module mch_rh_tracker_chk
   act_takes_issue_slot_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     act_take |-> (issue_op.valid && issue_op.is_act && (issue_op.row == phy_rh_act_i.row)
-                  && (issue_op.bank_id == {phy_rh_act_i.bg, phy_rh_act_i.bank})));
+                  && (issue_op.bank_id == {phy_rh_act_i.bg, phy_rh_act_i.bank})
+                  && (issue_op.scrub == phy_rh_act_i.scrub)));
 
   act_reaches_write_back_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -73,6 +75,8 @@ module mch_rh_tracker_chk
       {phy_rh_act_i.bg, phy_rh_act_i.bank}, 2
   )) && (write_op_q.row == $past(
       phy_rh_act_i.row, 2
+  )) && (write_op_q.scrub == $past(
+      phy_rh_act_i.scrub, 2
   ))));
 
   stages_advance_a :
@@ -153,9 +157,20 @@ module mch_rh_tracker_chk
   event_fields_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     rh_log_event_o.valid |-> (rh_log_event_o.kind == EVT_ROW_HAMMER)
-                             && (rh_log_event_o.src == EVT_SRC_CMD)
                              && (rh_log_event_o.dram.col == '0) && (rh_log_event_o.chip == '0)
                              && (rh_log_event_o.syndrome == '0));
+
+  // Source 2 exactly for a row made hot by a scrub's ACT, whose host is 0
+  event_source_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rh_log_event_o.valid |-> (rh_log_event_o.src == ($past(
+      entering.scrub
+  ) ? EVT_SRC_SCRUB : EVT_SRC_CMD)));
+
+  scrub_act_host_zero_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (phy_rh_act_i.valid && phy_rh_act_i.scrub) |-> !phy_rh_act_i.replayed
+                                                   && (phy_rh_act_i.host == '0));
 
   irq_pulse_with_event_a :
   assert property (@(posedge clk) disable iff (!rst_n) rh_regs_hot_o == rh_log_event_o.valid);

@@ -20,7 +20,8 @@ module mch_scheduler_chk
     input logic                              rh_sched_hot_full_i,
     input logic            [  NUM_BANKS-1:0] ref_sched_act_block_i,
     input mch_col_issue_t                    sched_queue_issue_o,
-    input mch_sched_cmd_t  [            1:0] sched_phy_cmd_o
+    input mch_sched_cmd_t  [            1:0] sched_phy_cmd_o,
+    input logic                              sched_phy_act_scrub_o
 );
 
   localparam int GROUPS = 1 << BG_W;
@@ -342,6 +343,19 @@ module mch_scheduler_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     other.valid |-> !(other.cmd.cmd inside {CMD_NOP, CMD_RD, CMD_WR})
                     && (!other_two_slot || (other.slot <= 2'd2)));
+
+  // A scrub mark goes only with an ACT to the line of the scrub entry, the
+  // last write queue entry, whose address holds while it waits
+  a_scrub_act_of_scrub_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_phy_act_scrub_o |-> other.valid && (other.cmd.cmd == CMD_ACT) && (other.host == '0)
+                              && ({other.cmd.bg, other.cmd.bank, other.cmd.row} == $past(
+      {
+        queue_sched_wr_cand_i[QUEUE_DEPTH-1].dram.bg,
+        queue_sched_wr_cand_i[QUEUE_DEPTH-1].dram.bank,
+        queue_sched_wr_cand_i[QUEUE_DEPTH-1].dram.row
+      }
+  )));
 
   a_slots_disjoint :
   assert property (@(posedge clk) disable iff (!rst_n)
