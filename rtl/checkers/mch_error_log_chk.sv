@@ -235,9 +235,12 @@ module mch_error_log_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     drain_valid |-> (drain_grant[drain_record.subch] || drain_grant[NUM_SUBCH+drain_record.subch]));
 
+  // A row made hot by a scrub's ACT is the one command event of source scrub
   command_fifo_holds_command_events_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (drain_valid && drain_grant[NUM_SUBCH+drain_record.subch]) |-> drain_record.src == EVT_SRC_CMD);
+    (drain_valid && drain_grant[NUM_SUBCH+drain_record.subch])
+    |-> (drain_record.src == EVT_SRC_CMD)
+        || ((drain_record.src == EVT_SRC_SCRUB) && (drain_record.kind == EVT_ROW_HAMMER)));
 
   drain_stage_a :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> drain_valid_q == ($past(
