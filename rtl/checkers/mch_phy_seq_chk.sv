@@ -381,8 +381,7 @@ module mch_phy_seq_chk
 
   // The scrub mark of a placed ACT reaches its report, and a recovery's ACTs carry none
   act_scrub_from_placed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    phy_act_o.scrub == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) phy_act_o.scrub == $past(
       placed[1].valid && (placed[1].cmd.cmd == CMD_ACT) && sched_phy_act_scrub_i
   ));
 
