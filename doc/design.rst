@@ -536,7 +536,9 @@ RFMsb goes out once the tracker allows it. The tracker treats RFMab as REFab
 for a REF. Every ACT carries the host of its entry in ``mch_sched_cmd_t.host``
 of lane 1, taken from ``mch_sched_cand_t.host``, so that the ACT report names
 the host that opened the row. A scrub's ACT and every other command carry
-host 0.
+host 0. An ACT picked for the write queue's last entry, which is kept for the
+scrubber, also raises ``sched_phy_act_scrub_o``, registered in stage 3 beside
+lane 1 and low unless lane 1 holds a valid ACT.
 
 **Row-hammer holds.** An ACT is held when its row is hot, when the row-hammer
 tracker's hot table is full, or when the rolling activation count (RAA) of its
@@ -1018,10 +1020,12 @@ the waiting register itself. For a row that takes the register in cycle *c*
 it is high from *c* + 1 to the cycle in which the row moves in, so a held row
 is in ``rh_sched_hot_o`` from the next cycle with no gap.
 
-The event carries kind ``EVT_ROW_HAMMER``, source ``EVT_SRC_CMD``, the bank
-group, bank and row with column 0, chip 0, syndrome 0 and the host of the ACT
-report that passed the hot check. It is valid for one cycle, the first cycle
-in which the row is in the hot table.
+The event carries kind ``EVT_ROW_HAMMER``, the bank group, bank and row with
+column 0, chip 0, syndrome 0 and the host of the ACT report that passed the
+hot check. Its source is ``EVT_SRC_SCRUB`` when that report had its scrub
+mark set and ``EVT_SRC_CMD`` otherwise. The mark travels with the host
+through the pipeline and the waiting register. The event is valid for one
+cycle, the first cycle in which the row is in the hot table.
 
 RFM request and release
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -1396,8 +1400,11 @@ hold drops once the guard after it has passed.
 
 Every ACT that the sequencer drives goes out on ``phy_act_o`` in the cycle it
 is driven. A placed ACT carries the host of its request, which the scheduler
-passes along on its ACT lane (lane 1). A replayed ACT takes the host from its
-window entry and a reopening ACT from the head state.
+passes along on its ACT lane (lane 1), and the scrub mark of
+``sched_phy_act_scrub_i``. A replayed ACT takes the host from its window
+entry and a reopening ACT from the head state, and neither carries the scrub
+mark, because the Interface Specification gives source 2 only to the ACT
+that the scheduler placed for a scrub.
 
 Here is a recovery with the reset timing set, every command in slot 0. A RD
 is driven in cycle 100, an ACT in cycle 101 and a WR to a third bank in cycle
@@ -1512,6 +1519,7 @@ This is the bound that the specification gives.
      - sequencer, refresh engine and row-hammer tracker
      - Every ACT driven, placed, reopening or replayed, with valid,
        replayed, bank group, bank, row and host, in the cycle it is driven.
+       ``scrub`` is set for a placed ACT of the scrub entry.
    * - ``phy_sub_failed_o``
      - sequencer, queues, read path, write path, arbiter (through the top),
        registers, scrubber and refresh engine
