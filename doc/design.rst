@@ -1580,6 +1580,18 @@ no later request can match a write that will never reach the DRAM. Inserts
 go on as before, so the arbiter's counts of free entries and host caps keep
 moving.
 
+The reads queued at F must leave within ``QUEUE_DEPTH`` + 16 ready cycles of
+F. A read entry is freed when its RD retires, not when its response leaves,
+so while the port's data channel is held, younger reads enter the queue
+behind reads whose lines wait in their slots. Both picks therefore go oldest
+first once the subchannel has failed. The read queue hands the oldest read
+in the POISON state to the read return, by the age order that it keeps for
+the scheduler, and the read return picks the oldest ready slot by an age
+matrix over its slots, which records the cycle in which each slot was taken.
+Slots leave round robin in normal operation. For example, with 21 lines
+waiting in their slots and 10 more reads queued at F, the 10 take slots as
+the 21 leave and follow them, ahead of the reads that came in behind them.
+
 The scrubber starts no scrub of a failed subchannel and drops one in
 progress, which pulses the scrub done status and counts in ``SCRUB_COUNT``.
 The refresh engine adds no tick to the subchannel's debt, counts nothing in

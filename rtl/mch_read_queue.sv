@@ -4,7 +4,7 @@
 // DRAM and is ready at once. Entries leave through a release queue, one per
 // cycle, after their RD retired or their forward is done. Once the subchannel
 // has failed, every read that is not already forwarding is answered POISON
-// through a free return slot, one per cycle.
+// through a free return slot, one per cycle and oldest first.
 module mch_read_queue
   import mch_pkg::*;
 #(
@@ -226,17 +226,20 @@ module mch_read_queue
 
   assign poison_load = !poison_valid_q || rdp_queue_poison_ready_i;
 
-  mch_rr_pick #(
-      .N(QUEUE_DEPTH)
-  ) u_poison_pick (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .req_i        (poison_eligible),
-      .advance_i    (poison_load),
-      .grant_o      (poison_grant),
-      .grant_valid_o(poison_grant_valid),
-      .grant_index_o(poison_grant_index)
-  );
+  // Oldest first, by the scheduler's age order. Entries freed at their RD's
+  // retirement let younger reads in before the failure, and those must not
+  // take the answers ahead of the reads queued before them.
+  always_comb begin
+    poison_grant_index = '0;
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      poison_grant[k] = poison_eligible[k] && !(|(queue_sched_rd_older_o[k] & poison_eligible));
+      if (poison_grant[k]) begin
+        poison_grant_index = INDEX_W'(k);
+      end
+    end
+  end
+
+  assign poison_grant_valid = |poison_eligible;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -6,7 +6,8 @@
 // The two halves of each line sit in two RAMs so that the decoder writes one
 // half per cycle and a slot is read out whole, and the decoder outcome is
 // kept with the high half. In a failed subchannel every slot without a
-// retired line is answered POISON, and reads with no slot get a free one.
+// retired line is answered POISON, reads with no slot get a free one, and
+// the slots leave oldest first.
 module mch_read_return
   import mch_pkg::*;
 (
@@ -434,13 +435,45 @@ module mch_read_return
   assign rsp_room   = rsp_room_q;
   assign merge_room = merge_room_q;
 
+  // Slot ages. Once failed, the pick takes the oldest ready slot, so the
+  // answers leave in the order their slots were taken and the reads queued
+  // first meet their bound.
+  logic [RET_SLOTS-1:0]                slot_take;
+  logic [RET_SLOTS-1:0][RET_SLOTS-1:0] slot_older;
+  logic [RET_SLOTS-1:0]                ready_any;
+  logic [RET_SLOTS-1:0]                ready_oldest;
+
+  always_comb begin
+    slot_take = alloc_onehot;
+    if (fwd_commit) begin
+      slot_take[claim_slot_q] = 1'b1;
+    end
+    if (poison_take) begin
+      slot_take[poison_slot] = 1'b1;
+    end
+  end
+
+  mch_age_matrix #(
+      .N(RET_SLOTS)
+  ) u_slot_age (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .insert_i(slot_take),
+      .remove_i(pick_grant),
+      .older_o (slot_older)
+  );
+
   always_comb begin
     for (int s = 0; s < RET_SLOTS; s++) begin
       logic to_rsp;
       to_rsp = (slot_q[s].kind == RET_HOST_READ) || (slot_q[s].kind == RET_FORWARD);
-      ready_slots[s] = slot_q[s].busy && slot_q[s].retired && slot_q[s].present
-                       && (to_rsp ? rsp_room : merge_room);
+      ready_any[s] = slot_q[s].busy && slot_q[s].retired && slot_q[s].present
+                     && (to_rsp ? rsp_room : merge_room);
     end
+    for (int s = 0; s < RET_SLOTS; s++) begin
+      ready_oldest[s] = ready_any[s] && !(|(slot_older[s] & ready_any));
+    end
+    ready_slots = queue_ret_failed_i ? ready_oldest : ready_any;
   end
 
   mch_rr_pick #(

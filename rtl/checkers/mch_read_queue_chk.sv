@@ -20,6 +20,7 @@ module mch_read_queue_chk
     input logic                                   unlink_grant_valid,
     input logic            [    INDEX_W-1:0]      unlink_grant_index,
     input logic            [QUEUE_DEPTH-1:0]      poison_grant,
+    input logic            [QUEUE_DEPTH-1:0]      poison_eligible,
     input logic                                   poison_grant_valid,
     input logic            [    INDEX_W-1:0]      poison_grant_index,
     input logic                                   poison_load,
@@ -305,6 +306,43 @@ module mch_read_queue_chk
   ) ? RQ_POISON : $past(
       wq_rq_hit_i
   ) ? RQ_FORWARD : RQ_DRAM));
+
+  // POISON answers go to the reads in the order they were inserted, by a
+  // count of inserts kept here apart from the queue's age matrix
+  logic [31:0] insert_count_q;
+  logic [31:0] inserted_at_q  [QUEUE_DEPTH];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      insert_count_q <= '0;
+    end else if (read_insert) begin
+      insert_count_q <= insert_count_q + 32'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      if (insert_onehot[k]) begin
+        inserted_at_q[k] <= insert_count_q;
+      end
+    end
+  end
+
+  logic poison_in_order;
+
+  always_comb begin
+    poison_in_order = 1'b1;
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      if (poison_eligible[k] && (inserted_at_q[k] < inserted_at_q[poison_grant_index])) begin
+        poison_in_order = 1'b0;
+      end
+    end
+  end
+
+  poison_oldest_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n) poison_grant_valid |-> $onehot(
+      poison_grant
+  ) && poison_grant[poison_grant_index] && poison_in_order);
 
 endmodule
 

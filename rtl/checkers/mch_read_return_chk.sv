@@ -29,6 +29,10 @@ module mch_read_return_chk
     input logic [RET_SLOTS-1:0] busy,
     input logic [RET_SLOTS-1:0] pick_grant,
     input logic [RET_SLOTS-1:0] ready_slots,
+    input logic [RET_SLOTS-1:0] ready_any,
+    input logic [RET_SLOTS-1:0] slot_take,
+    input logic                 pick_valid,
+    input logic [RET_IDX_W-1:0] pick_slot,
 
     input logic rsp_inflight_q,
     input logic rsp_room_q,
@@ -206,6 +210,45 @@ module mch_read_return_chk
   assert property (@(posedge clk) disable iff (!rst_n) ret_scrub_result_valid_o |-> $past(
       merge_inflight_q && (pick_kind_q == RET_SCRUB)
   ));
+
+  // Once failed, the pick takes the ready slot that was taken first, by a
+  // count of slot takes kept here apart from the slots' age matrix
+  logic [31:0] take_count_q;
+  logic [31:0] taken_at_q    [RET_SLOTS];
+  logic        pick_in_order;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_count_q <= '0;
+    end else if (slot_take != '0) begin
+      take_count_q <= take_count_q + 32'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < RET_SLOTS; s++) begin
+      if (slot_take[s]) begin
+        taken_at_q[s] <= take_count_q;
+      end
+    end
+  end
+
+  always_comb begin
+    pick_in_order = 1'b1;
+    for (int s = 0; s < RET_SLOTS; s++) begin
+      if (ready_any[s] && (taken_at_q[s] < taken_at_q[pick_slot])) begin
+        pick_in_order = 1'b0;
+      end
+    end
+  end
+
+  failed_pick_oldest_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (queue_ret_failed_i && pick_valid) |-> pick_in_order);
+
+  ready_line_offered_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ready_any != '0) |-> (ready_slots != '0) && ((ready_slots & ~ready_any) == '0));
 
 endmodule
 
