@@ -404,9 +404,9 @@ module mch_refresh
   end
 
   logic unused_fields;
-  assign unused_fields = ^{phy_ref_act_i.replayed, phy_ref_act_i.row, phy_ref_act_i.host,
-                           rh_ref_rfm_req_i.all_bank, rh_ref_rfm_req_i.bg, regs_ref_rh_i.limit,
-                           regs_ref_rh_i.clear_period, request_d2_q.valid,
+  assign unused_fields = ^{phy_ref_act_i.scrub, phy_ref_act_i.replayed, phy_ref_act_i.row,
+                           phy_ref_act_i.host, rh_ref_rfm_req_i.all_bank, rh_ref_rfm_req_i.bg,
+                           regs_ref_rh_i.limit, regs_ref_rh_i.clear_period, request_d2_q.valid,
                            request_d2_q.force_now, raa_bank[BANK_ID_W-1:BANK_W]};
 
   assign ref_sched_req_o = request_q;
