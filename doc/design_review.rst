@@ -734,9 +734,14 @@ the test or run that covers it, or says that none does yet.
      - medium
      - A row made hot by a scrub's ACT gave a row-hammer record with source
        3 (command), where the Interface Specification asks for 2 (scrub).
-     - See the README's known issues while it is open.
+     - The scheduler marks an ACT picked for the write queue's scrub entry,
+       stage 3 and the sequencer carry the mark to the ACT report, and the
+       tracker gives source 2 for it. A recovery's replayed or reopening ACT
+       carries no mark.
      - ``scrub_log_default`` and ``scrub_log_small``:
-       ``test_row_hammer_record_of_scrub``
+       ``test_row_hammer_record_of_scrub``. Assertions
+       ``a_scrub_act_of_scrub_entry``, ``act_scrub_from_placed`` and
+       ``event_source_a`` in every run
    * - E-10
      - low
      - The interrupt of a failed subchannel rose one cycle after
@@ -748,3 +753,57 @@ the test or run that covers it, or says that none does yet.
        F + 1.
      - ``phy_alert_default``: ``test_alert_retry_limit``,
        ``test_alert_stuck_low`` and ``test_faulty_close_fails_subchannel``
+   * - E-11
+     - medium
+     - An alert whose first low cycle fell within two cycles after a waiting
+       RD's last beat found that RD still unretired, because the whole flag
+       passed the aligner's register and then the sequencer's, so the
+       reopening ACTs and the replay began one RD earlier than the Interface
+       Specification gives.
+     - The aligner reports a clean second half in the cycle it cuts it, and
+       the window takes the burst as whole in that cycle.
+     - ``replay_hold_default.test_replay_window_hold`` (an alert inside a
+       stall). The new head-state checker (``mch_phy_head_chk``) compares
+       the table with its own record of the retirements in every run
+   * - E-12
+     - low
+     - With same-bank refresh forced at every tick, more than four entries
+       fall due in one cycle, and the specification did not say how fast
+       they retire, so a replay could start from an older entry than the
+       rule gave.
+     - The specification states four entries a cycle, one of them a column
+       command, the rest in window order in the next cycles. Replaying an
+       entry that is due but not yet retired is safe, because retirement
+       only releases its entry, line or slot.
+     - ``replay_hold_small.test_replay_window_hold``, whose window model
+       follows that rate
+   * - E-13
+     - high
+     - After a failure, the reads queued at F left until 53 ready cycles
+       after F, against ``QUEUE_DEPTH`` + 16 = 48, because round-robin picks
+       in the read queue and the read return let 22 younger reads go first.
+     - The read queue answers POISON oldest first, and once failed the read
+       return takes its oldest ready slot. Neither order can starve a read.
+     - ``sub_failed_default.test_failed_by_stuck_alert`` and
+       ``test_failed_by_retry_limit`` (32 ready cycles). Assertions
+       ``poison_oldest_first_a`` and ``failed_pick_oldest_a`` in every run
+   * - E-14
+     - medium
+     - A read entry is freed when its RD retires, not when its response
+       leaves. At F the queue can hold ``QUEUE_DEPTH`` reads besides up to
+       16 finished lines in return slots and 3 in the response FIFO, so the
+       youngest reads queued at F can leave later than ``QUEUE_DEPTH`` + 16
+       ready cycles, and a read inserted behind older waiting ones cannot
+       meet its own 16 cycles.
+     - Open. The Interface Specification's two bounds cannot both hold when
+       the queue is full and reads keep arriving, which needs a decision in
+       the specification.
+     - None
+   * - E-15
+     - low
+     - An unexpected beat stops retirement from the registered flag, so a
+       command popped in the cycle E of the beat can still retire in E + 1,
+       where the specification stops retirement from E + 1. Found by
+       reasoning.
+     - Open.
+     - None
