@@ -53,9 +53,11 @@ corrects any one failed x4 chip. It is written in SystemVerilog and runs on one
 - Patrol scrub per subchannel at a programmed period over a programmed row
   range, through the write queue's reserved entry: corrected lines are
   written back, clean lines are left alone, and host requests to the line
-  behave as if the scrub were absent. Scrubs fall due on a fixed schedule,
-  a late one goes ahead of host traffic, and `STATUS.SCRUB_BUSY` shows a
-  scrub in progress.
+  behave as if the scrub were absent. Scrubs fall due on a fixed schedule
+  and go ahead of host traffic once placed. A scrub still unplaced when the
+  next one falls due holds back every host request to its subchannel and is
+  placed within four cycles, and `STATUS.SCRUB_BUSY` shows a scrub in
+  progress.
 - Error log: per-chip corrected-error counters that mark a chip failed at a
   threshold, event FIFOs per subchannel, and a 32-entry record queue
   (kind, source, subchannel, DRAM address, line address, chip, syndromes,
@@ -82,6 +84,11 @@ The interface is specified in `doc/interface.rst`, the inner design in
 `doc/design.rst`, the tests in `doc/test_plan.rst`, and the review findings in
 `doc/design_review.rst`. The software register header is `sw/mch_regs.h`.
 
+The tests' own inputs (the timing sets, the init tables, the address maps,
+the pool extents and the fault campaigns) are data files in
+`dv/tests/cases/`, read by the testbench through `dv/tb/mch_tb/cases.py`. No
+test input is taken from elsewhere, so there is no `dv/tests/fixtures/`.
+
 ## Build and test
 
 | Command | What it does |
@@ -91,11 +98,12 @@ The interface is specified in `doc/interface.rst`, the inner design in
 | `make elab` | Synthesis elaboration check: no latch, loop, undriven or multiply driven net |
 | `make mutants` | The enabled planted faults of `dv/mutants.tsv`, each against its test |
 | `make model` | The Murphi ordering models (outside CI, needs `rumur`) |
-| `make formal` | The SymbiYosys proofs of `formal/` (outside CI), see `formal/README.rst` |
+| `make formal` | The SymbiYosys proofs of `formal/`, two tasks at a time in CI, see `formal/README.rst` |
 | `make synth` | Synthesis of the full default build with its timing report |
 | `make coverage` | Every cocotb case of `make test` in Verilator with line, branch and cover-point coverage of `rtl/` (outside CI) |
 
-`.ci/run` installs the Python packages and runs lint, elab, mutants and test.
+`.ci/run` installs the Python packages and runs lint, elab, mutants, formal
+and test.
 The simulator, synthesis and equivalence tools are called only from
 `tools/`, whose README gives their versions and which tool runs each step.
 
