@@ -33,6 +33,7 @@ module mch_read_queue
     // Scheduler
     output mch_sched_cand_t [QUEUE_DEPTH-1:0]                  queue_sched_rd_cand_o,
     output logic            [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] queue_sched_rd_older_o,
+    output logic            [QUEUE_DEPTH-1:0][  NUM_BANKS-1:0] queue_sched_rd_bank_sel_o,
     output logic            [       QIDX_W:0]                  queue_sched_rd_count_o,
 
     // Read path
@@ -378,6 +379,14 @@ module mch_read_queue
         tag_q[k]    <= arb_queue_insert_i.tag;
         addr_q[k]   <= arb_queue_insert_i.dram;
         source_q[k] <= wq_rq_hit_index_i;
+      end
+    end
+
+    // The scheduler's bank lookup reads this copy, to keep it off the address
+    always_ff @(posedge clk) begin
+      if (insert_onehot[k]) begin
+        queue_sched_rd_bank_sel_o[k] <= NUM_BANKS'(1) << {arb_queue_insert_i.dram.bg,
+                                                          arb_queue_insert_i.dram.bank};
       end
     end
 

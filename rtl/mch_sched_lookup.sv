@@ -21,14 +21,15 @@ module mch_sched_lookup
     input logic rst_n,
     input logic sched_lookup_enable_i,
 
-    input logic           [QUEUE_DEPTH-1:0] queue_lookup_ready_i,
-    input logic           [QUEUE_DEPTH-1:0] queue_lookup_write_i,
-    input logic           [QUEUE_DEPTH-1:0] queue_lookup_aged_i,
-    input logic           [QUEUE_DEPTH-1:0] sched_lookup_pick_aged_i,
-    input logic           [QUEUE_DEPTH-1:0] sched_lookup_eligible_i,
-    input logic           [QUEUE_DEPTH-1:0] sched_lookup_head_i,
-    input mch_dram_addr_t [QUEUE_DEPTH-1:0] queue_lookup_dram_i,
-    input logic           [       BG_W-1:0] sched_lookup_last_group_i,
+    input logic           [QUEUE_DEPTH-1:0]                queue_lookup_ready_i,
+    input logic           [QUEUE_DEPTH-1:0]                queue_lookup_write_i,
+    input logic           [QUEUE_DEPTH-1:0]                queue_lookup_aged_i,
+    input logic           [QUEUE_DEPTH-1:0]                sched_lookup_pick_aged_i,
+    input logic           [QUEUE_DEPTH-1:0]                sched_lookup_eligible_i,
+    input logic           [QUEUE_DEPTH-1:0]                sched_lookup_head_i,
+    input mch_dram_addr_t [QUEUE_DEPTH-1:0]                queue_lookup_dram_i,
+    input logic           [QUEUE_DEPTH-1:0][NUM_BANKS-1:0] queue_lookup_bank_sel_i,
+    input logic           [       BG_W-1:0]                sched_lookup_last_group_i,
 
     input logic [NUM_BANKS-1:0]            track_lookup_open_i,
     input logic [NUM_BANKS-1:0][ROW_W-1:0] track_lookup_row_i,
@@ -76,25 +77,47 @@ module mch_sched_lookup
   logic [QUEUE_DEPTH-1:0][          SLOTS-1:0] act_slots_s1;
   logic [QUEUE_DEPTH-1:0][          SLOTS-1:0] pre_slots_s1;
 
+  // The per-bank state is selected with the queue's registered one-hot bank
+  // rather than the address bits, which would otherwise drive every select and
+  // bank compare below through a decoder.
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_entry
     logic [ BG_W-1:0] group;
     logic [SLOTS-1:0] group_col_slots;
+    logic             open;
+    logic [ROW_W-1:0] row;
+    logic [SLOTS-1:0] bank_col_slots;
+    logic [SLOTS-1:0] bank_act_slots;
+    logic [SLOTS-1:0] bank_pre_slots;
+
+    always_comb begin
+      open = 1'b0;
+      row = '0;
+      bank_col_slots = '0;
+      bank_act_slots = '0;
+      bank_pre_slots = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        open |= queue_lookup_bank_sel_i[i][b] && track_lookup_open_i[b];
+        row |= {ROW_W{queue_lookup_bank_sel_i[i][b]}} & track_lookup_row_i[b];
+        bank_col_slots |= {SLOTS{queue_lookup_bank_sel_i[i][b]}} & track_lookup_col_slots_i[b];
+        bank_act_slots |= {SLOTS{queue_lookup_bank_sel_i[i][b]}} & track_lookup_act_slots_i[b];
+        bank_pre_slots |= {SLOTS{queue_lookup_bank_sel_i[i][b]}} & track_lookup_pre_slots_i[b];
+      end
+    end
 
     assign group = queue_lookup_dram_i[i].bg;
     assign bank_s1[i] = {group, queue_lookup_dram_i[i].bank};
     assign group_sel_s1[i] = GROUPS'(1) << group;
     assign bank_sel_s1[i] = BANKS_PER_GROUP'(1) << queue_lookup_dram_i[i].bank;
-    assign open_s1[i] = track_lookup_open_i[bank_s1[i]];
-    assign hit_s1[i] = open_s1[i] && (track_lookup_row_i[bank_s1[i]] == queue_lookup_dram_i[i].row);
+    assign open_s1[i] = open;
+    assign hit_s1[i] = open && (row == queue_lookup_dram_i[i].row);
     assign new_group_s1[i] = (group != sched_lookup_last_group_i);
 
     assign group_col_slots = queue_lookup_write_i[i] ? track_lookup_wr_slots_i[group]
                                                      : track_lookup_rd_slots_i[group];
-    assign col_slots_s1[i] = track_lookup_col_slots_i[bank_s1[i]] & group_col_slots
+    assign col_slots_s1[i] = bank_col_slots & group_col_slots & track_lookup_any_slots_i;
+    assign act_slots_s1[i] = bank_act_slots & track_lookup_act_group_slots_i[group]
                              & track_lookup_any_slots_i;
-    assign act_slots_s1[i] = track_lookup_act_slots_i[bank_s1[i]]
-                             & track_lookup_act_group_slots_i[group] & track_lookup_any_slots_i;
-    assign pre_slots_s1[i] = track_lookup_pre_slots_i[bank_s1[i]] & track_lookup_any_slots_i;
+    assign pre_slots_s1[i] = bank_pre_slots & track_lookup_any_slots_i;
   end
 
   // Per bank, over the entries of the current mode
@@ -110,7 +133,7 @@ module mch_sched_lookup
     logic [QUEUE_DEPTH-1:0] here;
 
     for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_match
-      assign here[i] = (bank_s1[i] == BANK_ID_W'(b));
+      assign here[i] = queue_lookup_bank_sel_i[i][b];
     end
 
     assign hits_s1[b] = |(here & waiting & hit_s1);

@@ -34,15 +34,15 @@ module mch_subchannel
     input  logic             [              7:0] regs_sub_replay_window_i,
     input  logic             [RETRY_LIMIT_W-1:0] regs_sub_retry_limit_i,
     input  logic             [READ_MARGIN_W-1:0] regs_sub_read_margin_i,
-    input  logic                              regs_sub_init_start_i,
-    input  logic             [  INIT_IDX_W:0] regs_sub_init_length_i,
-    output logic             [INIT_IDX_W-1:0] sub_regs_init_index_o,
-    input  mch_init_entry_t                   regs_sub_init_entry_i,
-    input  logic                              tick_sub_refresh_i,
-    input  mch_scrub_cfg_t                    regs_sub_scrub_i,
-    input  mch_rh_cfg_t                       regs_sub_rh_i,
-    input  mch_raa_cfg_t                      regs_sub_raa_i,
-    output mch_sub_status_t                   sub_regs_status_o,
+    input  logic                                 regs_sub_init_start_i,
+    input  logic             [     INIT_IDX_W:0] regs_sub_init_length_i,
+    output logic             [   INIT_IDX_W-1:0] sub_regs_init_index_o,
+    input  mch_init_entry_t                      regs_sub_init_entry_i,
+    input  logic                                 tick_sub_refresh_i,
+    input  mch_scrub_cfg_t                       regs_sub_scrub_i,
+    input  mch_rh_cfg_t                          regs_sub_rh_i,
+    input  mch_raa_cfg_t                         regs_sub_raa_i,
+    output mch_sub_status_t                      sub_regs_status_o,
 
     // Alert recovery
     output logic sub_regs_failed_o,
@@ -69,6 +69,8 @@ module mch_subchannel
   mch_sched_cand_t [QUEUE_DEPTH-1:0]                  queue_sched_wr_cand;
   mch_sched_cand_t [QUEUE_DEPTH-1:0]                  queue_sched_mrd_cand;
   logic            [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] queue_sched_wr_older;
+  logic            [QUEUE_DEPTH-1:0][  NUM_BANKS-1:0] queue_sched_rd_bank_sel;
+  logic            [QUEUE_DEPTH-1:0][  NUM_BANKS-1:0] queue_sched_wr_bank_sel;
   logic            [       QIDX_W:0]                  queue_sched_rd_count;
   logic            [       QIDX_W:0]                  queue_sched_wr_count;
   logic                                               queue_ref_idle;
@@ -162,6 +164,8 @@ module mch_subchannel
       .queue_sched_wr_cand_o          (queue_sched_wr_cand),
       .queue_sched_mrd_cand_o         (queue_sched_mrd_cand),
       .queue_sched_wr_older_o         (queue_sched_wr_older),
+      .queue_sched_rd_bank_sel_o      (queue_sched_rd_bank_sel),
+      .queue_sched_wr_bank_sel_o      (queue_sched_wr_bank_sel),
       .queue_sched_rd_count_o         (queue_sched_rd_count),
       .queue_sched_wr_count_o         (queue_sched_wr_count),
       .queue_ref_idle_o               (queue_ref_idle),
@@ -212,28 +216,30 @@ module mch_subchannel
   mch_scheduler #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_scheduler (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .regs_sched_timing_i   (regs_sub_timing_i),
-      .regs_sched_cfg_i      (regs_sub_sched_i),
-      .phy_sched_init_done_i (phy_init_done),
-      .phy_sched_hold_i      (phy_sched_hold),
-      .phy_sched_stall_i     (phy_sched_stall),
-      .queue_sched_rd_cand_i (queue_sched_rd_cand),
-      .queue_sched_rd_older_i(queue_sched_rd_older),
-      .queue_sched_wr_cand_i (queue_sched_wr_cand),
-      .queue_sched_mrd_cand_i(queue_sched_mrd_cand),
-      .queue_sched_wr_older_i(queue_sched_wr_older),
-      .queue_sched_rd_count_i(queue_sched_rd_count),
-      .queue_sched_wr_count_i(queue_sched_wr_count),
-      .rdp_sched_ret_free_i  (rdp_sched_ret_free),
-      .ref_sched_req_i       (ref_sched_req),
-      .sched_ref_done_o      (sched_ref_done),
-      .rh_sched_hot_i        (rh_sched_hot),
-      .rh_sched_hot_full_i   (rh_sched_hot_full),
-      .ref_sched_act_block_i (ref_sched_act_block),
-      .sched_queue_issue_o   (sched_issue),
-      .sched_phy_cmd_o       (sched_phy_cmd)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .regs_sched_timing_i      (regs_sub_timing_i),
+      .regs_sched_cfg_i         (regs_sub_sched_i),
+      .phy_sched_init_done_i    (phy_init_done),
+      .phy_sched_hold_i         (phy_sched_hold),
+      .phy_sched_stall_i        (phy_sched_stall),
+      .queue_sched_rd_cand_i    (queue_sched_rd_cand),
+      .queue_sched_rd_older_i   (queue_sched_rd_older),
+      .queue_sched_wr_cand_i    (queue_sched_wr_cand),
+      .queue_sched_mrd_cand_i   (queue_sched_mrd_cand),
+      .queue_sched_wr_older_i   (queue_sched_wr_older),
+      .queue_sched_rd_bank_sel_i(queue_sched_rd_bank_sel),
+      .queue_sched_wr_bank_sel_i(queue_sched_wr_bank_sel),
+      .queue_sched_rd_count_i   (queue_sched_rd_count),
+      .queue_sched_wr_count_i   (queue_sched_wr_count),
+      .rdp_sched_ret_free_i     (rdp_sched_ret_free),
+      .ref_sched_req_i          (ref_sched_req),
+      .sched_ref_done_o         (sched_ref_done),
+      .rh_sched_hot_i           (rh_sched_hot),
+      .rh_sched_hot_full_i      (rh_sched_hot_full),
+      .ref_sched_act_block_i    (ref_sched_act_block),
+      .sched_queue_issue_o      (sched_issue),
+      .sched_phy_cmd_o          (sched_phy_cmd)
   );
 
   mch_refresh u_refresh (
@@ -361,15 +367,15 @@ module mch_subchannel
   );
 
   assign sub_regs_failed_o = phy_sub_failed;
-  assign sub_regs_alert_o  = phy_regs_alert;
+  assign sub_regs_alert_o = phy_regs_alert;
 
   // A late scrub bars every host request until it has its entry
   assign sub_arb_wr_block_o = wrp_arb_wr_block;
-  assign sub_arb_block_o    = scrub_arb_block;
+  assign sub_arb_block_o = scrub_arb_block;
 
   // Command events go to the error log on two ports of their own
   assign sub_log_replay_event_o = phy_log_event;
-  assign sub_log_rh_event_o     = rh_log_event;
+  assign sub_log_rh_event_o = rh_log_event;
 
   assign sub_regs_status_o = '{
           init_done: phy_init_done,

@@ -47,6 +47,7 @@ module mch_write_queue
     output mch_sched_cand_t [QUEUE_DEPTH-1:0]                  queue_sched_wr_cand_o,
     output mch_sched_cand_t [QUEUE_DEPTH-1:0]                  queue_sched_mrd_cand_o,
     output logic            [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] queue_sched_wr_older_o,
+    output logic            [QUEUE_DEPTH-1:0][  NUM_BANKS-1:0] queue_sched_wr_bank_sel_o,
     output logic            [       QIDX_W:0]                  queue_sched_wr_count_o,
     output logic                                               wq_host_idle_o,
 
@@ -566,6 +567,14 @@ module mch_write_queue
         host_q[k]        <= arb_queue_insert_i.host;
         addr_q[k]        <= wq_rq_compare_addr_o;
         predecessor_q[k] <= hit ? QIDX_W'(hit_index) : QIDX_W'(SCRUB);
+      end
+    end
+
+    // The scheduler's bank lookup reads this copy, to keep it off the address
+    always_ff @(posedge clk) begin
+      if (insert_onehot[k]) begin
+        queue_sched_wr_bank_sel_o[k] <= NUM_BANKS'(1) << {wq_rq_compare_addr_o.bg,
+                                                          wq_rq_compare_addr_o.bank};
       end
     end
 

@@ -33,6 +33,8 @@ module tb_scheduler
   mch_sched_cand_t [QUEUE_DEPTH-1:0]                  mrd_cand;
   logic            [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] rd_older;
   logic            [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] wr_older;
+  logic            [QUEUE_DEPTH-1:0][  NUM_BANKS-1:0] rd_bank_sel;
+  logic            [QUEUE_DEPTH-1:0][  NUM_BANKS-1:0] wr_bank_sel;
   mch_ref_req_t                                       ref_req;
   mch_hot_rows_t                                      hot_rows;
   mch_col_issue_t                                     issue;
@@ -50,31 +52,40 @@ module tb_scheduler
   assign sched_queue_issue_o = issue;
   assign sched_phy_cmd_o = phy_cmd;
 
+  // The queues register the one-hot bank at insert, and an entry's address
+  // here is held from insert to release, so decoding it here is the same
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_bank_sel
+    assign rd_bank_sel[i] = NUM_BANKS'(1) << {rd_cand[i].dram.bg, rd_cand[i].dram.bank};
+    assign wr_bank_sel[i] = NUM_BANKS'(1) << {wr_cand[i].dram.bg, wr_cand[i].dram.bank};
+  end
+
   mch_scheduler #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_scheduler (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .regs_sched_timing_i   (timing),
-      .regs_sched_cfg_i      (sched_cfg),
-      .phy_sched_init_done_i (phy_sched_init_done_i),
-      .phy_sched_hold_i      (1'b0),
-      .phy_sched_stall_i     (1'b0),
-      .queue_sched_rd_cand_i (rd_cand),
-      .queue_sched_rd_older_i(rd_older),
-      .queue_sched_wr_cand_i (wr_cand),
-      .queue_sched_mrd_cand_i(mrd_cand),
-      .queue_sched_wr_older_i(wr_older),
-      .queue_sched_rd_count_i(queue_sched_rd_count_i),
-      .queue_sched_wr_count_i(queue_sched_wr_count_i),
-      .rdp_sched_ret_free_i  (rdp_sched_ret_free_i),
-      .ref_sched_req_i       (ref_req),
-      .sched_ref_done_o      (sched_ref_done_o),
-      .rh_sched_hot_i        (hot_rows),
-      .rh_sched_hot_full_i   (rh_sched_hot_full_i),
-      .ref_sched_act_block_i (ref_sched_act_block_i),
-      .sched_queue_issue_o   (issue),
-      .sched_phy_cmd_o       (phy_cmd)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .regs_sched_timing_i      (timing),
+      .regs_sched_cfg_i         (sched_cfg),
+      .phy_sched_init_done_i    (phy_sched_init_done_i),
+      .phy_sched_hold_i         (1'b0),
+      .phy_sched_stall_i        (1'b0),
+      .queue_sched_rd_cand_i    (rd_cand),
+      .queue_sched_rd_older_i   (rd_older),
+      .queue_sched_wr_cand_i    (wr_cand),
+      .queue_sched_mrd_cand_i   (mrd_cand),
+      .queue_sched_wr_older_i   (wr_older),
+      .queue_sched_rd_bank_sel_i(rd_bank_sel),
+      .queue_sched_wr_bank_sel_i(wr_bank_sel),
+      .queue_sched_rd_count_i   (queue_sched_rd_count_i),
+      .queue_sched_wr_count_i   (queue_sched_wr_count_i),
+      .rdp_sched_ret_free_i     (rdp_sched_ret_free_i),
+      .ref_sched_req_i          (ref_req),
+      .sched_ref_done_o         (sched_ref_done_o),
+      .rh_sched_hot_i           (hot_rows),
+      .rh_sched_hot_full_i      (rh_sched_hot_full_i),
+      .ref_sched_act_block_i    (ref_sched_act_block_i),
+      .sched_queue_issue_o      (issue),
+      .sched_phy_cmd_o          (phy_cmd)
   );
 
 endmodule
