@@ -83,7 +83,8 @@ module mch_scheduler
   mch_sched_cmd_t col_s3;
   mch_sched_cmd_t other_s3;
 
-  // Kinds of the stage 3 commands, each flag valid only with its command
+  // Kinds of the stage 3 commands. The read, write, pre and act flags are
+  // valid only with their command, the others are qualified where they are used.
   typedef struct packed {
     logic read;
     logic write;
@@ -529,11 +530,11 @@ module mch_scheduler
       .sched_flight_col_read_i     (col_kind_s3.read),
       .sched_flight_col_write_i    (col_kind_s3.write),
       .sched_flight_col_pre_i      (col_kind_s3.pre),
-      .sched_flight_other_one_i    (other_kind_s3.one),
-      .sched_flight_other_all_i    (other_kind_s3.all),
-      .sched_flight_other_index_i  (other_kind_s3.index),
+      .sched_flight_other_one_i    (other_s3.valid && other_kind_s3.one),
+      .sched_flight_other_all_i    (other_s3.valid && other_kind_s3.all),
+      .sched_flight_other_index_i  (other_s3.valid && other_kind_s3.index),
       .sched_flight_other_act_i    (other_kind_s3.act),
-      .sched_flight_other_refresh_i(other_kind_s3.refresh),
+      .sched_flight_other_refresh_i(other_s3.valid && other_kind_s3.refresh),
       .sched_flight_rq_picked_i    (rq_picked_s3),
       .sched_flight_wq_picked_i    (wq_picked_s3),
       .sched_flight_faw_slots_i    (faw_slots_s2),
@@ -884,14 +885,16 @@ module mch_scheduler
   end
 
   // A valid lane 1 command is a refresh command of the request in stage 2,
-  // or an ACT or PRE, and the ACT flag comes with its own valid bit
+  // or an ACT or PRE, and the ACT flag comes with its own valid bit. The
+  // other flags are registered without the valid bit, the latest signal of
+  // stage 2, and get it back from other_s3 at the in-flight table's ports.
   assign other_keep = other_next.valid && !sched_drop;
   assign other_kind_next = '{
-          one: other_keep && !other_refresh,
-          all: other_keep && other_refresh && ref_s2.all_bank,
-          index: other_keep && other_refresh && !ref_s2.all_bank,
+          one: !other_refresh,
+          all: other_refresh && ref_s2.all_bank,
+          index: other_refresh && !ref_s2.all_bank,
           act: other_act && !sched_drop,
-          refresh: other_keep && other_refresh && !ref_close_s2
+          refresh: other_refresh && !ref_close_s2
       };
 
   // Entries of the column command, one-hot for the masks of the next cycle
