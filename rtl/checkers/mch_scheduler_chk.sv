@@ -4,23 +4,25 @@ module mch_scheduler_chk
 #(
     parameter int QUEUE_DEPTH = 32
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input mch_timing_cfg_t                   regs_sched_timing_i,
-    input logic                              phy_sched_init_done_i,
-    input logic                              phy_sched_hold_i,
-    input logic                              phy_sched_stall_i,
-    input mch_sched_cand_t [QUEUE_DEPTH-1:0] queue_sched_rd_cand_i,
-    input mch_sched_cand_t [QUEUE_DEPTH-1:0] queue_sched_wr_cand_i,
-    input mch_sched_cand_t [QUEUE_DEPTH-1:0] queue_sched_mrd_cand_i,
-    input logic            [  RET_SLOTS-1:0] rdp_sched_ret_free_i,
-    input mch_ref_req_t                      ref_sched_req_i,
-    input logic                              sched_ref_done_o,
-    input mch_hot_rows_t                     rh_sched_hot_i,
-    input logic                              rh_sched_hot_full_i,
-    input logic            [  NUM_BANKS-1:0] ref_sched_act_block_i,
-    input mch_col_issue_t                    sched_queue_issue_o,
-    input mch_sched_cmd_t  [            1:0] sched_phy_cmd_o
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input mch_timing_cfg_t                                  regs_sched_timing_i,
+    input logic                                             phy_sched_init_done_i,
+    input logic                                             phy_sched_hold_i,
+    input logic                                             phy_sched_stall_i,
+    input mch_sched_cand_t [QUEUE_DEPTH-1:0]                queue_sched_rd_cand_i,
+    input mch_sched_cand_t [QUEUE_DEPTH-1:0]                queue_sched_wr_cand_i,
+    input mch_sched_cand_t [QUEUE_DEPTH-1:0]                queue_sched_mrd_cand_i,
+    input logic            [QUEUE_DEPTH-1:0][NUM_BANKS-1:0] queue_sched_rd_bank_sel_i,
+    input logic            [QUEUE_DEPTH-1:0][NUM_BANKS-1:0] queue_sched_wr_bank_sel_i,
+    input logic            [  RET_SLOTS-1:0]                rdp_sched_ret_free_i,
+    input mch_ref_req_t                                     ref_sched_req_i,
+    input logic                                             sched_ref_done_o,
+    input mch_hot_rows_t                                    rh_sched_hot_i,
+    input logic                                             rh_sched_hot_full_i,
+    input logic            [  NUM_BANKS-1:0]                ref_sched_act_block_i,
+    input mch_col_issue_t                                   sched_queue_issue_o,
+    input mch_sched_cmd_t  [            1:0]                sched_phy_cmd_o
 );
 
   localparam int GROUPS = 1 << BG_W;
@@ -361,6 +363,21 @@ module mch_scheduler_chk
   assert property (@(posedge clk) disable iff (!rst_n) col.valid || other.valid |-> $past(
       phy_sched_init_done_i && !phy_sched_hold_i, 2
   ));
+
+  // Bank copies of the queues
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_bank_sel
+    a_rd_bank_sel_matches :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      queue_sched_rd_cand_i[i].ready
+      |-> queue_sched_rd_bank_sel_i[i]
+          == (NUM_BANKS'(1) << {queue_sched_rd_cand_i[i].dram.bg, queue_sched_rd_cand_i[i].dram.bank}));
+
+    a_wr_bank_sel_matches :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      queue_sched_wr_cand_i[i].ready || queue_sched_mrd_cand_i[i].ready
+      |-> queue_sched_wr_bank_sel_i[i]
+          == (NUM_BANKS'(1) << {queue_sched_wr_cand_i[i].dram.bg, queue_sched_wr_cand_i[i].dram.bank}));
+  end
 
   // Issue
   a_issue_matches_col :
