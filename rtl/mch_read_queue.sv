@@ -382,9 +382,11 @@ module mch_read_queue
       end
     end
 
-    // The scheduler's bank lookup reads this copy, to keep it off the address
+    // The scheduler's bank lookup reads this copy, to keep it off the address.
+    // It loads in every cycle that the entry is free, so it holds the inserted
+    // bank from the insert on.
     always_ff @(posedge clk) begin
-      if (insert_onehot[k]) begin
+      if (free[k]) begin
         queue_sched_rd_bank_sel_o[k] <= NUM_BANKS'(1) << {arb_queue_insert_i.dram.bg,
                                                           arb_queue_insert_i.dram.bank};
       end

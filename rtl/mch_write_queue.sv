@@ -570,9 +570,12 @@ module mch_write_queue
       end
     end
 
-    // The scheduler's bank lookup reads this copy, to keep it off the address
+    // The scheduler's bank lookup reads this copy, to keep it off the address.
+    // It loads in every cycle that the entry is free rather than on the insert,
+    // which comes late after the scrub's line compare, and so holds the
+    // inserted bank from the insert on.
     always_ff @(posedge clk) begin
-      if (insert_onehot[k]) begin
+      if (!valid[k]) begin
         queue_sched_wr_bank_sel_o[k] <= NUM_BANKS'(1) << {wq_rq_compare_addr_o.bg,
                                                           wq_rq_compare_addr_o.bank};
       end
