@@ -517,12 +517,24 @@ lane loads in every cycle that runs, so the fields of a lane whose valid bit
 is low carry no meaning. The kind flags of stage 3 (read, write, PRE, ACT,
 refresh and the bank scope) are built from the choices of stage 2 (which pick
 won, whether a refresh was placed, whether the row was open) and not decoded
-from the opcode after the lane select. The column pick is the latest input of
-lane 1, so its valid bit and ACT flag are worked out for both outcomes, with
-and without a column command, and the column pick selects between them at
-the end. The PRE of a pair is valid in lane 0 when no column command is
-placed and the PRE would have been placed without one. None of this moves a
-command by a cycle.
+from the opcode after the lane select. The bank scope and refresh flags are
+registered without lane 1's valid bit, which is the last signal of stage 2,
+and the in-flight table takes them ANDed with the registered valid bit. The
+column pick is the latest input of lane 1, so its valid bit and ACT flag are
+worked out for both outcomes, with and without a column command, and the
+column pick selects between them at the end. The PRE of a pair is valid in
+lane 0 when no column command is placed and the PRE would have been placed
+without one. None of this moves a command by a cycle.
+
+The lookups of stage 1 do not decode an entry's bank address. Each queue
+keeps a one-hot copy of every entry's bank (32 bits), which selects the
+tracker's row, open flag and slots for the entry and tells which per-bank
+flags the entry counts towards. Decoding the address there would put the
+bank bits and a decoder, with fan-outs of up to 69, ahead of the row compare.
+The copy loads from the insert address in every cycle that its entry is
+free, so it holds the inserted bank from the insert on. It stays off the
+insert select because in the write queue that select comes late, after the
+scrub's line compare.
 
 A RD names a free return slot taken from ``rdp_sched_ret_free_i``. A slot shown
 free in cycle *t* may be named by an issue in cycle *t* + 1 or *t* + 2, and the
