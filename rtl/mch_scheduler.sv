@@ -157,6 +157,42 @@ module mch_scheduler
     assign rq_dram_s1[i] = queue_sched_rd_cand_i[i].dram;
   end
 
+  // Stage 1: write queue aging order
+  // Host writes age in the order they came in, but a placed scrub counts as
+  // aged at once, ahead of host writes that came in before it. For each host
+  // entry we keep a bit that says the scrub aged in an earlier cycle. It
+  // follows the aged flags until both are set and then holds, and between
+  // two aged entries it replaces the insertion order.
+  localparam int SCRUB = QUEUE_DEPTH - 1;
+
+  logic [      SCRUB-1:0]                  scrub_aged_first_q;
+  logic [      SCRUB-1:0]                  scrub_both_aged;
+  logic [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] wq_older_s1;
+
+  assign scrub_both_aged = wq_aged_s1[SCRUB-1:0] & {SCRUB{wq_aged_s1[SCRUB]}};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_aged_first_q <= '0;
+    end else begin
+      for (int j = 0; j < SCRUB; j++) begin
+        if (!scrub_both_aged[j]) begin
+          scrub_aged_first_q[j] <= wq_aged_s1[SCRUB];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    wq_older_s1 = queue_sched_wr_older_i;
+    for (int j = 0; j < SCRUB; j++) begin
+      if (scrub_both_aged[j]) begin
+        wq_older_s1[j][SCRUB] = scrub_aged_first_q[j];
+        wq_older_s1[SCRUB][j] = !scrub_aged_first_q[j];
+      end
+    end
+  end
+
   // Stage 1: row-hammer holds
   // The compare against the hot rows is registered with the other stage 1
   // flags, so a hold reaches the select one cycle after its input.
@@ -223,7 +259,7 @@ module mch_scheduler
       .sched_order_wq_ready_i  (wq_ready_s1),
       .sched_order_wq_aged_i   (wq_aged_s1),
       .sched_order_wq_write_i  (wq_write_s1),
-      .queue_order_wr_older_i  (queue_sched_wr_older_i),
+      .queue_order_wr_older_i  (wq_older_s1),
       .order_sched_rq_head_o   (rq_head_s1),
       .order_sched_wq_head_o   (wq_head_s1),
       .order_sched_head_merge_o(head_merge_s1),
@@ -650,7 +686,7 @@ module mch_scheduler
       .queue_column_wr_cand_i      (queue_sched_wr_cand_i),
       .queue_column_mrd_cand_i     (queue_sched_mrd_cand_i),
       .queue_column_rd_older_i     (queue_sched_rd_older_i),
-      .queue_column_wr_older_i     (queue_sched_wr_older_i),
+      .queue_column_wr_older_i     (wq_older_s1),
       .rq_column_eligible_i        (rq_eligible_s2),
       .rq_column_ready_i           (rq_ready_s2),
       .rq_column_hit_i             (rq_hit_s2),
@@ -707,7 +743,7 @@ module mch_scheduler
       .queue_page_wr_cand_i       (queue_sched_wr_cand_i),
       .queue_page_mrd_cand_i      (queue_sched_mrd_cand_i),
       .queue_page_rd_older_i      (queue_sched_rd_older_i),
-      .queue_page_wr_older_i      (queue_sched_wr_older_i),
+      .queue_page_wr_older_i      (wq_older_s1),
       .rq_page_eligible_i         (rq_eligible_s2),
       .rq_page_ready_i            (rq_ready_s2),
       .rq_page_open_i             (rq_open_s2),
