@@ -78,7 +78,7 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 # Line, branch and cover-point coverage in Verilator, outside CI
-COVERAGE_JOBS ?= 4
+COVERAGE_JOBS ?= 3
 
 .PHONY: coverage
 
