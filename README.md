@@ -115,27 +115,32 @@ that measured each. `make test` runs them all.
 
 | Target | Requirement | Measured | Make target and test |
 | --- | --- | --- | --- |
-| Data-bus utilization, 2:1 sequential traffic from 16 hosts, refresh and row-hammer tracking on, one bank per stream (the test plan's map) | at least 80% | 91.1% | `make test`, `top_default.test_target_utilization` |
-| The same with patrol scrub on at its reset period of 128 | at least 80% | 89.8%, 124 scrubs in 4,000 cycles | `make test`, `top_default.test_target_utilization_scrub` |
-| The same traffic under the reset address map | none, for comparison | 39.5% (44.9% on the last landing) | `make test`, `top_default.test_target_utilization_reset_map` |
+| Data-bus utilization, 2:1 sequential traffic from 16 hosts, refresh and row-hammer tracking on, one bank per stream (the test plan's map) | at least 80% | 90.8% | `make test`, `top_default.test_target_utilization` |
+| The same with patrol scrub on at its reset period of 128 | at least 80% | 87.6%, 127 scrubs in 4,000 cycles | `make test`, `top_default.test_target_utilization_scrub` |
+| The same traffic under the reset address map | none, for comparison | 41.2% | `make test`, `top_default.test_target_utilization_reset_map` |
 | Fairness, one host offering eight times its share, row-hammer tracking on | every other host at least 90% of its weighted bandwidth, worst read under 2 us (800 cycles) | 98.4%, worst read 266 cycles (0.67 us) | `make test`, `top_default.test_target_fairness` |
-| The same with patrol scrub on at its reset period | as above | 97.4%, worst read 535 cycles (1.34 us) | `make test`, `top_default.test_target_fairness_scrub` |
+| The same with patrol scrub on at its reset period | as above | 98.8%, worst read 465 cycles (1.16 us) | `make test`, `top_default.test_target_fairness_scrub` |
 | Correction cost | at most 8 cycles, no stall | 0 cycles (median 32 cycles clean and corrected) | `make test`, `top_default.test_stuck_chip_correction` |
 | Two-chip detection, model, 100,000 bursts | at least 99.9% uncorrectable | 100.000% | `make test`, `two_chip_campaign` |
 | Two-chip detection, decoder RTL, 1,000 bursts | at least 99.9% uncorrectable | 100.0% (1,000 of 1,000) | `make test`, `rs_decoder.test_two_chip_detection` |
-| Full refresh debt during a read burst from all hosts | worst read under 2 us | 361 cycles (0.90 us) | `make test`, `top_default.test_dr12_refresh_debt_read_burst` |
+| Full refresh debt during a read burst from all hosts | worst read under 2 us | 595 cycles (1.49 us) | `make test`, `top_default.test_dr12_refresh_debt_read_burst` |
 | One host hammering one row (limit 8) while the others stream | every other host at least 90% of its weighted bandwidth, worst read under 2 us | 100.4%, 258 cycles, at most 8 ACTs to the row between RFMs | `make test`, `rowhammer_default.test_one_host_hammers_one_row` |
-| Hammering with full refresh debt and a read burst from all hosts | worst read under 2 us | 415 cycles | `make test`, `rowhammer_default.test_hammer_with_full_refresh_debt` |
-| Host arbiter age bound, `ARB_AGE_LIMIT` 8, with the conditions of the Interface Specification held | grant within `ARB_AGE_LIMIT` + 4 + 2 x `NUM_HOSTS` cycles of acceptance (44 at 16 hosts, 20 at 4 hosts) | granted at most 21 cycles after acceptance at 16 hosts (bound 44), 7 at 4 hosts (bound 20) | `make test`, `arbiter_default.test_arb_age_bound`, `arbiter_d8.test_arb_age_bound` |
-| Patrol scrub at a period of 64 under 16 streaming hosts | at least 2,500 / 64 - 1 scrubs per subchannel in 2,500 cycles | 38, 39, 39 and 39 (missed by one on one subchannel) | `make test`, `scrub_log_default.test_scrub_period_under_load` |
+| Failed subchannel (stuck alert, retry limit), forced refreshes every 400 cycles | worst read of the serving subchannels under 800 cycles | 678 and 704 cycles | `make test`, `sub_failed_default` |
+| Host arbiter age bound, `ARB_AGE_LIMIT` 8, with the conditions of the Interface Specification held | grant within `ARB_AGE_LIMIT` + 4 + 2 x `NUM_HOSTS` cycles of acceptance (44 at 16 hosts, 20 at 4 hosts) | granted at most 21 cycles after acceptance at 16 hosts, 7 at 4 hosts, and proved at two hosts and four slots | `make test`, `arbiter_default.test_arb_age_bound`, `arbiter_d8.test_arb_age_bound`; `make formal`, `arbiter_age_prove` |
+| Patrol scrub at a period of 64 under 16 streaming hosts | at least 2,500 / 64 - 1 scrubs per subchannel in 2,500 cycles | 38, 39, 40 and 40 (missed by one on one subchannel); 40 and 39 at the small build | `make test`, `scrub_log_default.test_scrub_period_under_load`, `scrub_log_small.test_scrub_period_under_load` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
-| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | worst slack -207.5 ps (missed), in the write queue's merge request | `make synth` |
-| Line and branch coverage of `rtl/` | 90% each | not measured in full, see Coverage | `make coverage` |
+| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | TIMING_FIGURE | `make synth` |
+| Line and branch coverage of `rtl/` | 90% each | 98.9% of lines and 97.9% of branches, 61 of 64 cover points, from an incomplete run (see Coverage) | `make coverage` |
 | Layout at both corners | every net routed, no DRC, no negative slack | not passed, see Layout and sign-off | `make pnr` |
+| CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 75 minutes | `.ci/run` under `taskset -c 0,1` |
 
-The figures come from `make test` and `make synth` on this tree. The RAM
-wrapper builds the ingress copies and the write buffers from the PDK's 1R1W
-register-file macros.
+The `make test` figures come from one full run of the suite on this tree
+before the scheduler's aging order for a placed scrub was added, and the
+scrub rows from the scrub cases rerun after it. The CI time was measured on
+an earlier state of this tree that already ran the formal proofs and every
+test entry but the error log's unit testbench. The RAM wrapper builds the
+ingress copies and the write buffers from the PDK's 1R1W register-file
+macros.
 
 ## Layout and sign-off
 
@@ -215,147 +220,129 @@ run and had not finished again when these figures were taken.
 ## Coverage
 
 `make coverage` runs the cocotb cases of `make test` in Verilator with line
-and branch coverage, because the team's simulator counts neither (see
-`tools/README.rst`). Each configuration is built once in `build/coverage/`
-(the top level at both builds and each unit testbench), and its cases run in
-packs on four jobs. The results are merged with `verilator_coverage`, and
-`build/coverage/report.txt` lists the line and branch figures of `rtl/`, the
-largest holes and every cover point with its count. The bound checkers, the
-cover modules and the macros' simulation models are left out of the figures,
-and the exclusions are listed with their reasons in
-`dv/coverage_exclusions.vlt`. The run fails below 90% of lines or of
-branches (each on its own), on a cover point that was not hit, on a failed
-case and on a missing coverage file.
+and branch coverage (toggle coverage off), because the team's simulator
+counts neither (see `tools/README.rst`). Each configuration is built once in
+`build/coverage/`: the top level at the default, small and four-host builds,
+and each unit testbench. The generated C++ is split into one file per job
+and compiled at `-O0`, and nothing is written outside `build/coverage/`.
+Top-level cases run one per simulator run, as in `make test`, so that a
+failed assertion fails its own case only. Verilator starts every flop at
+zero, so these runs do not repeat the random start state of `make test`.
+The results are merged with `verilator_coverage`, and
+`build/coverage/report.txt` gives the line and branch figures of `rtl/`, the
+largest holes, the assertions that fired in a failed case, every cover point
+with its count and the CPU seconds of each build and run.
+
+The bound checkers, the cover modules and the macros' simulation models are
+left out of the figures, and `dv/coverage_exclusions.vlt` gives every
+exclusion with its reason. Lines come from the lcov output. A branch is one
+side of an if or of a ternary, identified by file, line and column, and it
+counts as hit when any build or instance hits it. The run fails below 90% of
+lines or of branches (each on its own), on an unhit cover point that the
+exclusions file does not list with a reason, on a failed case and on a
+missing coverage file.
 
 The cover points are cover properties in the modules of
-`rtl/checkers/covers.f`, bound like the checkers to the top level, the pool
-check, the subchannel, the refresh engine, the decoder and the alert
-recovery. There is one for each corner case of the requirements, recovery
-step, same-line rule and error-response kind, and one for each end of each
-parameter.
+`rtl/checkers/covers.f`, one for each corner case of the requirements,
+recovery step, same-line rule and error-response kind, and one for each end
+of each parameter. Note that in Verilator `$past` of a net declared inside a
+generate block reads the net of another iteration, so the checkers take
+`$past` only of module-level nets.
 
-| Build | Lines | Branches | Cover points hit | Wall time, 4 jobs |
+`make coverage` has not completed a run. It was run in parts, and the
+figures below are merged from those parts. The small top and the unit
+testbenches ran on the design and checkers of this tree before the last
+scheduler, queue and recovery fixes. The default top ran with the error log
+checker from before its fix, and 50 of its 125 cases did not run (among
+them the utilization, fairness and scrub-rate targets), and the four-host
+build was not run.
+
+| Build | Cases | Lines | Branches | Cover points |
 | --- | --- | --- | --- | --- |
-| Small top level only (6 entries, 81 cases) | 3,410 of 3,548 (96.1%) | 1,462 of 1,563 (93.5%) | 40 of 64 | 1,658 s (build 938 s) |
-| Unit testbenches only (5 builds, 73 cases, all passed) | 1,123 of 1,134 (99.0%) | 1,109 of 1,129 (98.2%) | none built | 1,119 s on 2 jobs |
-| Small top level and unit testbenches merged | 3,436 of 3,548 (96.8%) | 2,336 of 2,431 (96.1%) | 40 of 64 | |
+| Small top | 106 of 106 ran, 3 failed | 3,665 of 3,729 (98.3%) | 1,184 of 1,224 (96.7%) | 56 of 64 |
+| Default top | 75 of 125 ran | 3,661 of 3,729 (98.2%) | 1,184 of 1,224 (96.7%) | 55 of 64 |
+| Unit testbenches (6 builds) | 75, all passed | 1,264 of 1,278 (98.9%) | 403 of 416 (96.9%) | none built |
+| All merged | | 3,687 of 3,729 (98.9%) | 1,198 of 1,224 (97.9%) | 61 of 64 |
 
-The default build of the top level has not been run, so no figure above
-covers all of `make coverage`. The runs were made on a tree that still
-lacked the scrub busy status. The small top-level run fails: 24 cover points were
-not hit (5 of them belong to the default build), and 72 of its 81 cases
-were marked failed, most of them because a failed assertion stopped their
-run. The script now lets a run go on after a failed assertion and fails its
-cases from the log. The error log checker's
-`count_follows_events_a` fails in Verilator early in the scrub and alert
-cases, which pass in the simulator, and the cases that read or force
-signals inside the generate blocks (`sub_failed_small` and some alert cases)
-cannot reach them in this build. Both disagreements are open. On this
-machine a full run is estimated at about 100 minutes with four jobs, most of
-it the C++ compile of the default top level, and at about three and a half
-hours on two cores, so `make coverage` stays outside CI.
-
-Most of the generated C++ comes from the scheduler. Verilated alone at depth
-32 with line coverage, Verilator's statistics give it 869,000 instructions
-of evaluation code and 27 MB of C++. The queues follow with 242,000 (write
-queue 152,000, read queue 99,000), then the read path with 140,000, and no
-other unit of a subchannel passes 61,000. Inside the scheduler the page
-logic (138,000), the in-flight table (123,000), the bank tracker (77,000)
-and the column stage (70,000) lead, all of them logic per entry or per bank
-that unrolls over 32 entries or 32 banks. The default build has four
-subchannels. Making every signal visible to cocotb multiplied the size, so
-the top-level coverage build makes public only the units whose signals the
-tests read or force.
+The three failed small-top cases read signals inside the generate blocks,
+which the failed-subchannel cases no longer do. Most of the generated C++
+comes from the scheduler: verilated alone at depth 32 with line coverage it
+gives 869,000 instructions of evaluation code, then the queues with
+242,000 and the read path with 140,000, all of it logic per entry or per
+bank that unrolls over 32 entries or 32 banks.
 
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_failures.yaml`,
 so they are reported but do not fail `make test`. No release has been made:
 the release checks of layout, equivalence and the gate-level test have not
-passed, the timing target is missed and the formal proofs and coverage do
-not pass as a whole.
+passed, `make coverage` has not completed a run, and a target is missed.
 
-- Timing: `make synth` misses 400 MHz at the slow corner before placement.
-  The worst slack is -207.5 ps, and every failing path is in the subchannel:
-  the write queue's merge request (-207.5 ps) and total count (-149.1 ps),
-  the replay window's head pointer (-106.5 ps) and fill count (-56.6 ps),
-  the read queue's forward request (-67.5 ps), the scheduler's stage 3
-  command and kind registers (-61.3 ps, -46.9 ps and -36.4 ps) and the read
-  return's response RAM (-11.6 ps), 61 of the 400 worst end points in all. A
-  rework of the round-robin picker, the read return's FIFO room and the
-  scheduler's stage 3 enable took a run of the tree before the window's four
-  retirement lanes from -216 ps to -82 ps, and those lanes brought the
-  window's paths back. The host arbiter meets the clock after its move to
-  request lists per host and subchannel (its worst end point has 6.3 ps to
-  spare), and so does every unit outside the subchannel. Synthesis gives
-  slacks that move by up to about 100 ps from run to run on these paths,
-  even where the logic is unchanged.
-- Replay window: with alerts the window passes 56 commands at the default
-  build in `replay_hold_default.test_replay_window_hold` (peak 58 over eight
-  resumes), but not in `test_replay_window_hold_settled` (53), and the small
-  build never fills it past 18, so those cases stay listed. Up to
-  four window entries retire per cycle, one of them a column command. The
-  specification sets no limit on the ACTs and PREs that retire with a
-  column command, so where more than four fall due in one cycle the rest
-  retire a cycle late, which moves the next replay's start if an alert comes
-  in that cycle. The closing PREab of a recovery waits for the last replayed
-  RD's burst, where the specification asks only for the timing distances.
-- Failed subchannel, default build: after a stuck alert the worst read of
-  the other subchannels took 952 cycles against the 800 that the test asks,
-  and 975 after the retry limit in one run. It waits 245 cycles at the arbiter behind a full read queue and
-  a forced refresh, 512 until `SCHED_AGE_CAP` ages it, and then a forced
-  refresh (debt limit 1, `T_REFI` 1,600 nCK) closes its newly opened row
-  before its RD. The specification gives no 800-cycle bound under forced
-  refreshes every 400 cycles with every access a row miss, but a forced
-  refresh that closes a row just opened for an aged read costs about 140
-  cycles that the design could save.
-- Lost read beats: a PHY data error starts its recovery `REPLAY_WINDOW`
-  cycles after the missing or unexpected beat unless an alert comes first,
-  so traffic runs on for one more window and the window can reach its stall.
-  The `READ_MARGIN` retirement of a RD whose burst never completes is a
-  backstop that no test reaches.
+- TIMING_ISSUE
 - Patrol scrub: at a period of 64 under 16 streaming hosts one subchannel
   got 38 scrubs in 2,500 cycles, one short of the 39 that the target asks
-  (`scrub_log_default.test_scrub_period_under_load`, and the same at the
-  small build), where the last landing gave 11 to 13. A late scrub holds
-  back host writes to its subchannel but not host reads, and its placement
-  still needs a cycle without a host insert, so its wait has no hard bound. A scrub that falls due while two
+  (`scrub_log_default.test_scrub_period_under_load`, listed). A window of
+  2,500 cycles holds 39.06 periods, so the count depends on how long each
+  scrub takes after its due point, which the specification does not bound.
+  A late scrub is placed within four cycles, and a placed scrub goes ahead of
+  host requests as an aged request does. A scrub that falls due while two
   are already due is skipped, which happens only when the period is shorter
   than a scrub takes.
-- Host arbiter: the age bound has only a bounded check, and that check was
-  stopped at step 13 of its depth of 30 with no failure found, so the bound
-  is not proved and the cases with older requests in the group are not
-  checked. A run with Yices in place of Bitwuzla reached step 11 in 11
-  minutes. A `HOST_CAP` of 0 counts as 1, which no test covers.
-- Formal: `make formal` does not pass as a whole because of the arbiter's
-  bounded check above, so it is not part of CI. The refresh and queue tasks
-  pass (`formal/README.rst` gives each task's size, engine, depth and time),
-  and without the arbiter the target takes about 15 minutes on two cores.
-  Some properties of the proofs have no concurrent assertion in a bound
-  checker yet (`indices_in_range`, the read half of `source_held`,
-  `tick_never_lost`, `refresh_within_limit_ticks`, `debt_within_ceiling`,
-  `debt_within_limit`), as `formal/README.rst` lists.
-- Coverage: `make coverage` has not completed a full run and is outside CI
-  (see Coverage). The default top level has not been run in Verilator, 24
-  of 64 cover points were not hit in the runs made, the error log checker's
-  `count_follows_events_a` fails in Verilator and not in the simulator, and
-  cases that reach signals inside generate blocks cannot reach them in the
-  coverage build. A full run is estimated at three and a half hours on two
-  cores.
-- Layout and sign-off: `make pnr` does not pass. Of the six units only the
-  response unit has finished, and it misses hold at the fast corner by
-  4.3 ps on the reset's removal check. The SDC's 100 ps clock uncertainty
-  also counts against hold, so hold repair pads nearly every input. The
-  subchannel is laid out at depth 8 and tracker 4 only. The equivalence of
-  the routed netlist has been shown for the response unit alone, and the
-  gate-level stuck-chip test has not completed (its first run ran out of
-  memory). The reset-from-X test passes on the small top.
+- Failed subchannel: a read entry is freed when its RD retires, not when its
+  response leaves. At the failure the queue can therefore hold
+  `QUEUE_DEPTH` reads besides up to 16 finished lines in return slots and 3
+  in the response FIFO, so the youngest reads queued at the failure can
+  leave later than the specification's `QUEUE_DEPTH` + 16 ready cycles, and
+  a read inserted behind older waiting ones cannot meet its own 16 cycles.
+  The two bounds of the specification cannot both hold when the queue is
+  full and reads keep arriving. In `sub_failed_default` the reads queued at
+  the failure left within 32 ready cycles. The bound also holds there only
+  because the other subchannel of the port sends no responses then.
+- Worst read under forced refreshes: the budget in the design document
+  closes at 794 of the 800 cycles with `SCHED_AGE_CAP` at its reset of 160,
+  and only for a read that is its host's oldest for its subchannel. The
+  specification gives no bound for the arbiter's wait behind a full queue,
+  and its age bound is 1,060 cycles at the reset `ARB_AGE_LIMIT`. The
+  utilization target fell to 74.5% at a cap of 128, which was not analysed
+  further. The ACT hold ahead of a forced refresh is timed for a `T_RCD` of
+  26 nCK, and with same-bank refresh only the next refresh's banks are held.
+- Replay window: at most four entries retire a cycle, one of them a column
+  command, as the specification states. The closing PREab of a recovery
+  waits for the last replayed RD's burst, where the specification asks only
+  for the timing distances. By reasoning, an unexpected read beat stops
+  retirement one cycle late, so a command popped in the cycle of the beat
+  can still retire in the next, where the specification stops retirement
+  from that next cycle. No test reaches the `READ_MARGIN` retirement, since
+  by the specification a RD that is not whole has a missing beat and does
+  not retire until it is driven again.
+- Host arbiter: the age bound is proved by induction at two hosts, one port,
+  four slots and `QUEUE_DEPTH` 4 (`make formal`, `arbiter_age_prove`), and
+  counted from the arbiter's new-request event, so the ingress latency is
+  not covered. A `HOST_CAP` of 0 or 1 never meets the condition of at most
+  `HOST_CAP` - 2 held entries, so such a host's requests have no stated
+  bound, and no test covers a cap of 0.
+- Formal: the timed refresh properties are checked in simulation only while
+  no tick has overrun, as `formal/README.rst` explains. `make formal` took
+  321 s on two cores in the CI run.
+- Coverage: `make coverage` has not completed a run and is outside CI (see
+  Coverage). Three cover points are not hit. `c_debt_limit_zero` watches a
+  limit that the register file never delivers as 0, `c_granule_reassigned`
+  misses a reassignment made through a second extent, and no test programs
+  overlapping extents. A full run takes about 11,900 CPU seconds, some 100
+  minutes on two cores, which does not fit beside the rest of CI.
+- LAYOUT_ISSUE
 - Row hammer: with a small `RH_LIMIT` the rows of ordinary streams become
   hot, and the reads of other hosts can then wait well past 2 us (2,470
-  cycles at a limit of 4). The specification gives no floor for the limit.
-  A row-hammer record gives source 3 (command) also for a scrub's ACT.
-- Tests: the failed-subchannel cases read ports of internal modules (the
-  queue counts and the retry limit input) besides the top's ports.
+  cycles at a limit of 4). The specification gives no floor for the limit. A
+  scrub's ACT that a recovery drives again gives source 3 (command), which is
+  our reading of the specification.
+- Tests: `seq_unit_default.test_seq_stall_keeps_banks` forces the
+  scheduler's stall input inside the generate blocks, so it cannot run in
+  the coverage build. The PHY alert cases cannot tell from the ports which
+  alert decides a failure by faulty closes, and they check `INIT_DONE`
+  with reads two cycles apart. The testbench's own Python work was profiled
+  and found to be about a tenth of a scrub-rate case's CPU time, so making
+  it cheaper saved little.
 - Mutants: the table holds 41 rows, drawn in three rounds on lines spread
   over the units, and `make mutants` runs every row but M03 and M41, which
   are waived with their reasons, the limit of two. No test catches M17, M19,
@@ -364,21 +351,7 @@ not pass as a whole.
   at a `QUEUE_DEPTH` of 32 only, where the extra pass can only add a zero
   index to the result. The simulator's two-state start puts an out-of-range
   write (M57's extra loop pass) onto bit 0, so a top-level case fails on
-  that mutant for a reason that is not in the design. Rows left the table
-  only where their line was gone (the old host arbiter's M24, M29, M31, M32
-  and M39) or their fault does not build (M43, M47, M49).
+  that mutant for a reason that is not in the design.
 - Linting the default build with Verilator takes about five minutes of one
-  core.
-- Every top-level case runs in a simulator run of its own, because the
-  random start state is drawn once per run. That costs a build and a
-  testbench import per case. The two-core time of `.ci/run` has not been
-  measured to the end. A run under `taskset -c 0,1` with an empty `HOME` on
-  a fresh clone of an earlier state of this tree (before the new host
-  arbiter, still with the old arbiter's two eqy proofs of about seven
-  minutes each) took 1,340 s for lint, elab and mutants, and had finished
-  136 of its test jobs (8,240 CPU s) 69 minutes into `make test`, while the
-  machine's other six cores were fully loaded, so it was on course for well
-  over 100 minutes. On this tree before its last timing rework, `.ci/run` on six cores took 33 minutes, of
-  which `make test` took 1,705 s and 7,001 CPU s for 244 jobs, which
-  suggests about 70 minutes on two quiet cores. That is an estimate, not a
-  measurement.
+  core. Every top-level case runs in a simulator run of its own, because the
+  random start state is drawn once per run.
