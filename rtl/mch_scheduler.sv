@@ -161,8 +161,9 @@ module mch_scheduler
   // Host writes age in the order they came in, but a placed scrub counts as
   // aged at once, ahead of host writes that came in before it. For each host
   // entry we keep a bit that says the scrub aged in an earlier cycle. It
-  // follows the aged flags until both are set and then holds, and between
-  // two aged entries it replaces the insertion order.
+  // follows the aged flags until both are set and then holds. Between two
+  // aged entries the scrub goes first when it aged in an earlier cycle, and
+  // otherwise the insertion order stands, ties included.
   localparam int SCRUB = QUEUE_DEPTH - 1;
 
   logic [      SCRUB-1:0]                  scrub_aged_first_q;
@@ -186,9 +187,9 @@ module mch_scheduler
   always_comb begin
     wq_older_s1 = queue_sched_wr_older_i;
     for (int j = 0; j < SCRUB; j++) begin
-      if (scrub_both_aged[j]) begin
-        wq_older_s1[j][SCRUB] = scrub_aged_first_q[j];
-        wq_older_s1[SCRUB][j] = !scrub_aged_first_q[j];
+      if (scrub_both_aged[j] && scrub_aged_first_q[j]) begin
+        wq_older_s1[j][SCRUB] = 1'b1;
+        wq_older_s1[SCRUB][j] = 1'b0;
       end
     end
   end
