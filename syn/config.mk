@@ -39,15 +39,12 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 export TNS_END_PERCENT = 100
 
-# Reset timing from clock tree synthesis on
-export PRE_CTS_TCL = $(abspath $(SYN_DIR)/time_reset.tcl)
+# Timing repair
+# The port clock takes the tree's latency only before global routing, so
+# repair waits until then and runs in the flow's own repair after global
+# routing, which covers setup, hold and the reset's recovery and removal.
+export SKIP_CTS_REPAIR_TIMING = 1
+export PRE_GLOBAL_ROUTE_TCL = $(abspath $(SYN_DIR)/align_port_clock.tcl)
 
 # Figures for the report reader
 export POST_FINAL_REPORT_TCL = $(abspath $(SYN_DIR)/signoff_figures.tcl)
-
-# Port clock and timing repair
-# Repair waits for the port clock to take the tree's latency after global
-# routing, since hold repair against an ideal port clock pads every input.
-export PRE_GLOBAL_ROUTE_TCL = $(abspath $(SYN_DIR)/align_port_clock.tcl)
-export SKIP_CTS_REPAIR_TIMING = 1
-export POST_GLOBAL_ROUTE_TCL = $(abspath $(SYN_DIR)/repair_hold.tcl)

@@ -1,22 +1,34 @@
-# Machala-MC timing constraints for the top and for each unit laid out alone
+# Machala-MC timing constraints, for the top and for each unit laid out alone
 # Times are in picoseconds, the unit of the ASAP7 libraries.
 
 set clock_period 2500
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Port delays are given against a virtual copy of the clock. A unit laid out
-# alone has neighbours on the same clock tree, so once the tree is built the
-# layout gives this clock the tree's own insertion delay (syn/align_port_clock.tcl).
-# With an ideal clock at the ports, every input would need some 120 ps of hold
-# padding that the whole chip does not have to pay.
+# Port clock
+# Port delays are given against a virtual copy of the clock. Once the tree
+# is built, the layout gives this clock the tree's earliest and latest
+# insertion delay, since a unit's neighbours sit on the same tree. With an
+# ideal clock at the ports every input would be padded for the whole tree.
 create_clock -name clk_io -period $clock_period
-set_clock_uncertainty 100 [get_clocks {clk clk_io}]
 
-# Port delays
-# The link, APB and PHY logic register close to the boundary, so 40 % of the
-# cycle is given to the outside for setup and 50 ps for hold.
+# Clock uncertainty
+# Setup keeps 100 ps for jitter between consecutive edges and for the skew
+# between two units' leaves at the top, which neither unit's layout sees.
+# Hold compares one edge with itself, so jitter drops out and 30 ps remain
+# for that skew between units.
+set setup_uncertainty 100
+set hold_uncertainty 30
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks {clk clk_io}]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks {clk clk_io}]
+
+# Port budgets
+# The link, APB and PHY logic register close to the boundary, so 40% of the
+# cycle is given to the outside for setup. For hold a unit's output minimum
+# delay and its neighbour's input minimum delay add up to the hold
+# uncertainty, half each, so that a register-to-register path from one unit
+# into the next is covered by the two units together.
 set port_delay_max [expr {0.4 * $clock_period}]
-set port_delay_min 50
+set port_delay_min [expr {$hold_uncertainty / 2.0}]
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set_input_delay -clock clk_io -max $port_delay_max $data_inputs
 set_input_delay -clock clk_io -min $port_delay_min $data_inputs
@@ -24,14 +36,10 @@ set_output_delay -clock clk_io -max $port_delay_max [all_outputs]
 set_output_delay -clock clk_io -min $port_delay_min [all_outputs]
 
 # Reset
-# The reset is asserted asynchronously and released synchronously by the
-# system, so its release is timed like a data input.
+# The system releases rst_n from a register on clk, so the release has the
+# budget of a data input. Before placement rst_n reaches its registers on one
+# unbuffered net. Synthesis times it with the buffer tree that placement will
+# build, and the floorplan's repair cannot change a net that a port drives,
+# so the reset is timed from the start and needs no exception.
 set_input_delay -clock clk_io -max $port_delay_max [get_ports rst_n]
 set_input_delay -clock clk_io -min $port_delay_min [get_ports rst_n]
-
-# The reset drives every control flop on one net, which has no buffer tree
-# until placement repairs it, so its recovery and removal checks would fail by
-# nanoseconds in synthesis and floorplanning. We cut them here, and the layout
-# removes this exception before clock tree synthesis (syn/time_reset.tcl),
-# from which point the reset is timed like the data pins.
-set_false_path -from [get_ports rst_n]
