@@ -23,17 +23,21 @@ set_clock_uncertainty -hold $hold_uncertainty [get_clocks {clk clk_io}]
 
 # Port budgets
 # The link, APB and PHY logic register close to the boundary, so 40% of the
-# cycle is given to the outside for setup. For hold a unit's output minimum
-# delay and its neighbour's input minimum delay add up to the hold
-# uncertainty, half each, so that a register-to-register path from one unit
-# into the next is covered by the two units together.
+# cycle is given to the outside for setup. For hold a unit keeps each output
+# for 45 ps after the edge, and its neighbour counts on those 45 ps at its
+# inputs. The output and input minimum delays then add up to the hold
+# uncertainty, so a path from a register of one unit into a register of the
+# next is covered by the two units together. Registers drive nearly every
+# output, and their clock-to-output delay alone keeps an output that long.
 set port_delay_max [expr {0.4 * $clock_period}]
-set port_delay_min [expr {$hold_uncertainty / 2.0}]
+set port_hold 45
+set input_delay_min $port_hold
+set output_delay_min [expr {$hold_uncertainty - $port_hold}]
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set_input_delay -clock clk_io -max $port_delay_max $data_inputs
-set_input_delay -clock clk_io -min $port_delay_min $data_inputs
+set_input_delay -clock clk_io -min $input_delay_min $data_inputs
 set_output_delay -clock clk_io -max $port_delay_max [all_outputs]
-set_output_delay -clock clk_io -min $port_delay_min [all_outputs]
+set_output_delay -clock clk_io -min $output_delay_min [all_outputs]
 
 # Reset
 # The system releases rst_n from a register on clk, so the release has the
@@ -42,4 +46,4 @@ set_output_delay -clock clk_io -min $port_delay_min [all_outputs]
 # build, and the floorplan's repair cannot change a net that a port drives,
 # so the reset is timed from the start and needs no exception.
 set_input_delay -clock clk_io -max $port_delay_max [get_ports rst_n]
-set_input_delay -clock clk_io -min $port_delay_min [get_ports rst_n]
+set_input_delay -clock clk_io -min $input_delay_min [get_ports rst_n]
