@@ -46,9 +46,6 @@ synth:
 # Layout unit by unit, two at a time, each on NUM_CORES cores
 # PNR_PARAMS_<unit> gives a unit's parameters as "NAME VALUE ..." pairs.
 PNR_UNITS ?= mch_subchannel mch_ingress mch_host_arbiter mch_response mch_regs mch_error_log
-# The subchannel at depth 32 and tracker 16 is some 290,000 cells and did not
-# get through synthesis and layout in an hour here, so it is laid out smaller.
-PNR_PARAMS_mch_subchannel ?= QUEUE_DEPTH 8 RH_ENTRIES 4
 NUM_CORES ?= 3
 export NUM_CORES
 

@@ -47,4 +47,6 @@ export SKIP_CTS_REPAIR_TIMING = 1
 export PRE_GLOBAL_ROUTE_TCL = $(abspath $(SYN_DIR)/align_port_clock.tcl)
 
 # Figures for the report reader
-export POST_FINAL_REPORT_TCL = $(abspath $(SYN_DIR)/signoff_figures.tcl)
+# The flow reports the worst slack over both corners together, so this hook
+# writes it per corner.
+export POST_FINAL_REPORT_TCL = $(abspath $(SYN_DIR)/corner_figures.tcl)
