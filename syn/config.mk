@@ -39,6 +39,11 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.10
 export TNS_END_PERCENT = 100
 
+# Pins
+# The register file has more ports than every second track of its edge
+# holds at this utilization, so pins take every track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # Timing repair
 # The port clock takes the tree's latency only before global routing, so
 # repair waits until then and runs in the flow's own repair after global
