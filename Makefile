@@ -68,8 +68,16 @@ equiv:
 	done; exit $$status
 
 # Gate-level test and reset from X on the small top
-gate:
-	$(GATE_RUN) $(BUILD_DIR)/gate
+# The netlist is made again only when the RTL or the constraints change.
+# GATE_CASES picks the cases, both by default.
+GATE_NETLIST := $(BUILD_DIR)/gate/mch_top_small.v
+GATE_CASES ?=
+
+$(GATE_NETLIST): rtl/mch.f $(wildcard rtl/*.sv rtl/macros/*.sv) syn/mch_top.sdc
+	$(GATE_RUN) synth $(BUILD_DIR)/gate
+
+gate: $(GATE_NETLIST)
+	$(GATE_RUN) sim $(BUILD_DIR)/gate $(GATE_CASES)
 
 clean:
 	rm -rf $(BUILD_DIR)
