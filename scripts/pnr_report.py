@@ -87,17 +87,19 @@ def router_violations(path):
 
 
 def worst_path(path, kind):
-    """Start, end and corner of the path under the named section of the final report."""
+    """Start, end, corner and slack of the worst path, one per path group,
+    under the named section of the final report."""
     text = read_text(path)
     title = PATH_SECTIONS[kind]
     start = text.find(f"{title}\n")
     if start < 0:
         raise ReportError(f"{path}: no section '{title}'")
     section = text[start:].split("=" * 20, 1)[0]
-    points = re.findall(r"^(Startpoint|Endpoint|Corner): (\S+)", section, re.MULTILINE)
-    if len(points) < 3:
+    paths = re.findall(r"^Startpoint: (\S+).*?^Endpoint: (\S+).*?^Corner: (\S+).*?"
+                       r"^\s*(-?\d+\.\d+)\s+slack \(", section, re.MULTILINE | re.DOTALL)
+    if not paths:
         raise ReportError(f"{path}: section '{title}' names no path")
-    return points[0][1], points[1][1], points[2][1]
+    return min(paths, key=lambda found: float(found[3]))[:3]
 
 
 def check_unit(unit_dir):
