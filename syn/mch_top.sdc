@@ -42,8 +42,8 @@ set_output_delay -clock clk_io -min $output_delay_min [all_outputs]
 # Reset
 # The system releases rst_n from a register on clk, so the release has the
 # budget of a data input. Before placement rst_n reaches its registers on one
-# unbuffered net. Synthesis times it with the buffer tree that placement will
-# build, and the floorplan's repair cannot change a net that a port drives,
-# so the reset is timed from the start and needs no exception.
+# unbuffered net, but synthesis estimates it with the buffer tree that
+# placement builds, and the floorplan's timing repair found no miss on it in
+# the units laid out, so the reset is timed from the start.
 set_input_delay -clock clk_io -max $port_delay_max [get_ports rst_n]
 set_input_delay -clock clk_io -min $input_delay_min [get_ports rst_n]
