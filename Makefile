@@ -46,9 +46,6 @@ synth:
 # Layout unit by unit, two at a time, each on NUM_CORES cores
 # PNR_PARAMS_<unit> gives a unit's parameters as "NAME VALUE ..." pairs.
 PNR_UNITS ?= mch_subchannel mch_ingress mch_host_arbiter mch_response mch_regs mch_error_log
-# The subchannel at depth 32 and tracker 16 is some 290,000 cells and did not
-# get through synthesis and layout in an hour here, so it is laid out smaller.
-PNR_PARAMS_mch_subchannel ?= QUEUE_DEPTH 8 RH_ENTRIES 4
 NUM_CORES ?= 3
 export NUM_CORES
 
@@ -71,8 +68,16 @@ equiv:
 	done; exit $$status
 
 # Gate-level test and reset from X on the small top
-gate:
-	$(GATE_RUN) $(BUILD_DIR)/gate
+# The netlist is made again only when the RTL or the constraints change.
+# GATE_CASES picks the cases, both by default.
+GATE_NETLIST := $(BUILD_DIR)/gate/mch_top_small.v
+GATE_CASES ?=
+
+$(GATE_NETLIST): rtl/mch.f $(wildcard rtl/*.sv rtl/macros/*.sv) syn/mch_top.sdc
+	$(GATE_RUN) synth $(BUILD_DIR)/gate
+
+gate: $(GATE_NETLIST)
+	$(GATE_RUN) sim $(BUILD_DIR)/gate $(GATE_CASES)
 
 clean:
 	rm -rf $(BUILD_DIR)
