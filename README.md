@@ -129,7 +129,7 @@ that measured each. `make test` runs them all.
 | Host arbiter age bound, `ARB_AGE_LIMIT` 8, with the conditions of the Interface Specification held | grant within `ARB_AGE_LIMIT` + 4 + 2 x `NUM_HOSTS` cycles of acceptance (44 at 16 hosts, 20 at 4 hosts) | granted at most 21 cycles after acceptance at 16 hosts, 7 at 4 hosts, and proved at two hosts and four slots | `make test`, `arbiter_default.test_arb_age_bound`, `arbiter_d8.test_arb_age_bound`; `make formal`, `arbiter_age_prove` |
 | Patrol scrub at a period of 64 under 16 streaming hosts | at least 2,500 / 64 - 1 scrubs per subchannel in 2,500 cycles | 38, 39, 40 and 40 (missed by one on one subchannel); 40 and 39 at the small build | `make test`, `scrub_log_default.test_scrub_period_under_load`, `scrub_log_small.test_scrub_period_under_load` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
-| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | TIMING_FIGURE | `make synth` |
+| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | worst slack -128.0 ps (missed), in the host arbiter's registered grant slot; +8.7 ps (met) on the tree before the last three fixes | `make synth` |
 | Line and branch coverage of `rtl/` | 90% each | 98.9% of lines and 97.9% of branches, 61 of 64 cover points, from an incomplete run (see Coverage) | `make coverage` |
 | Layout at both corners | every net routed, no DRC, no negative slack | not passed, see Layout and sign-off | `make pnr` |
 | CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 75 minutes | `.ci/run` under `taskset -c 0,1` |
@@ -147,75 +147,95 @@ macros.
 The default build is about 1.37 million cells, far too large to lay out in
 one piece here, so we lay it out unit by unit. Every unit comes from the same
 `syn/config.mk` and `syn/mch_top.sdc`, with the top module and its parameters
-as variables. We chose single units over a hand-written wrapper of the
-channel logic because it needs no new RTL and survives changes to the
-arbiter's ports.
+as variables. Every unit is laid out at the default build's parameters,
+including the subchannel at `QUEUE_DEPTH` 32 and `RH_ENTRIES` 16. We chose
+single units over a hand-written wrapper of the channel logic because it
+needs no new RTL and survives changes to the arbiter's ports.
 
-| Command | What it does | Time here |
-| --- | --- | --- |
-| `make pnr` | Synthesis and layout of each unit on ASAP7, two units at a time on `NUM_CORES` (3) cores each, then `scripts/pnr_report.py` | 22 minutes for the response unit (synthesis 15 s, layout 1,281 s) on a shared machine at a load of about 60 |
-| `make equiv` | Each routed netlist against its RTL at the parameters it was laid out at | under a minute a unit (47 s for the response unit) |
-| `make gate` | Synthesis of the small top, then the reset-from-X test and the stuck-chip test on the netlist | synthesis 10 minutes, the reset test 5 minutes |
+| Command | What it does |
+| --- | --- |
+| `make pnr` | Synthesis and layout of each unit on ASAP7 in the stock OpenROAD flow, two units at a time on `NUM_CORES` (3) cores each, then `scripts/pnr_report.py` |
+| `make equiv` | Each routed netlist against its RTL at the parameters it was laid out at |
+| `make gate` | Synthesis of the small top, made again only when the RTL or the SDC changes, then the reset-from-X test and the stuck-chip test on the netlist (`GATE_CASES` picks the cases) |
 
 `make pnr PNR_UNITS=mch_response` lays out one unit, and
-`PNR_PARAMS_<unit>` sets a unit's parameters (for example
-`PNR_PARAMS_mch_subchannel="QUEUE_DEPTH 32 RH_ENTRIES 16"`). None of these
-runs in CI. `tools/README.rst` tells which tool runs each step.
+`PNR_PARAMS_<unit>` sets a unit's parameters as name and value pairs (for
+example `PNR_PARAMS_mch_subchannel="QUEUE_DEPTH 8 RH_ENTRIES 4"`). None of
+these runs in CI. `tools/README.rst` tells which tool runs each step.
 
-The units are the subchannel, the ingress, the host arbiter, the response
-unit, the register file and the error log, each at the default build's
-parameters except the subchannel. The subchannel is laid out at
-`QUEUE_DEPTH` 8 and `RH_ENTRIES` 4, because at depth 32 and tracker 16 it is
-about 290,000 cells and its synthesis alone had not finished after 18
-minutes on the shared machine.
+The clock is 400 MHz. Ports are timed against a virtual copy of the clock,
+with a minimum and a maximum delay on every port.
 
-The clock is 400 MHz with 100 ps of uncertainty. Ports are timed against a
-virtual copy of the clock, 40% of the cycle outside for setup and 50 ps for
-hold. Once the clock tree is built, the virtual clock takes the tree's own
-earliest and latest insertion delay, since a neighbouring unit sits on the
-same tree. The reset net is unbuffered until placement, so the SDC cuts the
-reset's recovery and removal checks, and the layout removes that exception
-before clock tree synthesis. From then on the reset is timed like the data
-pins. A unit passes when every net is routed, the router reports no DRC
-violation and neither corner (WC and BC) has negative setup or hold slack.
+| Figure | Value | Reason |
+| --- | --- | --- |
+| Setup uncertainty | 100 ps | Jitter between consecutive edges, and the skew between two units' leaves at the top, which neither unit's layout sees |
+| Hold uncertainty | 30 ps | The same skew between units. Hold compares an edge with itself, so jitter drops out |
+| Input and output maximum delay | 1,000 ps (40% of the cycle) | The link, APB and PHY logic register close to the boundary |
+| Input minimum delay | 45 ps | A unit holds each output for 45 ps after the edge, and its neighbour counts on that |
+| Output minimum delay | -15 ps | The hold uncertainty less those 45 ps, so a unit's output and its neighbour's input together cover the hold uncertainty |
+
+With these minimum delays, a register-to-register path from one unit into
+the next is checked in full by the two units together (the 1,000-odd bits of
+line data into the response unit are an example). The reset is timed like a
+data input from the start, and hold repair pads `rst_n` where its removal
+check needs it. There is no timing exception.
+
+The layout is the stock flow with two hooks, each for a step that the flow
+has no variable for:
+
+- `syn/align_port_clock.tcl` runs before global routing. It gives the
+  virtual clock the built tree's earliest and latest insertion delay,
+  because a unit's neighbours sit on the same tree. Timing repair waits for
+  it (`SKIP_CTS_REPAIR_TIMING`), so the flow's own repair after global
+  routing does the setup and hold repair.
+- `syn/corner_figures.tcl` runs after the final report. It writes the worst
+  setup and hold slack of each corner and the count of unrouted nets,
+  because the flow's reports merge the corners.
+
+`scripts/pnr_report.py` reads the flow's metrics (cells without fill, area,
+utilization), the per-corner figures and the router's DRC report. It fails
+on a missing report or section, or on a line that it cannot parse. A unit
+passes when every net is routed, the router reports no DRC violation and
+neither corner (WC and BC) has negative setup or hold slack.
 
 ### Results
 
-These runs used the RTL of the tree before the scrub busy status was added
-to the subchannel status, since the present `mch_subchannel` does not yet
-assign that field and does not synthesize. The three targets take
-`RTL_DIR=<folder>` to build from such a copy instead of `rtl/`. Only the response unit had
-finished its layout when these figures were taken.
+These layouts were made from the RTL of the landed tree before this work,
+with the constraints and flow settings above. Each unit ran alone or beside
+one other layout, on four cores of a shared machine. Slacks are in ps.
 
-| Unit | Parameters | Cells | Area | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Result |
+| Unit | Cells | Area | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Layout time | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `mch_response` | none | 21,377 | 2,171.9 um² | 95.7% | +190.8 ps | +51.9 ps | +275.9 ps | -4.3 ps | 0 | 0 | fails hold at BC |
+| `mch_response` | 11,372 | 1,338.2 um² | 59.0% | +210.4 | +7.1 | +286.1 | -0.2 | 0 | 0 | 1,278 s | fails hold at BC |
+| `mch_regs` | 29,104 | 4,038.6 um² | 52.6% | -5.3 | +9.1 | +153.3 | +5.8 | 0 | 0 | 964 s | fails setup at WC |
+| `mch_error_log` | 36,881 | 4,729.0 um² | 52.8% | -3.9 | +41.2 | +166.9 | +2.5 | 0 | 0 | 2,568 s | fails setup at WC |
+| `mch_ingress` | 23,274 | 5,354.4 um² | 54.4% | +237.8 | -194.5 | +739.3 | -86.8 | 0 | 0 | 2,321 s | fails hold |
+| `mch_host_arbiter` | 49,738 | 6,149.2 um² | 52.4% | +198.8 | +23.0 | +277.4 | +0.3 | 0 | 0 | 1,424 s | passes |
+| `mch_subchannel` | 390,306 | 51,663.8 um² | 52.8% | -391.0 | -12.2 | -152.8 | -120.6 | 0 | 0 | 3,442 s (synthesis 517 s) | fails setup and hold |
 
-The response unit misses hold at the fast corner by 4.3 ps, on the reset's
-removal check from `rst_n` to `u_nodata_out.count_q[0]`. Hold repair added
-about 10,300 buffers, mostly on the 1,000-odd bits of line data that enter
-the unit straight into registers, because the 100 ps of clock uncertainty
-also counts against hold. This is why the unit is 96% full.
+With pins on every second track, the response unit passed (+215.6 and +24.4
+ps at WC, +289.5 and +2.8 ps at BC). The pins now take every track because
+the register file's 4,356 ports did not fit. The misses of the register file
+and the error log are through paths from a port to a port. The subchannel's
+largest misses are through paths and inputs (`regs_sub_retry_limit_i` to
+`sub_arb_wr_block_o`, `regs_sub_timing_i` to the guard), while its
+register-to-register paths meet setup with 8.2 ps to spare.
 
-The subchannel (`QUEUE_DEPTH` 8, `RH_ENTRIES` 4, 148,947 cells after
-synthesis) and the host arbiter (81,388 cells after synthesis) were still
-running, both in hold repair after global routing. By the estimate there,
-the subchannel met setup at the slow corner with 139 ps to spare after
-repair, and 34,044 of its end points missed hold before repair. The ingress, the
-register file and the error log have not been laid out yet.
+`make equiv` proved the routed netlists of the response unit, the register
+file, the error log, the ingress and the subchannel equal to their RTL (exit
+0, in 20 s, 179 s, 230 s, 109 s and 3,693 s). The pass is in the
+equivalence tool's mode `replace` with registers free, so it holds for every
+power-up state of the netlist against some state of the RTL. The host
+arbiter's netlist has not been checked.
 
-`make equiv` proved the routed response unit equal to its RTL (exit 0, in
-47 s). The pass is in the equivalence tool's mode `replace` with registers free, so it
-holds for every power-up state of the netlist against some state of the RTL.
-
-The small top (one host, one channel, depth 8, tracker 4) is 365,414 cells
-after synthesis. Started from X in the simulator, it leaves reset with
-every control output known in its first cycle (`test_gate.test_reset_from_x`
-passes, with 15 of those outputs unknown before reset). The top has no
-init or status pins, since those are read through APB. The stuck-chip test
-on the same netlist (`test_top.test_stuck_chip_correction`, imported into
-`test_gate`) was killed by the machine running out of memory in its first
-run and had not finished again when these figures were taken.
+The small top (one host, one channel, depth 8, tracker 4) is 374,126 cells
+after synthesis, which took 667 s. Started from X in the simulator, it leaves
+reset with every control output known in its first cycle
+(`test_gate.test_reset_from_x` passes, with 15 of those outputs unknown
+before reset). The top has no init or status pins, since those are read
+through APB. The stuck-chip test on the same netlist
+(`test_top.test_stuck_chip_correction`, imported into `test_gate`) ran in
+3.3 GB and had not finished after 65 minutes, when it was stopped.
 
 ## Coverage
 
@@ -278,7 +298,20 @@ so they are reported but do not fail `make test`. No release has been made:
 the release checks of layout, equivalence and the gate-level test have not
 passed, `make coverage` has not completed a run, and a target is missed.
 
-- TIMING_ISSUE
+- Timing: `make synth` misses 400 MHz at the slow corner before placement
+  on this tree. The worst slack is -128.0 ps, 323 of the 400 worst end points
+  are negative, and the three worst are the host arbiter's registered grant
+  slot (`port_slot_q`, -128.0 ps, from the selector's write grant, which now
+  also masks the late scrub's grant block), the replay window's retirement
+  lanes (`lane_q`, -85.1 ps, from the read aligner's record pointer, since a
+  whole burst now reaches retirement in the cycle of its last beat), and the
+  read return's response RAM output (-70.5 ps, behind the new oldest-first
+  pick of a failed subchannel). The tree before those three fixes met the
+  clock with +8.7 ps, after the queues, the window pointers, the read
+  return's FIFO room, the scheduler's lookups (a one-hot bank copy per
+  entry) and its stage 3 kind flags were reworked; the landed tree before
+  this work gave -207.5 ps. Synthesis gives slacks that move by up to about
+  100 ps from run to run on these paths, even where the logic is unchanged.
 - Patrol scrub: at a period of 64 under 16 streaming hosts one subchannel
   got 38 scrubs in 2,500 cycles, one short of the 39 that the target asks
   (`scrub_log_default.test_scrub_period_under_load`, listed). A window of
@@ -330,7 +363,25 @@ passed, `make coverage` has not completed a run, and a target is missed.
   misses a reassignment made through a second extent, and no test programs
   overlapping extents. A full run takes about 11,900 CPU seconds, some 100
   minutes on two cores, which does not fit beside the rest of CI.
-- LAYOUT_ISSUE
+- Layout and sign-off: `make pnr` does not pass (see Layout and
+  sign-off). Only the host arbiter passes. The response unit misses hold at
+  the fast corner by 0.2 ps on an output, the register file and the error
+  log miss setup at the slow corner by 5.3 and 3.9 ps on paths from a port
+  to a port, the ingress misses hold by 194.5 ps after hold repair stopped
+  at the flow's limit on added buffers, and the subchannel misses setup by
+  391.0 ps and hold by 120.6 ps on port paths, with one internal path from a
+  write-buffer macro missing hold by 12.2 ps. The port clock takes one
+  earliest and one latest tree latency for both corners, and the earliest is
+  a macro's clock pin, so a path between two ports pays the whole spread (77
+  to 384 ps in the subchannel). The setup budgets of 40% of the cycle on
+  each side of a port do not add up to the cycle, so a path between two
+  units is not fully checked for setup. The SDC times the reset like a data
+  input from the start, where the flow's notes ask that only data pins be
+  timed before placement, because no stock variable or SDC line cuts the
+  reset before placement alone. The layouts were made from the RTL of the
+  landed tree before this work, the routed host arbiter has not been checked
+  for equivalence, and the gate-level stuck-chip test ran in 3.3 GB but had
+  not finished after 65 minutes, when it was stopped.
 - Row hammer: with a small `RH_LIMIT` the rows of ordinary streams become
   hot, and the reads of other hosts can then wait well past 2 us (2,470
   cycles at a limit of 4). The specification gives no floor for the limit. A
