@@ -624,7 +624,8 @@ the test or run that covers it, or says that none does yet.
        uncertainty, so every path between two units is checked by the pair.
        The port clock keeps the built tree's latency.
      - ``make pnr`` at both corners for every unit, with the figures and
-       their reasons in the README's layout section
+       their reasons in the README's layout section. Not passing yet (see
+       E-16 and E-17)
    * - D-4
      - medium
      - Holding the ACT ahead of a forced refresh saves only the wasted ACT's
@@ -807,3 +808,47 @@ the test or run that covers it, or says that none does yet.
        reasoning.
      - Open.
      - None
+   * - E-16
+     - high
+     - The setup budgets give 40% of the cycle to the outside on each side of
+       a port, so a path between two units may take 2,800 ps against 2,400
+       and a path from a port to a port gets only 400 ps. With a split that
+       adds up, synthesis estimates misses of 51 to 356 ps on the through
+       paths of the response unit, the register file, the error log and the
+       host arbiter.
+     - Open. The through paths must be registered in the RTL before the
+       budget can be split so that it adds up.
+     - None yet
+   * - E-17
+     - high
+     - The port clock takes one earliest and one latest tree latency for both
+       corners, and the earliest is a macro's clock pin, so a path between
+       two ports pays the whole spread (77 to 384 ps in the subchannel) both
+       ways and an input into a register pays it once.
+     - Open. A latency per corner and a look at the tree skew behind the
+       macros are needed.
+     - ``make pnr``
+   * - E-18
+     - medium
+     - The scheduler's lookups decoded each entry's bank from its address
+       through nets of 35 to 69 loads (-139.8 ps). A one-hot bank copy that
+       loaded even one cycle after the address would let an entry in its
+       first ready cycle count toward another bank's hit and conflict flags.
+     - Each queue keeps a one-hot bank copy per entry, loaded from the
+       insert address in every cycle the entry is free and held while it is
+       valid.
+     - Scheduler checker's ``a_rd_bank_sel_matches`` and
+       ``a_wr_bank_sel_matches`` in every run, ``make synth``
+   * - E-19
+     - medium
+     - A placed scrub ages at placement but sits in the write queue's last
+       entry, so by insertion it is younger than host writes that came in
+       before it and aged after it. Once those aged, the scheduler served
+       them first, and the scheduler checker's aged-head bound fired.
+     - The scheduler keeps a bit per host write entry that records that the
+       scrub aged in an earlier cycle, and uses it in place of the insertion
+       order between the two once both are aged. A tie keeps the insertion
+       order.
+     - Scheduler checker's ``a_aged_head_served`` in every run.
+       ``scrub_log_default``: ``test_scrub_failed_while_late``,
+       ``test_scrub_rate_period_64``; ``scheduler_d8``
