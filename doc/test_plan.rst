@@ -7,8 +7,11 @@ testbench drives the host request ports and the APB, takes the responses, and
 puts a DIMM model behind every subchannel. Each response is checked by the
 model as it leaves, and each DIMM model checks every command against the
 programmed timing and stores the bursts. Unit testbenches (the decoder, the
-scheduler) cover volume, while these tests cover the paths between units and
-the cases where requests meet.
+scheduler, the row-hammer tracker and the error log's counters) cover volume,
+while these tests cover the paths between units and the cases where requests
+meet. The scheduler testbench also forces a refresh with every return slot
+taken and an aged write waiting (``test_forced_refresh_with_return_slots_taken``),
+which must place the REFab and REFsb within the scheduler checker's bound.
 
 Testbench
 ---------
@@ -1140,11 +1143,12 @@ timing or bank-state error, that ``STATUS.PHY_ERROR`` stays clear, and that
        writes to one line, with the data channel of its port held. Patrol
        scrub runs every 32 cycles and refresh with ``T_REFI`` at 1,600 and a
        debt limit of 1. The first command that follows gets a parity error
-       on each of its runs, so the subchannel fails at the retry limit. With
-       F taken as the cycle in which ``mc_cpu_irq_o`` rises, the write
-       entries must be free within ``QUEUE_DEPTH`` + 16 cycles and the read
-       entries within ``QUEUE_DEPTH`` + 16 cycles with the data channel
-       ready. Every queued read leaves, OK only with a line that was already
+       on each of its runs, so the subchannel fails at the retry limit. F
+       is found from the DIMM model's alerts and read bursts, and
+       ``mc_cpu_irq_o`` must not rise before the deciding alert + 3. The
+       write entries must be free within ``QUEUE_DEPTH`` + 16 cycles and the
+       reads queued at F must leave within ``QUEUE_DEPTH`` + 16 cycles with
+       the data channel ready. Every queued read leaves, OK only with a line that was already
        held. ``STATUS.SUBCH_FAILED``, ``IRQ_STATUS.SUBCH_FAILED`` and the
        record of kind 3 must be set, and ``STATUS.SCRUB_BUSY[1]`` clear.
        Then, for 2,000 cycles, every host reads the other subchannels and
@@ -1158,8 +1162,13 @@ timing or bank-state error, that ``STATUS.PHY_ERROR`` stays clear, and that
    * - ``sub_failed_default.test_alert_count``
      - Before init the DIMM models pulse the alert of subchannel 0 three
        times and of the last subchannel 260 times, one cycle low each.
-       ``ALERT_COUNT`` must read 3 and 255. ``REPLAY_RETRY_LIMIT`` written
-       7, 0 and 15 must reach every subchannel as 7, 1 and 15.
+       ``ALERT_COUNT`` must read 3 and 255.
+   * - ``sub_failed_default.test_retry_limit_zero_as_one``,
+       ``test_retry_limit_as_written`` and ``test_retry_limit_largest``
+     - ``REPLAY_RETRY_LIMIT`` written 0, 7 and 15. On one subchannel one
+       parity error fewer than the limit (taken as 1 for 0) leaves it
+       serving, and on another the limit fails it, with the faulty command
+       driven exactly that many times.
 
 With no parity error the window's change must cost nothing: the target tests
 must give the same figures as before it.
