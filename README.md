@@ -116,7 +116,7 @@ that measured each. `make test` runs them all.
 | Target | Requirement | Measured | Make target and test |
 | --- | --- | --- | --- |
 | Data-bus utilization, 2:1 sequential traffic from 16 hosts, refresh and row-hammer tracking on, one bank per stream (the test plan's map) | at least 80% | 90.8% | `make test`, `top_default.test_target_utilization` |
-| The same with patrol scrub on at its reset period of 128 | at least 80% | 87.6%, 127 scrubs in 4,000 cycles | `make test`, `top_default.test_target_utilization_scrub` |
+| The same with patrol scrub on at its reset period of 128 | at least 80% | 87.5%, 127 scrubs in 4,000 cycles | `make test`, `top_default.test_target_utilization_scrub` |
 | The same traffic under the reset address map | none, for comparison | 41.2% | `make test`, `top_default.test_target_utilization_reset_map` |
 | Fairness, one host offering eight times its share, row-hammer tracking on | every other host at least 90% of its weighted bandwidth, worst read under 2 us (800 cycles) | 98.4%, worst read 266 cycles (0.67 us) | `make test`, `top_default.test_target_fairness` |
 | The same with patrol scrub on at its reset period | as above | 98.8%, worst read 465 cycles (1.16 us) | `make test`, `top_default.test_target_fairness_scrub` |
