@@ -301,12 +301,14 @@ passed, `make coverage` has not completed a run, and a target is missed.
 - Timing: `make synth` misses 400 MHz at the slow corner before placement
   on this tree. The worst slack is -128.0 ps, 323 of the 400 worst end points
   are negative, and the three worst are the host arbiter's registered grant
-  slot (`port_slot_q`, -128.0 ps, from the selector's write grant, which now
-  also masks the late scrub's grant block), the replay window's retirement
-  lanes (`lane_q`, -85.1 ps, from the read aligner's record pointer, since a
-  whole burst now reaches retirement in the cycle of its last beat), and the
-  read return's response RAM output (-70.5 ps, behind the new oldest-first
-  pick of a failed subchannel). The tree before those three fixes met the
+  slot (`port_slot_q`, -128.0 ps, from the selector's registered write
+  grant), the replay window's retirement lanes (`lane_q`, -85.1 ps, from
+  the read aligner's record pointer, which reaches retirement in the same
+  cycle since a whole burst retires in the cycle after its last beat), and
+  the read return's response RAM output (-70.5 ps), whose pick now also
+  chooses the oldest slot of a failed subchannel. The arbiter's path was not
+  analysed; its logic changed only by the late scrub's grant block. The tree
+  before the recovery, failed-read and scrub-order fixes met the
   clock with +8.7 ps, after the queues, the window pointers, the read
   return's FIFO room, the scheduler's lookups (a one-hot bank copy per
   entry) and its stage 3 kind flags were reworked; the landed tree before
