@@ -230,17 +230,24 @@ module mch_read_queue
   // Oldest first, by the scheduler's age order. Entries freed at their RD's
   // retirement let younger reads in before the failure, and those must not
   // take the answers ahead of the reads queued before them.
+  // The valid and index come from the grant itself, so the pick stays one-hot
+  // and answers nothing unless the age order names exactly one oldest entry.
+  logic [QUEUE_DEPTH-1:0] poison_oldest;
+
   always_comb begin
     poison_grant_index = '0;
     for (int k = 0; k < QUEUE_DEPTH; k++) begin
-      poison_grant[k] = poison_eligible[k] && !(|(queue_sched_rd_older_o[k] & poison_eligible));
+      poison_oldest[k] = poison_eligible[k] && !(|(queue_sched_rd_older_o[k] & poison_eligible));
+    end
+    poison_grant = ((poison_oldest & (poison_oldest - QUEUE_DEPTH'(1))) == '0) ? poison_oldest : '0;
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
       if (poison_grant[k]) begin
         poison_grant_index = INDEX_W'(k);
       end
     end
   end
 
-  assign poison_grant_valid = |poison_eligible;
+  assign poison_grant_valid = |poison_grant;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -359,6 +359,10 @@ module mch_read_queue_chk
       poison_grant
   ) && poison_grant[poison_grant_index] && poison_in_order);
 
+  // The age order names one oldest entry whenever a read waits for POISON
+  poison_pick_found_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (|poison_eligible) |-> poison_grant_valid);
+
 endmodule
 
 bind mch_read_queue mch_read_queue_chk #(.QUEUE_DEPTH(QUEUE_DEPTH)) u_chk (.*);
