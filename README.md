@@ -299,7 +299,8 @@ the release checks of layout, equivalence and the gate-level test have not
 passed, `make coverage` has not completed a run, and a target is missed.
 
 - Timing: `make synth` misses 400 MHz at the slow corner before placement
-  on this tree. The worst slack is -128.0 ps, 323 of the 400 worst end points
+  on this tree (run before the last change to the failed read queue's
+  POISON pick, which only derives its valid from the grant). The worst slack is -128.0 ps, 323 of the 400 worst end points
   are negative, and the three worst are the host arbiter's registered grant
   slot (`port_slot_q`, -128.0 ps, from the selector's registered write
   grant), the replay window's retirement lanes (`lane_q`, -85.1 ps, from
