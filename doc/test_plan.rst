@@ -1069,12 +1069,11 @@ timing or bank-state error, that ``STATUS.PHY_ERROR`` stays clear, and that
      - Parity error on an MRW of the init table. No recovery starts,
        ``STATUS.INIT_DONE`` is set as usual and ``ALERT_COUNT`` reads 1.
    * - ``phy_alert_default.test_init_done_waits_for_alert``
-     - Parity error on the last init entry, with ``WAIT`` 0,
-       ``REPLAY_WINDOW`` at 12, and reads and writes queued before init. The
-       alert comes before ``STATUS.INIT_DONE``, which is set only after the
-       alert has ended. No recovery starts, the DIMM model drops no command
-       of normal traffic, every request is answered with its own data, and
-       ``ALERT_COUNT`` reads 1.
+     - The DIMM model holds the alert low for 40 cycles from the cycle
+       after the last init command. ``STATUS``, read back to back across the
+       end of the pulse, first shows ``INIT_DONE`` in the cycle after the
+       first high cycle of the alert. Traffic of 120 requests then runs with
+       no command dropped by the DIMM model, and every read returns its data.
    * - ``test_alert_reset_mid_replay``
      - ``rst_n`` low during the replay for one cycle right after a replayed
        RD, whose beats then arrive after the reset and are ignored, and
