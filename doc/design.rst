@@ -1633,10 +1633,23 @@ candidates aged for as long as the entry is held. The scheduler treats them
 like any aged entry, ahead of every entry that is not aged and across a read
 or write drain. We first marked the entry aged only once the scrub was late.
 Under a full load from every host a scrub was then served only after the
-next tick had made it late, and it ended well into the next period. The
-number that ended in a window of 2,500 cycles at a period of 64 then depended
-on where the window fell, and came out at 38 on one subchannel
-(``scrub_log_default.test_scrub_period_under_load``).
+next tick had made it late, and it ended well into the next period.
+
+Even aged from its placement, a scrub's end still moves with the load.
+``SCRUB_COUNT`` counts a scrub when it ends, so a window of *W* cycles is only
+sure to count floor((*W* - *s*) / ``period``) scrubs, where *s* is the spread
+of the end after the due point. In
+``scrub_log_default.test_scrub_period_under_load`` (period 64, 16 streaming
+hosts) the due points lie exactly 64 cycles apart, every scrub is placed 1 to
+5 cycles after its due point (up to 31 behind a running one) and none is
+skipped, but the end comes 26 to 93 cycles after the due point. On subchannel
+0 the window runs from cycle 917 to 3,425 and holds the due points 944 to
+3,376. The scrub due at 880 ends at 915, just before the window, and the one
+due at 3,376 has not ended when the window closes, so the count is 38 where
+the test plan asks 39. To reach 39 at any phase the spread must be at most 4
+cycles for a window of 2,500 cycles. That needs a bound on a scrub's
+completion under load, which is a scheduler policy change that we have not
+made.
 
 A count of 2 with no scrub in the queue means the older scrub has seen the
 next tick without being placed, and we call it late. The scrubber then
