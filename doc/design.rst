@@ -625,8 +625,9 @@ round opens with its first request and closes with the done that completes
 it, so a mode change waits for the round in progress, and every done is
 counted in the mode its REF was asked for. This holds even when an idle
 payback request is withdrawn after the scheduler has taken it, because the
-round stays open until the REF is done. The debt limit is taken from
-``REFRESH_DEBT_LIMIT`` with 0 and any value above 8 acting as 8.
+round stays open until the REF is done. The engine uses the debt limit as
+the register file delivers it, 1 to 8, since the register file already turns
+a written 0 or a value above 8 into 8.
 
 **Rolling activation counts.** The engine keeps one RAA count of ``RAA_W``
 (10) bits per bank, 32 per subchannel, in flops. Each cycle a bank's count is

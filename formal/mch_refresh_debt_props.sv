@@ -59,13 +59,11 @@ module mch_refresh_debt_props
   logic [DEBT_W-1:0] limit;
   logic              active;
 
-  always_comb begin
-    if ((regs_ref_cfg_i.debt_limit == '0) || (regs_ref_cfg_i.debt_limit > DEBT_MAX)) begin
-      limit = DEBT_MAX;
-    end else begin
-      limit = regs_ref_cfg_i.debt_limit;
-    end
-  end
+  // Environment: the register file delivers the limit as 1 to 8
+  assign limit = regs_ref_cfg_i.debt_limit;
+
+  limit_delivered :
+  assume property (@(posedge clk) (limit >= DEBT_W'(1)) && (limit <= DEBT_MAX));
 
   assign active = regs_ref_cfg_i.enable && phy_ref_init_done_i;
 

@@ -63,14 +63,8 @@ module mch_refresh
   logic                      lost_q;
   mch_ref_req_t              request_q;
 
-  // Limit, 0 and anything above eight taken as eight
-  always_comb begin
-    if ((regs_ref_cfg_i.debt_limit == '0) || (regs_ref_cfg_i.debt_limit > DEBT_MAX)) begin
-      debt_limit = DEBT_MAX;
-    end else begin
-      debt_limit = regs_ref_cfg_i.debt_limit;
-    end
-  end
+  // The register file delivers a written 0, or anything above eight, as eight
+  assign debt_limit = regs_ref_cfg_i.debt_limit;
 
   assign active = regs_ref_cfg_i.enable && phy_ref_init_done_i;
 

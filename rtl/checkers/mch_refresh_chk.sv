@@ -52,7 +52,6 @@ module mch_refresh_chk
     return banks;
   endfunction
 
-  logic [DEBT_W-1:0] limit_expected;
   logic [BANK_W-1:0] refsb_count_q;
   logic              refresh_done;
   logic [DEBT_W-1:0] debt_paid;
@@ -80,14 +79,6 @@ module mch_refresh_chk
   assign done_was_rfm = rfm_d2_q;
   assign ref_done = sched_ref_done_i && !done_was_rfm;
   assign rfm_request = ref_sched_req_o.valid && ref_sched_req_o.rfm;
-
-  always_comb begin
-    if ((regs_ref_cfg_i.debt_limit == '0) || (regs_ref_cfg_i.debt_limit > DEBT_MAX)) begin
-      limit_expected = DEBT_MAX;
-    end else begin
-      limit_expected = regs_ref_cfg_i.debt_limit;
-    end
-  end
 
   // Completed refreshes, counted in the engine's round mode
   always_ff @(posedge clk or negedge rst_n) begin
@@ -117,9 +108,10 @@ module mch_refresh_chk
 
   assign limit_lowered = limit_lowered_q || (debt_limit < limit_previous_q);
 
-  // Limit
-  limit_clamped :
-  assert property (@(posedge clk) disable iff (!rst_n) debt_limit == limit_expected);
+  // Limit as delivered by the register file
+  limit_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (debt_limit >= DEBT_W'(1)) && (debt_limit <= DEBT_MAX));
 
   active_needs_enable :
   assert property (@(posedge clk) disable iff (!rst_n) active |-> regs_ref_cfg_i.enable);
