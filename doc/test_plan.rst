@@ -485,6 +485,10 @@ and fails otherwise.
    * - Refresh debt at the limit
      - test
      - ``test_dr12_refresh_debt_read_burst``, ``test_refresh_debt_limit_zero``
+   * - Debt limit written as 0, with a debt postponed to 8 (seen in the
+       register file, since the refresh engine gets 8)
+     - test
+     - ``test_refresh_debt_limit_zero``
    * - Limit lowered below the debt, ticks lost at a full debt, mode
        changed inside a round of REFsb
      - test

@@ -135,11 +135,6 @@ module mch_subchannel_cov
       regs_sub_refresh_i.enable && (regs_sub_refresh_i.debt_limit != '0)
       && (ref_regs_debt == regs_sub_refresh_i.debt_limit));
 
-  c_debt_limit_zero :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      regs_sub_refresh_i.enable && (regs_sub_refresh_i.debt_limit == '0)
-      && (queue_sched_rd_count != '0));
-
   c_limit_below_debt :
   cover property (@(posedge clk) disable iff (!rst_n)
       ref_regs_debt > regs_sub_refresh_i.debt_limit);
