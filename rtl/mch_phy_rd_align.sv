@@ -6,6 +6,9 @@
 // reported, and a burst whose first half misses beats is dropped whole. A
 // second half that misses beats still goes out after its first half, so the
 // decoder always sees pairs, and its RD is replayed before the line is used.
+// The oldest record sits in a register ahead of the record FIFO, with its
+// assembly compare made a cycle early, so that the whole and unexpected flags
+// start from flops and the beat inputs.
 module mch_phy_rd_align
   import mch_pkg::*;
 #(
@@ -41,34 +44,39 @@ module mch_phy_rd_align
   localparam int RECORD_W = $bits(read_record_t);
 
   // A RD holds a return slot until its data is consumed, so there are never
-  // more than RET_SLOTS reads in flight
+  // more than RET_SLOTS reads in flight. The head register holds one of them.
   localparam int RECORDS = RET_SLOTS;
+  localparam int QUEUED_RECORDS = RECORDS - 1;
 
-  logic           [              NCK_W:0]             data_clock;
-  read_record_t                                       record_in;
-  read_record_t                                       head;
-  logic                                               push_ready;
-  logic                                               head_valid;
-  logic                                               pop;
-  logic           [$clog2(RECORDS+1)-1:0]             unused_record_count;
+  logic           [                     NCK_W:0]             data_clock;
+  read_record_t                                              record_in;
+  read_record_t                                              queued;
+  read_record_t                                              head;
+  logic                                                      push_ready;
+  logic                                                      queued_valid;
+  logic                                                      head_valid;
+  logic                                                      head_due_q;
+  logic                                                      head_load;
+  logic                                                      pop;
+  logic           [$clog2(QUEUED_RECORDS+1)-1:0]             unused_record_count;
 
-  logic                                               second_half_q;
-  logic                                               drop_burst_q;
-  logic           [  BEATS_PER_CYCLE-1:2][BEAT_W-1:0] previous_q;
-  logic           [  BEATS_PER_CYCLE-1:0]             previous_valid_q;
-  logic           [  BEATS_PER_CYCLE-1:0]             previous_taken_q;
-  logic                                               half_valid_q;
-  logic           [        RET_IDX_W-1:0]             half_ret_slot_q;
-  logic                                               half_second_q;
-  mch_dfi_beats_t                                     half_beats_q;
+  logic                                                      second_half_q;
+  logic                                                      drop_burst_q;
+  logic           [         BEATS_PER_CYCLE-1:2][BEAT_W-1:0] previous_q;
+  logic           [         BEATS_PER_CYCLE-1:0]             previous_valid_q;
+  logic           [         BEATS_PER_CYCLE-1:0]             previous_taken_q;
+  logic                                                      half_valid_q;
+  logic           [               RET_IDX_W-1:0]             half_ret_slot_q;
+  logic                                                      half_second_q;
+  mch_dfi_beats_t                                            half_beats_q;
 
-  logic                                               assemble;
-  mch_dfi_beats_t                                     half_beats;
-  logic           [  BEATS_PER_CYCLE-1:0]             current_used;
-  logic           [  BEATS_PER_CYCLE-1:0]             previous_used;
-  logic                                               missing;
-  logic                                               drop;
-  logic                                               drop_half;
+  logic                                                      assemble;
+  mch_dfi_beats_t                                            half_beats;
+  logic           [         BEATS_PER_CYCLE-1:0]             current_used;
+  logic           [         BEATS_PER_CYCLE-1:0]             previous_used;
+  logic                                                      missing;
+  logic                                                      drop;
+  logic                                                      drop_half;
 
   // Record per RD. A burst that starts mid-cycle has its first half complete
   // one cycle after its first beat, so the assembly cycle rounds up.
@@ -82,22 +90,52 @@ module mch_phy_rd_align
     record_in.offset = data_clock[1:0];
   end
 
+  // The FIFO can only be full while the head register holds a record, so its
+  // room is the room of both
   mch_fifo #(
       .WIDTH(RECORD_W),
-      .DEPTH(RECORDS)
+      .DEPTH(QUEUED_RECORDS)
   ) u_records (
       .clk         (clk),
       .rst_n       (rst_n),
       .push_valid_i(seq_align_issue_i),
       .push_data_i (record_in),
       .push_ready_o(push_ready),
-      .pop_valid_o (head_valid),
-      .pop_data_o  (head),
-      .pop_ready_i (pop),
+      .pop_valid_o (queued_valid),
+      .pop_data_o  (queued),
+      .pop_ready_i (head_load),
       .count_o     (unused_record_count)
   );
 
-  assign assemble = head_valid && (second_half_q || (head.assemble_cycle == seq_align_now_i));
+  // Head record. A record waits at least a cycle in the FIFO, which its
+  // t_cl of 16 or more leaves time for, so the early compare never misses
+  // its assembly cycle.
+  logic         head_valid_next;
+  read_record_t head_next;
+
+  assign head_load       = !head_valid || pop;
+  assign head_valid_next = head_load ? queued_valid : 1'b1;
+  assign head_next       = head_load ? queued : head;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid <= 1'b0;
+      head_due_q <= 1'b0;
+    end else begin
+      if (head_load) begin
+        head_valid <= queued_valid;
+      end
+      head_due_q <= head_valid_next && (head_next.assemble_cycle == seq_align_now_i + TIME_W'(1));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load && queued_valid) begin
+      head <= queued;
+    end
+  end
+
+  assign assemble = head_valid && (second_half_q || head_due_q);
   assign pop      = assemble && second_half_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -201,7 +239,7 @@ module mch_phy_rd_align
   assign align_seq_drop_o = drop;
   assign align_seq_drop_slot_o = head.ret_slot;
   assign align_seq_whole_o = assemble && second_half_q && !drop && !align_seq_unexpected_o;
-  assign align_seq_head_dram_o = head_valid ? head.dram : '0;
-  assign align_seq_idle_o = !head_valid;
+  assign align_seq_head_dram_o = head_valid ? head.dram : (queued_valid ? queued.dram : '0);
+  assign align_seq_idle_o = !head_valid && !queued_valid;
 
 endmodule
