@@ -339,9 +339,9 @@ module mch_phy_seq
   // window sees a burst whole in the cycle in which its last half is cut,
   // so that a RD retires in the cycle after its last beat. Waiting for the
   // registered half would retire it two cycles later and move the start of
-  // a replay whose alert falls in between.
+  // a replay whose alert falls in between. The window takes the slot being
+  // cut, which comes from a flop, apart from the late whole flag.
   logic [RET_SLOTS-1:0] whole_now;
-  logic [RET_SLOTS-1:0] window_whole;
 
   always_comb begin
     whole_now = '0;
@@ -361,8 +361,6 @@ module mch_phy_seq
       end
     end
   end
-
-  assign window_whole = whole_q | whole_now;
 
   // Window age at which a RD in each slot may retire without a whole burst.
   // Its last half is cut ceil((slot + t_cl)/4) + 1 cycles after it is driven,
@@ -394,33 +392,35 @@ module mch_phy_seq
       .TIME_W      (TIME_W),
       .RETIRE_LANES(RETIRE_LANES)
   ) u_window (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .regs_window_cycles_i   (regs_phy_replay_window_i),
-      .seq_window_cmd_i       (lanes),
-      .seq_window_push_i      (window_push),
-      .seq_window_host_i      (window_host),
-      .seq_window_stop_i      (window_stop),
-      .seq_window_rewind_i    (recovery_window_rewind),
-      .seq_window_take_i      (recovery_window_take),
-      .seq_window_close_i     (recovery_window_close),
-      .seq_window_whole_i     (window_whole),
-      .seq_window_lost_i      (lost_q),
-      .seq_window_read_wait_i (read_wait_q),
-      .window_replay_cmd_o    (window_replay_cmd),
-      .window_replay_host_o   (window_replay_host),
-      .window_replay_due_o    (window_replay_due),
-      .window_replay_pair_o   (window_replay_pair),
-      .window_replay_done_o   (window_replay_done),
-      .window_replay_close_o  (window_replay_close),
-      .window_head_valid_o    (window_head_valid),
-      .window_head_cmd_o      (window_head_cmd),
-      .window_head_host_o     (window_head_host),
-      .window_oldest_cmd_o    (window_oldest_cmd),
-      .window_column_retired_o(window_column_retired),
-      .window_queue_retire_o  (phy_retire_o),
-      .window_sched_stall_o   (phy_sched_stall_o),
-      .window_seq_overflow_o  (window_seq_overflow)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .regs_window_cycles_i    (regs_phy_replay_window_i),
+      .seq_window_cmd_i        (lanes),
+      .seq_window_push_i       (window_push),
+      .seq_window_host_i       (window_host),
+      .seq_window_stop_i       (window_stop),
+      .seq_window_rewind_i     (recovery_window_rewind),
+      .seq_window_take_i       (recovery_window_take),
+      .seq_window_close_i      (recovery_window_close),
+      .seq_window_whole_i      (whole_q),
+      .seq_window_finish_i     (align_seq_whole),
+      .seq_window_finish_slot_i(align_seq_drop_slot),
+      .seq_window_lost_i       (lost_q),
+      .seq_window_read_wait_i  (read_wait_q),
+      .window_replay_cmd_o     (window_replay_cmd),
+      .window_replay_host_o    (window_replay_host),
+      .window_replay_due_o     (window_replay_due),
+      .window_replay_pair_o    (window_replay_pair),
+      .window_replay_done_o    (window_replay_done),
+      .window_replay_close_o   (window_replay_close),
+      .window_head_valid_o     (window_head_valid),
+      .window_head_cmd_o       (window_head_cmd),
+      .window_head_host_o      (window_head_host),
+      .window_oldest_cmd_o     (window_oldest_cmd),
+      .window_column_retired_o (window_column_retired),
+      .window_queue_retire_o   (phy_retire_o),
+      .window_sched_stall_o    (phy_sched_stall_o),
+      .window_seq_overflow_o   (window_seq_overflow)
   );
 
   mch_phy_head #(

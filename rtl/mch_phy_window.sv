@@ -23,6 +23,8 @@ module mch_phy_window
     input logic           [                1:0]             seq_window_take_i,
     input logic                                             seq_window_close_i,
     input logic           [      RET_SLOTS-1:0]             seq_window_whole_i,
+    input logic                                             seq_window_finish_i,
+    input logic           [      RET_IDX_W-1:0]             seq_window_finish_slot_i,
     input logic           [      RET_SLOTS-1:0]             seq_window_lost_i,
     input logic           [SLOTS_PER_CYCLE-1:0][TIME_W-1:0] seq_window_read_wait_i,
 
@@ -216,15 +218,21 @@ module mch_phy_window
   // after it was driven. A second column command waits for the next cycle,
   // and so does everything behind it. Every entry's flags are made at once
   // from flops, and each lane only selects them through its own registered
-  // pointer.
+  // pointer. The burst cut in this cycle is known from a flop, but whether it
+  // is whole comes late from the beat inputs, so the run is made both ways
+  // and that flag only picks one at the end.
   logic          [     ENTRIES-1:0] entry_due;
   logic          [     ENTRIES-1:0] entry_overdue;
   logic          [     ENTRIES-1:0] entry_ready;
+  logic          [     ENTRIES-1:0] entry_finishing;
   logic          [     ENTRIES-1:0] entry_column;
-  logic          [   POINTER_W-1:0] lane_q        [RETIRE_LANES];
-  window_entry_t                    head_entry    [RETIRE_LANES];
-  logic          [RETIRE_LANES-1:0] head_due;
+  logic          [   POINTER_W-1:0] lane_q          [RETIRE_LANES];
+  window_entry_t                    head_entry      [RETIRE_LANES];
+  logic          [RETIRE_LANES-1:0] head_ready;
+  logic          [RETIRE_LANES-1:0] head_finishing;
   logic          [RETIRE_LANES-1:0] head_column;
+  logic          [RETIRE_LANES-1:0] run_waiting;
+  logic          [RETIRE_LANES-1:0] run_finishing;
   logic          [RETIRE_LANES-1:0] retire_run;
 
   for (genvar k = 0; k < ENTRIES; k++) begin : g_age
@@ -235,57 +243,94 @@ module mch_phy_window
   // A RD also needs its whole burst or its read margin behind it, and one
   // that lost beats stays until its replay, holding up everything behind it
   for (genvar k = 0; k < ENTRIES; k++) begin : g_entry_ready
+    logic read;
+    logic kept;
     logic burst_done;
 
-    assign burst_done = (entry_q[k].command.cmd != CMD_RD) || (!seq_window_lost_i[entry_q[k].ret_slot]
-        && (seq_window_whole_i[entry_q[k].ret_slot] || entry_overdue[k]));
+    assign read = (entry_q[k].command.cmd == CMD_RD);
+    assign kept = !seq_window_lost_i[entry_q[k].ret_slot];
+    assign burst_done = !read || (kept && (seq_window_whole_i[entry_q[k].ret_slot]
+        || entry_overdue[k]));
     assign entry_ready[k] = entry_due[k] && burst_done;
+    assign entry_finishing[k] = entry_due[k] && read && kept
+                                && (entry_q[k].ret_slot == seq_window_finish_slot_i);
     assign entry_column[k] = column(entry_q[k].command.cmd);
   end
 
   for (genvar i = 0; i < RETIRE_LANES; i++) begin : g_head
-    assign head_entry[i]  = entry_q[lane_q[i]];
-    assign head_column[i] = entry_column[lane_q[i]];
-    assign head_due[i]    = (count_q > (POINTER_W + 1)'(i)) && entry_ready[lane_q[i]];
+    logic held;
+
+    assign held              = count_q > (POINTER_W + 1)'(i);
+    assign head_entry[i]     = entry_q[lane_q[i]];
+    assign head_column[i]    = entry_column[lane_q[i]];
+    assign head_ready[i]     = held && entry_ready[lane_q[i]];
+    assign head_finishing[i] = held && (entry_ready[lane_q[i]] || entry_finishing[lane_q[i]]);
   end
 
-  // The stop comes late from the alert pin, so it only masks the run at the
-  // end
-  always_comb begin
-    logic open;
-    logic column_seen;
+  function automatic logic [RETIRE_LANES-1:0] run_of(input logic [RETIRE_LANES-1:0] due,
+                                                     input logic [RETIRE_LANES-1:0] columns);
+    logic [RETIRE_LANES-1:0] run;
+    logic                    open;
+    logic                    column_seen;
     open        = 1'b1;
     column_seen = 1'b0;
     for (int i = 0; i < RETIRE_LANES; i++) begin
-      open          = open && head_due[i] && !(column_seen && head_column[i]);
-      retire_run[i] = open;
-      column_seen   = column_seen || head_column[i];
+      open        = open && due[i] && !(column_seen && columns[i]);
+      run[i]      = open;
+      column_seen = column_seen || columns[i];
     end
-  end
+    return run;
+  endfunction
 
+  assign run_waiting   = run_of(head_ready, head_column);
+  assign run_finishing = run_of(head_finishing, head_column);
+  assign retire_run    = seq_window_finish_i ? run_finishing : run_waiting;
+
+  // The stop comes late from the alert pin, so it only masks the run at the
+  // end
   assign pop = seq_window_stop_i ? '0 : retire_run;
 
   // Head lanes and fill level. The run is a prefix of the lanes, so every
-  // outcome is made from flops beforehand and the run only picks one.
-  logic [POINTER_W-1:0] lane_next  [RETIRE_LANES];
+  // outcome is made from flops beforehand and the run only picks one. Both
+  // runs pick theirs, and the whole flag chooses between the two picks.
+  logic [POINTER_W-1:0] lane_waiting    [RETIRE_LANES];
+  logic [POINTER_W-1:0] lane_finishing  [RETIRE_LANES];
+  logic [POINTER_W-1:0] lane_next       [RETIRE_LANES];
   logic [  POINTER_W:0] count_kept;
+  logic [  POINTER_W:0] count_waiting;
+  logic [  POINTER_W:0] count_finishing;
   logic [  POINTER_W:0] count_next;
 
   assign count_kept = count_q + (POINTER_W + 1)'(push_count);
 
   always_comb begin
     for (int i = 0; i < RETIRE_LANES; i++) begin
-      lane_next[i] = lane_q[i];
+      lane_waiting[i]   = lane_q[i];
+      lane_finishing[i] = lane_q[i];
     end
-    count_next = count_kept;
+    count_waiting   = count_kept;
+    count_finishing = count_kept;
     for (int run = 1; run <= RETIRE_LANES; run++) begin
-      if (retire_run[run-1]) begin
+      if (run_waiting[run-1]) begin
         for (int i = 0; i < RETIRE_LANES; i++) begin
-          lane_next[i] = lane_q[0] + POINTER_W'(run + i);
+          lane_waiting[i] = lane_q[0] + POINTER_W'(run + i);
         end
-        count_next = count_kept - (POINTER_W + 1)'(run);
+        count_waiting = count_kept - (POINTER_W + 1)'(run);
+      end
+      if (run_finishing[run-1]) begin
+        for (int i = 0; i < RETIRE_LANES; i++) begin
+          lane_finishing[i] = lane_q[0] + POINTER_W'(run + i);
+        end
+        count_finishing = count_kept - (POINTER_W + 1)'(run);
       end
     end
+  end
+
+  always_comb begin
+    for (int i = 0; i < RETIRE_LANES; i++) begin
+      lane_next[i] = seq_window_finish_i ? lane_finishing[i] : lane_waiting[i];
+    end
+    count_next = seq_window_finish_i ? count_finishing : count_waiting;
     if (seq_window_stop_i) begin
       count_next = count_kept;
     end
