@@ -159,10 +159,11 @@ module mch_phy_seq
   // Retirement stops on the raw alert already. A retirement popped in cycle A
   // would otherwise leave the window in A + 1, after the alert was low. An
   // unexpected beat may have landed in any RD's half, so it stops retirement
-  // until the recovery has precharged.
+  // until the recovery has precharged. The aligner flags it in cycle E, and
+  // the unregistered flag stops the pops of E, which would retire in E + 1.
   logic window_stop;
-  assign window_stop = recovery_window_stop || !dfi_seq_alert_n_i || beat_unexpected_q
-                       || unexpected_stop_q;
+  assign window_stop = recovery_window_stop || !dfi_seq_alert_n_i || align_seq_unexpected
+                       || beat_unexpected_q || unexpected_stop_q;
 
   // Scheduler commands count only after init, recovery commands replace them
   always_comb begin

@@ -1,5 +1,5 @@
-"""Directed cases of the PHY sequencer: lost and slipped read bursts, and the
-stall of normal traffic."""
+"""Directed cases of the PHY sequencer: lost, slipped and unexpected read
+beats, and the stall of normal traffic."""
 
 import cocotb
 from cocotb.handle import Force, Release
@@ -15,7 +15,16 @@ from mch_tb.model import (
     STATUS_SUBCH_FAILED_SHIFT,
 )
 from mch_tb.phy_fields import Cmd
-from test_alert import LATE_READ, apart_from, bring_up, commands_of, find_lines, other_banks, touches
+from test_alert import (
+    DEFAULT_WINDOW,
+    LATE_READ,
+    apart_from,
+    bring_up,
+    commands_of,
+    find_lines,
+    other_banks,
+    touches,
+)
 
 SUB = 1
 KIND_PHY_DATA = 4
@@ -270,3 +279,52 @@ async def test_seq_short_window_late_reads(dut):
     for index, addr in enumerate(lines):
         env.request((index + 2) % env.num_hosts, Op.READ, addr)
     await env.finish()
+
+
+async def unexpected_beat_near_retirement(dut, offset):
+    """A lone RD of X, then read beats that no RD expects, the first of them
+    offset cycles after the RD is driven. Returns whether the RD was driven
+    again by the recovery that the beats start."""
+    env = await bring_up(dut, refresh=False)
+    dimm = env.dimms[SUB]
+    line = find_lines(env, SUB, 1)[0]
+    env.preload(line)
+    mark = len(dimm.commands)
+    env.request(0, Op.READ, line)
+    await env.wait_for(lambda: any(touches(env, line, r.command) for r in dimm.commands[mark:]), 500,
+                       "the RD of X")
+    read = next(r for r in dimm.commands[mark:] if touches(env, line, r.command))
+    beat = read.cycle + offset
+    assert beat > dimm.cycle + 1, "the RD was seen too late to place the beats"
+    dimm.inject_unexpected_burst(beat)
+    await env.wait_cycles(RECOVERY_CYCLES)
+    await env.drain()
+
+    await phy_error_seen(env, SUB)
+    records = [r for r in await LogReader(env).pop_all() if r.kind == KIND_PHY_DATA]
+    assert len(records) == 1, f"{len(records)} PHY data error records for one unexpected burst"
+    precharges = commands_of(dimm, Cmd.PREAB, beat)
+    assert precharges, "no recovery PREab after the unexpected beats"
+    again = [r for r in commands_of(dimm, Cmd.RD, precharges[0].cycle) if touches(env, line, r.command)]
+
+    env.request(1 % env.num_hosts, Op.READ, line)
+    await end(env)
+    return bool(again)
+
+
+@cocotb.test()
+async def test_seq_unexpected_beat_before_retirement(dut):
+    """The first unexpected beat comes two cycles before the RD would retire,
+    so cycle E, the cycle after the beat, is the last one before that
+    retirement. Nothing may retire from E + 1, so the RD stays unretired and
+    is replayed, and its read is answered once with its own line."""
+    replayed = await unexpected_beat_near_retirement(dut, DEFAULT_WINDOW - 2)
+    assert replayed, "RD retired in the cycle after E and was not replayed"
+
+
+@cocotb.test()
+async def test_seq_unexpected_beat_at_retirement(dut):
+    """The first unexpected beat comes one cycle before the RD retires, so
+    the RD retires in cycle E itself, stays retired and is not replayed."""
+    replayed = await unexpected_beat_near_retirement(dut, DEFAULT_WINDOW - 1)
+    assert not replayed, "RD that retired in cycle E was replayed"

@@ -29,6 +29,8 @@ module mch_phy_seq_chk
     input logic                                       launch_seq_late,
     input logic                                       launch_seq_collision,
     input logic                                       align_seq_overflow,
+    input logic                                       align_seq_unexpected,
+    input logic                                       recovery_seq_failed,
     input logic                                       beat_error_q,
     input logic                                       init_seq_done,
     input logic            [      RET_SLOTS-1:0]      lost_q,
@@ -203,6 +205,26 @@ module mch_phy_seq_chk
     (phy_retire_o.valid && (phy_retire_o.src inside {SRC_RQ, SRC_WQ_MRD}) && !phy_sub_failed_o)
     |-> !lost_before_q[phy_retire_o.ret_slot])
   else $error("RD of return slot %0d retired after losing beats", phy_retire_o.ret_slot);
+
+  // The aligner flags an unexpected beat in cycle E, the cycle after it. From
+  // E + 1 nothing retires until the recovery's precharge, and a pop shows as a
+  // retirement in the next cycle, so nothing may pop from E on.
+  logic unexpected_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unexpected_held_q <= 1'b0;
+    end else if (recovery_window_rewind || recovery_seq_failed) begin
+      unexpected_held_q <= 1'b0;
+    end else if (align_seq_unexpected && init_seq_done) begin
+      unexpected_held_q <= 1'b1;
+    end
+  end
+
+  no_retire_after_unexpected_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((align_seq_unexpected && init_seq_done) || unexpected_held_q) |-> (window_head_valid == '0))
+  else $error("window retirement popped after an unexpected read beat");
 
   beat_error_before_init_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
