@@ -1187,7 +1187,13 @@ overdue and has lost no beats). Each of the four lanes at the head selects
 that flag through a pointer of its own, the head plus the lane number, kept
 in a register. The next pointers and fill level are prepared for every number
 of retiring entries, so the retirement only chooses one of them, and the stop
-that comes late from the alert pin masks the retirement last. The four
+that comes late from the alert pin masks the retirement last. The burst whose
+second half the aligner cuts in this cycle is the one exception to flags made
+from flops, because whether it is whole depends on this cycle's beats. Its
+return slot comes from a register, so each entry also works out whether it
+could retire if that burst is whole, and the window prepares the run, the
+pointers and the fill level both ways. The whole flag then picks one of the
+two, just before the stop. The four
 entries at the head retire from the front for as long as each is due and is
 not a second column command. The first one that fails waits for the next
 cycle, and so does everything behind it. In normal traffic this never delays
@@ -1339,7 +1345,12 @@ sequencer keeps a whole flag and a lost flag per return slot. Both are
 cleared when a RD with that slot is driven (placed or replayed). The aligner
 reports a second half that it cuts with every beat valid and no unexpected
 beat beside it, and the window takes the burst as whole in that cycle, so a
-RD can retire in the cycle after its last beat. The whole flag holds this
+RD can retire in the cycle after its last beat. To keep that flag short, the
+aligner holds its oldest record in a register in front of its record FIFO and
+compares the record's assembly cycle one cycle early. The flag then starts
+from that register, the half-burst state and the valid bits at the port. A
+record spends at least a cycle in the FIFO, which a ``T_CL`` of 16 nCK or
+more always leaves time for. The whole flag holds this
 from the next cycle on, and the lost flag is set when either half misses
 beats. The aligner drops a burst whose first half
 misses beats, but a second half with missing beats still follows its first
@@ -1354,8 +1365,13 @@ A missing half (``align_seq_drop``) or a lane that no half took
 (``align_seq_unexpected``) is registered as a beat error, together with the
 address of the aligner's oldest record. Each record carries the RD's DRAM
 address, with the row taken from a table of the rows opened by every ACT
-driven. An unexpected beat also stops retirement at once, until the next
-precharge, because it may sit in any RD's half.
+driven. An unexpected beat also stops retirement, until the next precharge,
+because it may sit in any RD's half. The aligner flags it in cycle E, the
+cycle after the beat, and that unregistered flag already holds back the
+entries that would pop in E. They would otherwise retire in E + 1, from
+which the Interface Specification (section Lost read beats) allows no
+retirement. From E + 1 on, the registered beat error and a flag that holds
+until the precharge keep retirement stopped.
 
 The recovery does not act on a beat error at once. At the reset timing a RD
 returns its beats about 9 cycles after it is driven, and the DIMM model
