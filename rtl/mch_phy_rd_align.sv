@@ -110,12 +110,12 @@ module mch_phy_rd_align
   // Head record. A record waits at least a cycle in the FIFO, which its
   // t_cl of 16 or more leaves time for, so the early compare never misses
   // its assembly cycle.
-  logic         head_valid_next;
-  read_record_t head_next;
+  logic              head_valid_next;
+  logic [TIME_W-1:0] head_next_cycle;
 
   assign head_load       = !head_valid || pop;
   assign head_valid_next = head_load ? queued_valid : 1'b1;
-  assign head_next       = head_load ? queued : head;
+  assign head_next_cycle = head_load ? queued.assemble_cycle : head.assemble_cycle;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -125,7 +125,7 @@ module mch_phy_rd_align
       if (head_load) begin
         head_valid <= queued_valid;
       end
-      head_due_q <= head_valid_next && (head_next.assemble_cycle == seq_align_now_i + TIME_W'(1));
+      head_due_q <= head_valid_next && (head_next_cycle == seq_align_now_i + TIME_W'(1));
     end
   end
 

@@ -244,15 +244,15 @@ module mch_phy_window
   // that lost beats stays until its replay, holding up everything behind it
   for (genvar k = 0; k < ENTRIES; k++) begin : g_entry_ready
     logic read;
-    logic kept;
+    logic intact;
     logic burst_done;
 
     assign read = (entry_q[k].command.cmd == CMD_RD);
-    assign kept = !seq_window_lost_i[entry_q[k].ret_slot];
-    assign burst_done = !read || (kept && (seq_window_whole_i[entry_q[k].ret_slot]
+    assign intact = !seq_window_lost_i[entry_q[k].ret_slot];
+    assign burst_done = !read || (intact && (seq_window_whole_i[entry_q[k].ret_slot]
         || entry_overdue[k]));
     assign entry_ready[k] = entry_due[k] && burst_done;
-    assign entry_finishing[k] = entry_due[k] && read && kept
+    assign entry_finishing[k] = entry_due[k] && read && intact
                                 && (entry_q[k].ret_slot == seq_window_finish_slot_i);
     assign entry_column[k] = column(entry_q[k].command.cmd);
   end
