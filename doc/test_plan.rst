@@ -1257,6 +1257,19 @@ with ``STATUS.PHY_ERROR`` set, so they replace the end check of a clear
        The RDs that wait for their bursts fill the window past 56 in normal
        traffic, and the same checks of the hold apply.
 
+Two cases of the entry ``seq_unit_default`` (review case E-15) place an
+unexpected burst next to the due point of a lone RD of a stored line on
+subchannel 1. The DIMM model drives 16 read beats with no RD behind them,
+starting ``REPLAY_WINDOW`` - 2 cycles after the RD in
+``test_seq_unexpected_beat_before_retirement`` and ``REPLAY_WINDOW`` - 1
+cycles after it in ``test_seq_unexpected_beat_at_retirement``. Cycle E of the
+first beat is then the cycle before the RD would retire, or the cycle in which
+it retires. In the first case the RD must be driven again after the
+recovery's first PREab, and in the second it must not. In both,
+``STATUS.PHY_ERROR`` and ``IRQ_STATUS.PHY_ERROR`` must be set, exactly one
+record of kind 4 must be logged, and the read must be answered once with its
+line.
+
 Initialization tests
 ~~~~~~~~~~~~~~~~~~~~
 
