@@ -28,6 +28,7 @@ mch_rs_encoder_chk.sv
 mch_rs_syndrome_chk.sv
 mch_scheduler_chk.sv
 mch_scrubber_chk.sv
+mch_top_chk.sv
 mch_write_buffer_chk.sv
 mch_write_path_chk.sv
 mch_write_queue_chk.sv
