@@ -1,12 +1,16 @@
 """Failed-subchannel tests, with the failure reached through the DIMM model."""
 
+from bisect import bisect_right
+
 import cocotb
 
 from mch_tb.env import SHARED_GRANULE
 from mch_tb.errlog import IRQ_SUBCH_FAILED, REG_SCRUB_COUNT, REG_SCRUB_CTRL, REG_SCRUB_PERIOD
-from mch_tb.host_fields import LINE_BYTES, Op, Status
+from mch_tb.host_fields import INGRESS_SLOTS, LINE_BYTES, Op, Status
 from mch_tb.model import (
     REG_ALERT_COUNT,
+    REG_HOST_CAP,
+    REG_HOST_PENDING,
     REG_IRQ_ENABLE,
     REG_REFRESH_DEBT,
     REG_REPLAY_RETRY_LIMIT,
@@ -31,6 +35,20 @@ from test_top import TARGET_LATENCY, Feeder, Recorder, figure, lines_on_sub, som
 FAILED_SUB = 1
 STATUS_SCRUB_BUSY_SHIFT = 20
 FREE_MARGIN = 16
+# Counted cycles within which every read of a failed subchannel leaves, over
+# QUEUE_DEPTH, by the Interface Specification, section Retry limit and
+# failed subchannel
+READ_BOUND_MARGIN = 38
+PENDING_MASK = 0x7F
+# A HOST_PENDING read returns what the register held up to two cycles before
+# its access phase
+APB_SAMPLE = 2
+# Below the one grant in two cycles that a host gets into one queue, so that
+# the stream keeps the read queue full
+STREAM_READY = 0.3
+# Lines that the return slots, the read return FIFO and the output queue of a
+# port hold together
+HELD_LINES = 16 + 3 + 2
 
 
 class SameCommand:
@@ -62,8 +80,44 @@ class PortProbe:
             self.irq_rise = edge
         self.ready[edge] = int(dut.host_mc_rsp_data_ready_i.value) >> self.port & 1
 
-    def ready_cycles(self, first, last):
-        return sum(self.ready.get(edge, 0) for edge in range(first, last + 1))
+    def counted_cycles(self, first, last, busy):
+        """Ready cycles from first to last that hand over no response of the
+        other subchannel of the port (the cycles in busy)."""
+        return sum(1 for edge in range(first, last + 1) if self.ready.get(edge, 0) and edge not in busy)
+
+
+class PendingProbe:
+    """Polls HOST_PENDING of one host over APB, back to back, so that the
+    grant of each of its requests can be dated from below."""
+
+    def __init__(self, env, host):
+        self.env = env
+        self.host = host
+        self.samples = []
+        self.running = True
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        while self.running:
+            access = await self.env.apb.read(REG_HOST_PENDING + 4 * self.host)
+            self.samples.append((access.done_cycle, access.rdata & PENDING_MASK))
+
+    def stop(self):
+        self.running = False
+
+    def granted_from(self, requests):
+        """The earliest cycle in which each request can have been granted,
+        for requests of this host to one subchannel in the order they were
+        taken, while the host sends nothing else. A sample done in cycle d
+        that shows n waiting means that the last n of the requests taken by d
+        were still waiting APB_SAMPLE cycles before d."""
+        lower = [request.accept for request in requests]
+        accepts = [request.accept for request in requests]
+        for done, waiting in self.samples:
+            taken = bisect_right(accepts, done)
+            for index in range(max(taken - waiting, 0), taken):
+                lower[index] = max(lower[index], done - APB_SAMPLE)
+        return lower
 
 
 def failure_cycle(env, dimm, stuck, since):
@@ -84,10 +138,13 @@ async def failed_subchannel(dut, stuck):
     """Subchannel 1 fails, through parity errors on every replay of one
     command until the retry limit, or through an alert held low, while its queues
     hold reads and writes with the data channel of its port held, patrol
-    scrub runs every 32 cycles and refresh at a short T_REFI. Every queued
-    read leaves, OK only with a line that was already there. Write and read
-    entries are free within QUEUE_DEPTH + 16 cycles of the failure, new reads
-    of the subchannel get POISON and new writes ERROR, the subchannel drives
+    scrub runs every 32 cycles and refresh at a short T_REFI, and one host
+    keeps sending reads to it. Every queued read leaves, OK only with a line
+    that was already there, and every read of the subchannel leaves within
+    QUEUE_DEPTH + 38 counted cycles of F or of its grant, under back-pressure
+    and beside reads of the other subchannel of the port. Write entries are
+    free within QUEUE_DEPTH + 16 cycles of the failure, new reads of the
+    subchannel get POISON and new writes ERROR, the subchannel drives
     nothing, its scrub and refresh stop, and every host keeps being served by
     the other subchannels, which keep scrubbing."""
     # A debt limit of 1 forces a refresh at every tick while the queues are
@@ -96,6 +153,14 @@ async def failed_subchannel(dut, stuck):
     await env.write(REG_IRQ_ENABLE, IRQ_SUBCH_FAILED)
     hosts = some_hosts(env)
     sub = FAILED_SUB
+
+    # The stream host below gets half the port's credits and may fill the
+    # whole read queue
+    stream_host = hosts[0]
+    if env.num_hosts > 1:
+        await env.concentrate_credits({stream_host: INGRESS_SLOTS // 2})
+    await env.write(REG_HOST_CAP + 4 * stream_host, env.queue_depth | 8 << 8)
+
     dimm = env.dimms[sub]
     port = env.model.map.channel(lines_on_sub(env, SHARED_GRANULE, sub, 1)[0])
     others = [s for s in range(env.num_subch) if s != sub]
@@ -104,17 +169,20 @@ async def failed_subchannel(dut, stuck):
     await env.write(REG_SCRUB_PERIOD, 32)
     await env.write(REG_SCRUB_CTRL, 1)
 
-    # Queued work: reads of their own lines, partial and full writes, reads
-    # of written lines, and a chain of partial writes to one line. The reads
-    # fit in the read queue, so that all of them are queued at F.
+    # Queued work: reads that fill the return slots, the read return FIFO and
+    # the port's output queue with their lines, then reads of their own
+    # lines, partial and full writes, reads of written lines, and a chain of
+    # partial writes to one line. The reads after the first ones fit in the
+    # read queue, so that all of them are queued at F.
     depth = env.queue_depth
+    held = lines_on_sub(env, SHARED_GRANULE, sub, HELD_LINES, start=20480)
     written = lines_on_sub(env, SHARED_GRANULE, sub, depth // 2 - 2, start=4096)
     plain = lines_on_sub(env, SHARED_GRANULE, sub, depth - 4 - len(written) // 2)
     chain = lines_on_sub(env, SHARED_GRANULE, sub, 1, start=8192)[0]
-    for addr in plain + written + [chain]:
+    for addr in held + plain + written + [chain]:
         env.preload(addr)
     env.link.hold.add(("data", port))
-    before = []
+    before = [env.request(hosts[index % len(hosts)], Op.READ, addr) for index, addr in enumerate(held)]
     for index, addr in enumerate(plain):
         before.append(env.request(hosts[index % len(hosts)], Op.READ, addr))
     for index, addr in enumerate(written):
@@ -133,6 +201,8 @@ async def failed_subchannel(dut, stuck):
     await env.wait_cycles(300)
     reads_before = [r for r in before if not r.is_write]
     assert all(r.response_cycle is None for r in reads_before), "a held read was answered"
+    waiting = [await env.host_pending(host) for host in hosts]
+    assert not any(waiting), f"requests still wait for their grant before the failure: HOST_PENDING {waiting}"
 
     # Failure
     env.model.may_fail(sub, env.cycle)
@@ -145,12 +215,15 @@ async def failed_subchannel(dut, stuck):
     else:
         dimm.inject_parity_error(faulty, count=env.retry_limit)
 
-    # Reads that find the read queue full, so that they reach it only after
-    # the failure and leave with POISON
-    late = lines_on_sub(env, SHARED_GRANULE, sub, depth, start=16384)
-    for addr in late:
+    # A stream of reads from one host, enough to keep the read queue full
+    # from before F until well after the reads queued at F have left, so that
+    # most of them reach the queue after F. Their grants are dated from below
+    # by HOST_PENDING of that host, which sends nothing else meanwhile.
+    stream_lines = lines_on_sub(env, SHARED_GRANULE, sub, 2 * (depth + HELD_LINES), start=16384)
+    for addr in stream_lines:
         env.preload(addr)
-    late_reads = [env.request(hosts[index % len(hosts)], Op.READ, addr) for index, addr in enumerate(late)]
+    pending_probe = PendingProbe(env, stream_host)
+    stream = [env.request(stream_host, Op.READ, addr, port=port) for addr in stream_lines]
     bound = STUCK_CYCLES + 2 * RESUME_BOUND * env.retry_limit + 2 * 400
     env.watchdog_limit = 2 * bound
     await env.wait_for(lambda: probe.irq_rise is not None, bound, "mc_cpu_irq_o after the failure")
@@ -168,25 +241,48 @@ async def failed_subchannel(dut, stuck):
             f"{faulty.command} with a parity error on every run was driven {len(runs)} times, " \
             f"limit {env.retry_limit}"
 
-    # A read entry is free once its response has left, so the queued reads
-    # must all be answered within the bound, counted in ready cycles from F
-    free_cycles = env.queue_depth + FREE_MARGIN
+    # The data channel goes on with back-pressure, and where there are other
+    # hosts, they read from the other subchannel of the port meanwhile
+    partner = sub ^ 1
+    partner_hosts = [host for host in hosts if host != stream_host]
+    partner_lines = {host: lines_on_sub(env, host, partner, 4) for host in partner_hosts}
+    for addr in [a for lines in partner_lines.values() for a in lines]:
+        env.preload(addr)
+    partner_feeder = Feeder(env, partner_hosts,
+                            lambda host: env.request(host, Op.READ, env.rng.choice(partner_lines[host])), depth=2)
+    env.link.set_backpressure(STREAM_READY, kinds=("data",), ports=[port])
     env.link.hold.discard(("data", port))
-    await env.wait_for(lambda: all(r.response_cycle is not None for r in reads_before), 4 * free_cycles,
-                       "the queued reads of the failed subchannel")
-    last_read = max(r.response_cycle for r in reads_before)
-    reads_freed = probe.ready_cycles(failed_at, last_read)
-    await env.wait_for(lambda: all(r.response_cycle is not None for r in late_reads), 8 * free_cycles,
-                       "the late reads of the failed subchannel")
-    late_first = sum(1 for r in late_reads if r.response_cycle <= last_read)
-    # Checked at the end, so that the service of the other subchannels is
-    # still measured when this fails
-    late_problems = []
-    if reads_freed > free_cycles:
-        late_problems.append(f"queued reads answered until cycle {last_read}, {reads_freed} ready cycles after "
-                             f"F in cycle {failed_at}, bound {free_cycles}, with {late_first} later reads "
-                             f"answered before the last of them")
-        env.log.error(late_problems[-1])
+    free_cycles = env.queue_depth + FREE_MARGIN
+    read_bound = env.queue_depth + READ_BOUND_MARGIN
+    failed_reads = reads_before + stream
+    await env.wait_for(lambda: all(r.response_cycle is not None for r in failed_reads), 40 * read_bound,
+                       "the reads of the failed subchannel")
+    partner_feeder.stop()
+    pending_probe.stop()
+    await env.drain()
+    env.link.set_backpressure(1.0, kinds=("data",), ports=[port])
+    for host in hosts:
+        await env.set_credits(host, INGRESS_SLOTS // env.num_hosts)
+
+    # Every read leaves within the bound, in counted cycles from F or from
+    # the cycle after its grant: ready cycles that hand over no response of
+    # the other subchannel. Checked at the end, so that the service of the
+    # other subchannels is still measured when this fails.
+    busy = {r.response_cycle for r in recorder.done
+            if not r.is_write and r.status != Status.ERROR and env.model.map.sub(r.addr) == partner}
+    granted_from = pending_probe.granted_from(stream)
+    starts = [failed_at] * len(reads_before) + [max(failed_at, lower + 1) for lower in granted_from]
+    counts = [probe.counted_cycles(first, r.response_cycle, busy) for first, r in zip(starts, failed_reads)]
+    bound_problems = [f"{r} left in cycle {r.response_cycle}, {count} counted cycles from cycle {first} "
+                     f"(F in cycle {failed_at}), bound {read_bound}"
+                     for first, r, count in zip(starts, failed_reads, counts) if count > read_bound]
+    for problem in bound_problems:
+        env.log.error(problem)
+    queued_worst = max(count for first, count in zip(starts, counts) if first == failed_at)
+    stream_after = [count for first, count in zip(starts, counts) if first > failed_at]
+    stream_worst = max(stream_after, default=0)
+    waiting_at_failure = next((waiting for done, waiting in pending_probe.samples if done >= failed_at), None)
+    assert stream_after, "no read of the stream was granted after F"
 
     # The write entries are free by then, so new writes to the subchannel
     # go in and are completed ERROR
@@ -235,15 +331,17 @@ async def failed_subchannel(dut, stuck):
         assert request.status == wanted, f"{request} answered {request.status}"
     per_host = {host: sum(1 for r in served if r.host == host) for host in hosts}
     slowest = max((r for r in served if not r.is_write), key=lambda r: r.latency)
-    poisoned_before = sum(1 for r in reads_before + late_reads if r.status == Status.POISON)
+    poisoned_before = sum(1 for r in failed_reads if r.status == Status.POISON)
     after = await scrub_counts(env)
     debt_after = (await env.read(REG_REFRESH_DEBT)) >> (4 * sub) & 0xF
     figure(dut, "sub_failed_stuck" if stuck else "sub_failed_retry", failed_at=failed_at - start,
            irq_after_failure=probe.irq_rise - failed_at,
            reads_before=len(reads_before), poisoned_before=poisoned_before, write_latency_after=writes_freed,
-           reads_freed_after=reads_freed, late_reads_first=late_first, served=len(served), failed_answers=len(on_failed),
+           queued_worst=queued_worst, stream_worst=stream_worst, stream_after_f=len(stream_after),
+           stream_waiting_at_f=waiting_at_failure, partner_responses=len(busy), read_bound=read_bound,
+           served=len(served), failed_answers=len(on_failed),
            min_per_host=min(per_host.values()), worst_latency=slowest.latency, scrubs=after)
-    assert all(r.response_cycle is not None for r in before + late_reads), "a request of the failed queues was lost"
+    assert all(r.response_cycle is not None for r in before + stream), "a request of the failed queues was lost"
     assert poisoned_before > 0, "no queued read was answered POISON"
     assert min(per_host.values()) > 0, f"a host got nothing from the other subchannels: {per_host}"
     assert slowest.latency < TARGET_LATENCY, f"worst latency {slowest.latency} cycles on the serving subchannels"
@@ -254,7 +352,7 @@ async def failed_subchannel(dut, stuck):
 
     status = await env.read(REG_STATUS)
     assert status >> STATUS_SUBCH_FAILED_SHIFT & 0xF == 1 << sub, f"STATUS 0x{status:08x} lost SUBCH_FAILED"
-    assert not late_problems, late_problems[0]
+    assert not bound_problems, bound_problems[0]
     await env.write(REG_SCRUB_CTRL, 0)
     await env.wait_cycles(200)
     await finish(env)
