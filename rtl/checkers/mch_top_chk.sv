@@ -25,10 +25,10 @@ module mch_top_chk
   localparam int TRACKED = OUTSTANDING_LIMIT + 1;
 
   // Tracked reads, per subchannel, from the insert to the response at the port
-  logic        entry_valid_q[NUM_SUBCH][TRACKED];
-  logic [HOST_W-1:0] entry_host_q[NUM_SUBCH][TRACKED];
-  logic [TAG_W-1:0] entry_tag_q[NUM_SUBCH][TRACKED];
-  int unsigned entry_count_q[NUM_SUBCH][TRACKED];
+  logic                     entry_valid_q[NUM_SUBCH][TRACKED];
+  logic        [HOST_W-1:0] entry_host_q [NUM_SUBCH][TRACKED];
+  logic        [ TAG_W-1:0] entry_tag_q  [NUM_SUBCH][TRACKED];
+  int unsigned              entry_count_q[NUM_SUBCH][TRACKED];
 
   // The grant comes ARB_INSERT_LAT cycles before the insert, and the count
   // starts in the cycle after the grant, so the cycles up to the insert are
@@ -89,9 +89,9 @@ module mch_top_chk
 
   always_comb begin
     for (int s = 0; s < NUM_SUBCH; s++) begin
-      free_entry[s] = -1;
+      free_entry[s]  = -1;
       outstanding[s] = 0;
-      over_bound[s] = 1'b0;
+      over_bound[s]  = 1'b0;
       for (int e = TRACKED - 1; e >= 0; e--) begin
         if (!entry_valid_q[s][e]) begin
           free_entry[s] = e;
@@ -133,8 +133,8 @@ module mch_top_chk
         end
         if (read_insert[s] && !table_full[s]) begin
           entry_valid_q[s][free_entry[s]] <= 1'b1;
-          entry_host_q[s][free_entry[s]] <= arb_sub_insert[s].host;
-          entry_tag_q[s][free_entry[s]] <= arb_sub_insert[s].tag;
+          entry_host_q[s][free_entry[s]]  <= arb_sub_insert[s].host;
+          entry_tag_q[s][free_entry[s]]   <= arb_sub_insert[s].tag;
           entry_count_q[s][free_entry[s]] <= lead_count;
         end
       end
