@@ -95,6 +95,7 @@ module mch_read_queue
   logic           [       QIDX_W:0] count_q;
   mch_fwd_req_t                     forward_request_q;
   logic           [QUEUE_DEPTH-1:0] linked_q;
+  logic           [QUEUE_DEPTH-1:0] poison_waiting;
   logic           [QUEUE_DEPTH-1:0] unlink_eligible;
   logic           [QUEUE_DEPTH-1:0] unlink_grant;
   logic                             unlink_grant_valid;
@@ -198,21 +199,30 @@ module mch_read_queue
   // that write entries are freed even while every slot waits on a held data
   // channel. Only then is it answered POISON.
   for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_failed_eligible
-    assign unlink_eligible[k] = (state_q[k] == RQ_POISON) && linked_q[k];
-    assign poison_eligible[k] = (state_q[k] == RQ_POISON) && !linked_q[k];
+    assign poison_waiting[k]  = (state_q[k] == RQ_POISON);
+    assign unlink_eligible[k] = poison_waiting[k] && linked_q[k];
+    assign poison_eligible[k] = poison_waiting[k] && !linked_q[k];
   end
 
-  mch_rr_pick #(
-      .N(QUEUE_DEPTH)
-  ) u_unlink_pick (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .req_i        (unlink_eligible),
-      .advance_i    (1'b1),
-      .grant_o      (unlink_grant),
-      .grant_valid_o(unlink_grant_valid),
-      .grant_index_o(unlink_grant_index)
-  );
+  // Unlinks go oldest first as well. A linked read that is the oldest in the
+  // POISON state then gives up its count in the cycle it becomes oldest and
+  // holds the answers back for that cycle only.
+  logic [QUEUE_DEPTH-1:0] unlink_oldest;
+
+  always_comb begin
+    unlink_grant_index = '0;
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      unlink_oldest[k] = unlink_eligible[k] && !(|(queue_sched_rd_older_o[k] & unlink_eligible));
+    end
+    unlink_grant = ((unlink_oldest & (unlink_oldest - QUEUE_DEPTH'(1))) == '0) ? unlink_oldest : '0;
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      if (unlink_grant[k]) begin
+        unlink_grant_index = INDEX_W'(k);
+      end
+    end
+  end
+
+  assign unlink_grant_valid = |unlink_grant;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,7 +239,9 @@ module mch_read_queue
 
   // Oldest first, by the scheduler's age order. Entries freed at their RD's
   // retirement let younger reads in before the failure, and those must not
-  // take the answers ahead of the reads queued before them.
+  // take the answers ahead of the reads queued before them. A linked read
+  // counts as older too, so that no read inserted after it passes it while
+  // it waits for its unlink.
   // The valid and index come from the grant itself, so the pick stays one-hot
   // and answers nothing unless the age order names exactly one oldest entry.
   logic [QUEUE_DEPTH-1:0] poison_oldest;
@@ -237,7 +249,7 @@ module mch_read_queue
   always_comb begin
     poison_grant_index = '0;
     for (int k = 0; k < QUEUE_DEPTH; k++) begin
-      poison_oldest[k] = poison_eligible[k] && !(|(queue_sched_rd_older_o[k] & poison_eligible));
+      poison_oldest[k] = poison_eligible[k] && !(|(queue_sched_rd_older_o[k] & poison_waiting));
     end
     poison_grant = ((poison_oldest & (poison_oldest - QUEUE_DEPTH'(1))) == '0) ? poison_oldest : '0;
     for (int k = 0; k < QUEUE_DEPTH; k++) begin

@@ -17,6 +17,7 @@ module mch_read_queue_chk
     input logic            [      TAG_W-1:0]      queue_rdp_poison_tag_o,
     input mch_wbuf_idx_t                          rq_wq_unlink_o,
     input logic            [QUEUE_DEPTH-1:0]      unlink_grant,
+    input logic            [QUEUE_DEPTH-1:0]      unlink_eligible,
     input logic                                   unlink_grant_valid,
     input logic            [    INDEX_W-1:0]      unlink_grant_index,
     input logic            [QUEUE_DEPTH-1:0]      poison_grant,
@@ -343,13 +344,36 @@ module mch_read_queue_chk
     end
   end
 
+  // A read still linked to a write entry counts here too, so no read passes
+  // an older one while that one waits for its unlink
   logic poison_in_order;
+  logic unlink_in_order;
+  logic oldest_poison_linked;
 
   always_comb begin
     poison_in_order = 1'b1;
+    unlink_in_order = 1'b1;
+    oldest_poison_linked = 1'b0;
     for (int k = 0; k < QUEUE_DEPTH; k++) begin
-      if (poison_eligible[k] && (inserted_at_q[k] < inserted_at_q[poison_grant_index])) begin
+      if ((state_q[k] == RQ_POISON) && (inserted_at_q[k] < inserted_at_q[poison_grant_index])) begin
         poison_in_order = 1'b0;
+      end
+      if (unlink_eligible[k] && (inserted_at_q[k] < inserted_at_q[unlink_grant_index])) begin
+        unlink_in_order = 1'b0;
+      end
+    end
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      if (unlink_eligible[k]) begin
+        logic older_found;
+        older_found = 1'b0;
+        for (int j = 0; j < QUEUE_DEPTH; j++) begin
+          if ((state_q[j] == RQ_POISON) && (inserted_at_q[j] < inserted_at_q[k])) begin
+            older_found = 1'b1;
+          end
+        end
+        if (!older_found) begin
+          oldest_poison_linked = 1'b1;
+        end
       end
     end
   end
@@ -359,9 +383,19 @@ module mch_read_queue_chk
       poison_grant
   ) && poison_grant[poison_grant_index] && poison_in_order);
 
-  // The age order names one oldest entry whenever a read waits for POISON
+  unlink_oldest_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n) unlink_grant_valid |-> $onehot(
+      unlink_grant
+  ) && unlink_grant[unlink_grant_index] && unlink_in_order);
+
+  // The age order names one oldest entry whenever a read waits, so the
+  // answers stop only while the oldest POISON read gives up its count
   poison_pick_found_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (|poison_eligible) |-> poison_grant_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (|poison_eligible) && !oldest_poison_linked |-> poison_grant_valid);
+
+  unlink_pick_found_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (|unlink_eligible) |-> unlink_grant_valid);
 
 endmodule
 
