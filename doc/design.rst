@@ -1574,15 +1574,15 @@ POISON:
   has been answered or has given up its count, so no write entry is reused
   while a read counts on it.
 
-A read that is not yet forwarding gives up its count on a write entry when
-the queues take it for its POISON answer, one read per cycle from F, and not
-when the answer leaves. The answer never reads the write buffer, and a
-return slot for it may have to wait for the port's data channel, which must
-not hold the write entries. Write entries are released as soon as no forward
-or merge counts on them, so they are all free within ``QUEUE_DEPTH`` + 16
-cycles of F. The return slot of a merge RD or scrub RD that was driven but
-has not retired is freed at F along with its merge or scrub, because no line
-can land after F.
+A read that is not yet forwarding gives up its count on a write entry when the
+queues take it for its POISON answer, one read per cycle from F and oldest
+first, and not when the answer leaves. The answer never reads the write
+buffer, and a return slot for it may have to wait for the port's data channel,
+which must not hold the write entries. Write entries are released as soon as
+no forward or merge counts on them, so they are all free within
+``QUEUE_DEPTH`` + 16 cycles of F. The return slot of a merge RD or scrub RD
+that was driven but has not retired is freed at F along with its merge or
+scrub, because no line can land after F.
 
 From F an insert is not compared with the queued writes and never becomes a
 tail. A read inserted then is answered POISON through a free slot, with no
@@ -1593,17 +1593,85 @@ no later request can match a write that will never reach the DRAM. Inserts
 go on as before, so the arbiter's counts of free entries and host caps keep
 moving.
 
-The reads queued at F must leave within ``QUEUE_DEPTH`` + 16 ready cycles of
-F. A read entry is freed when its RD retires, not when its response leaves,
-so while the port's data channel is held, younger reads enter the queue
-behind reads whose lines wait in their slots. Both picks therefore go oldest
-first once the subchannel has failed. The read queue hands the oldest read
-in the POISON state to the read return, by the age order that it keeps for
-the scheduler, and the read return picks the oldest ready slot by an age
-matrix over its slots, which records the cycle in which each slot was taken.
-Slots leave round robin in normal operation. For example, with 21 lines
-waiting in their slots and 10 more reads queued at F, the 10 take slots as
-the 21 leave and follow them, ahead of the reads that came in behind them.
+Every read of a failed subchannel leaves within ``QUEUE_DEPTH`` + 39 counted
+cycles of F, or of the cycle after its grant if that is later, where a
+counted cycle has the port's data ready high and hands over no response of
+the other subchannel of the port. A read entry is freed when its answer is
+handed to the read return, not when its response leaves, so while the
+port's data channel is held, younger reads enter the queue behind reads
+whose answers wait in their slots. Both picks therefore go oldest first once
+the subchannel has failed. The read queue hands the oldest read in the
+POISON state to the read return, by the age order that it keeps for the
+scheduler, and the read return picks the oldest ready slot by an age matrix
+over its slots, which records the cycle in which each slot was taken. Slots
+leave round robin in normal operation. A read that still counts on a write
+entry is unlinked first. The unlinks go oldest first as well, so no younger
+read passes it, and the answers wait only for the one unlink of the oldest
+read.
+
+With these orders a read waits for at most the reads below, and each of
+them takes one counted cycle at the port.
+
+.. list-table:: Reads answered before a read of a failed subchannel
+   :header-rows: 1
+
+   * - Where
+     - Reads
+   * - Other entries of the read queue
+     - ``QUEUE_DEPTH`` - 1
+   * - POISON answer handed over and waiting for a free slot, whose entry is
+       already released
+     - 1
+   * - Return slots
+     - 16
+   * - Read return FIFO and the line picked into it
+     - 3
+   * - Output queue of the port's data channel
+     - 2
+   * - The read itself
+     - 1
+   * - Total
+     - ``QUEUE_DEPTH`` + 22
+
+A read queued at F also waits for its path to fill, in counted cycles in which
+nothing of the subchannel can leave.
+
+.. list-table:: Path of a read queued at F
+   :header-rows: 1
+
+   * - Term
+     - Cycles
+   * - The queues and the read return act on the failure (F to F + 7)
+     - 8
+   * - POISON state, hand-over, slot, slot pick, read return FIFO and output
+       queue
+     - 6
+   * - Unlink of the oldest read, when it counts on a write entry
+     - 1
+   * - A forward claim that takes the free slot first (at most one forward is
+       open after F)
+     - 1
+   * - The data channel's pick turns to the subchannel after a cycle without
+       its line
+     - 1
+   * - Total
+     - 17
+
+The last term is zero while the response unit picks among the lines of the
+same cycle. We allow it so that the bound still holds when that pick is
+registered for timing, which offers the cycle to the other subchannel when
+the failed one had no line in the cycle before. The sum is ``QUEUE_DEPTH`` +
+39. A read granted after F + 5 has a path of 10 cycles from the cycle after
+its grant (2 to its insert, 6 to the port, 1 for a forward claim and 1 for the
+data channel's pick), so it leaves within ``QUEUE_DEPTH`` + 32. Once a path
+has filled, every counted cycle hands over a response of the subchannel
+until the read leaves, because each stage passes one line per cycle and the
+third place of the read return FIFO makes up for its registered room. For
+example, at a depth of 8 a read can find 21 lines in the slots and FIFOs, one
+answer waiting for a slot and 7 other reads in the queue, and it then leaves
+as the 30th. The bound checker of the top level asserts the bound in every
+simulation, and also that no more than ``QUEUE_DEPTH`` + 22 reads of one
+subchannel are outstanding.
 
 The scrubber starts no scrub of a failed subchannel and drops one in
 progress, which pulses the scrub done status and counts in ``SCRUB_COUNT``.

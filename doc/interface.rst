@@ -1307,13 +1307,18 @@ write.
 
 The write entries of the subchannel are free within ``QUEUE_DEPTH`` + 16
 cycles of F, and a write that arrives later within 16 cycles of its insert.
-A read entry is freed when its response leaves, so the read entries' bound
-counts only the cycles in which ``host_mc_rsp_data_ready_i[P]`` of the port
-of the channel is high. They are free within ``QUEUE_DEPTH`` + 16 such cycles
-of F, and a read that arrives later within 16 such cycles of its insert. The
-host caps, credits and completion slots that requests to the subchannel hold
-are returned this way, so they never hold a host back on the other
-subchannels.
+
+The reads of the subchannel leave on the data channel of port P of its
+channel, which they share with the other subchannel of that channel. Their
+bound is therefore counted in the cycles in which
+``host_mc_rsp_data_ready_i[P]`` is high and the data channel does not hand
+over a response of the other subchannel. Every read of the subchannel that
+has not left by F leaves within ``QUEUE_DEPTH`` + 39 such cycles, counted from
+cycle F, or from the cycle after its grant if that is later (71 cycles at the
+default depth of 32). This holds for the reads queued at F and for reads that
+keep arriving after it, also while the read queue stays full. The host caps,
+credits and completion slots that requests to the subchannel hold are
+returned this way, so they never hold a host back on the other subchannels.
 
 The failed state is left only by a reset. ``STATUS.IDLE`` treats a failed
 subchannel like any other.

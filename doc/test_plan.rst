@@ -1138,24 +1138,33 @@ timing or bank-state error, that ``STATUS.PHY_ERROR`` stays clear, and that
        after the last RD or WR retired, and the other subchannels keep their
        traffic.
    * - ``sub_failed_default.test_failed_by_retry_limit``
-     - Subchannel 1 holds 20 reads of stored lines, 16 full and partial
-       writes, 8 reads of the written lines and a chain of four partial
-       writes to one line, with the data channel of its port held. Patrol
-       scrub runs every 32 cycles and refresh with ``T_REFI`` at 1,600 and a
-       debt limit of 1. The first command that follows gets a parity error
-       on each of its runs, so the subchannel fails at the retry limit. F
-       is found from the DIMM model's alerts and read bursts, and
-       ``mc_cpu_irq_o`` must not rise before the deciding alert + 3. The
-       write entries must be free within ``QUEUE_DEPTH`` + 16 cycles and the
-       reads queued at F must leave within ``QUEUE_DEPTH`` + 16 cycles with
-       the data channel ready. Every queued read leaves, OK only with a line that was already
-       held. ``STATUS.SUBCH_FAILED``, ``IRQ_STATUS.SUBCH_FAILED`` and the
-       record of kind 3 must be set, and ``STATUS.SCRUB_BUSY[1]`` clear.
-       Then, for 2,000 cycles, every host reads the other subchannels and
-       sends a quarter of its requests to subchannel 1. These get POISON or
-       ERROR, subchannel 1 drives nothing, its ``SCRUB_COUNT`` and
-       ``REFRESH_DEBT`` stay as they were, the other subchannels keep
-       scrubbing, and every host gets reads from them under 2 us.
+     - Subchannel 1 holds 21 reads whose lines fill the return slots, the
+       read return FIFO and the output queue, then 21 reads of stored lines,
+       14 full and partial writes, 7 reads of the written lines and a chain
+       of four partial writes to one line with three reads between them, all
+       with the data channel of its port held. Patrol scrub runs every 32 cycles and refresh with ``T_REFI`` at
+       1,600 and a debt limit of 1. The first command that follows gets a
+       parity error on each of its runs, so the subchannel fails at the retry
+       limit. Host 0, with half the port's credits and a read cap of
+       ``QUEUE_DEPTH``, keeps sending reads to subchannel 1 from before the
+       failure, so the read queue is full at F and stays full after it. F is
+       found from the DIMM model's alerts and read bursts, and
+       ``mc_cpu_irq_o`` must not rise before the deciding alert + 3. The data
+       channel then goes on ready in 30% of the cycles while the other hosts,
+       if any, read from subchannel 0. Every read of subchannel 1 must leave
+       within ``QUEUE_DEPTH`` + 39 counted cycles of F or of the cycle after
+       its grant, and the responses of subchannel 0 on the port do not count.
+       The grants of host 0 are dated from below by polling
+       ``HOST_PENDING[0]`` back to back. The write entries must be free within
+       ``QUEUE_DEPTH`` + 16 cycles. Every queued read leaves, OK only with a
+       line that was already held. ``STATUS.SUBCH_FAILED``,
+       ``IRQ_STATUS.SUBCH_FAILED`` and the record of kind 3 must be set, and
+       ``STATUS.SCRUB_BUSY[1]`` clear. Then, for 2,000 cycles, every host
+       reads the other subchannels and sends a quarter of its requests to
+       subchannel 1. These get POISON or ERROR, subchannel 1 drives nothing,
+       its ``SCRUB_COUNT`` and ``REFRESH_DEBT`` stay as they were, the other
+       subchannels keep scrubbing, and every host gets reads from them under
+       2 us.
    * - ``sub_failed_default.test_failed_by_stuck_alert``
      - The same with the alert of subchannel 1 held low for good, where F
        must come at least 259 cycles after its first low cycle.

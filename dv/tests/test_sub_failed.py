@@ -38,7 +38,7 @@ FREE_MARGIN = 16
 # Counted cycles within which every read of a failed subchannel leaves, over
 # QUEUE_DEPTH, by the Interface Specification, section Retry limit and
 # failed subchannel
-READ_BOUND_MARGIN = 38
+READ_BOUND_MARGIN = 39
 PENDING_MASK = 0x7F
 # A HOST_PENDING read returns what the register held up to two cycles before
 # its access phase
@@ -141,7 +141,7 @@ async def failed_subchannel(dut, stuck):
     scrub runs every 32 cycles and refresh at a short T_REFI, and one host
     keeps sending reads to it. Every queued read leaves, OK only with a line
     that was already there, and every read of the subchannel leaves within
-    QUEUE_DEPTH + 38 counted cycles of F or of its grant, under back-pressure
+    QUEUE_DEPTH + 39 counted cycles of F or of its grant, under back-pressure
     and beside reads of the other subchannel of the port. Write entries are
     free within QUEUE_DEPTH + 16 cycles of the failure, new reads of the
     subchannel get POISON and new writes ERROR, the subchannel drives

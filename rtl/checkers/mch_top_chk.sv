@@ -20,7 +20,7 @@ module mch_top_chk
   // of one subchannel that can be outstanding: its queue, the POISON answer
   // handed over after its entry was released, the return slots, the read
   // return FIFO with its picked line and the port's output queue
-  localparam int FAILED_READ_BOUND = QUEUE_DEPTH + 38;
+  localparam int FAILED_READ_BOUND = QUEUE_DEPTH + 39;
   localparam int OUTSTANDING_LIMIT = QUEUE_DEPTH + 1 + RET_SLOTS + 3 + 2;
   localparam int TRACKED = OUTSTANDING_LIMIT + 1;
 
