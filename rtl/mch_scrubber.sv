@@ -55,6 +55,7 @@ module mch_scrubber
   logic [        BANK_W-1:0] bank_q;
   logic [         ROW_W-1:0] row_q;
   logic [         ROW_W-1:0] row;
+  logic                      row_below_first;
   logic                      insert_accept;
   logic                      written;
   logic                      result_valid_q;
@@ -128,6 +129,10 @@ module mch_scrubber
   assign row = walk_started_q ? row_q : regs_scrub_cfg_i.row_first;
   assign scrub_queue_insert_addr_o = '{bg: bg_q, bank: bank_q, row: row, col: col_q};
 
+  // A row left below FIRST by a SCRUB_ROWS write must step to FIRST, not to
+  // the next row, which may still lie below the range.
+  assign row_below_first = (row < regs_scrub_cfg_i.row_first);
+
   // Walk, column fastest, then bank group, bank and row
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,7 +151,7 @@ module mch_scrubber
           bank_q <= bank_q + BANK_W'(1);
           if (bank_q == '1) begin
             row_q <= (row >= regs_scrub_cfg_i.row_last) ? regs_scrub_cfg_i.row_first :
-                row + ROW_W'(1);
+                row_below_first ? regs_scrub_cfg_i.row_first : row + ROW_W'(1);
           end
         end
       end
