@@ -9,17 +9,22 @@ module mch_scrubber_chk
     input logic           phy_scrub_init_done_i,
     input logic           phy_scrub_failed_i,
 
-    input logic           scrub_queue_insert_valid_o,
-    input mch_dram_addr_t scrub_queue_insert_addr_o,
-    input logic           queue_scrub_insert_ready_i,
-    input logic           scrub_queue_result_valid_o,
-    input logic           scrub_queue_result_write_back_o,
-    input logic           queue_scrub_done_valid_i,
-    input logic           scrub_queue_late_o,
-    input logic           scrub_arb_block_o,
-    input logic           rdp_scrub_result_valid_i,
-    input logic           written,
-    input logic           insert_accept,
+    input logic                        scrub_queue_insert_valid_o,
+    input mch_dram_addr_t              scrub_queue_insert_addr_o,
+    input logic                        queue_scrub_insert_ready_i,
+    input logic                        scrub_queue_result_valid_o,
+    input logic                        scrub_queue_result_write_back_o,
+    input logic                        queue_scrub_done_valid_i,
+    input logic                        scrub_queue_late_o,
+    input logic                        scrub_arb_block_o,
+    input logic                        rdp_scrub_result_valid_i,
+    input logic                        written,
+    input logic                        insert_accept,
+    input logic                        walk_started_q,
+    input logic           [ COL_W-1:0] col_q,
+    input logic           [  BG_W-1:0] bg_q,
+    input logic           [BANK_W-1:0] bank_q,
+    input logic           [ ROW_W-1:0] row_q,
 
     input logic                      busy_q,
     input logic                      write_back_wait_q,
@@ -45,13 +50,42 @@ module mch_scrubber_chk
       scrub_queue_insert_addr_o
   ));
 
+  // Row range
+  logic             row_end;
+  logic [ROW_W-1:0] chosen_first_q;
+  logic [ROW_W-1:0] chosen_last_q;
+
+  assign row_end = insert_accept && (col_q == '1) && (bg_q == '1) && (bank_q == '1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chosen_first_q <= '0;
+      chosen_last_q  <= '0;
+    end else if (row_end || (insert_accept && !walk_started_q)) begin
+      chosen_first_q <= regs_scrub_cfg_i.row_first;
+      chosen_last_q  <= regs_scrub_cfg_i.row_last;
+    end
+  end
+
+  // A row chosen before a SCRUB_ROWS write is finished outside the new
+  // range, so the insert is only checked while the range is the one that
+  // chose its row.
   insert_row_in_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     scrub_queue_insert_valid_o && (regs_scrub_cfg_i.row_first <= regs_scrub_cfg_i.row_last)
-    && $stable(
-      regs_scrub_cfg_i
-  ) |-> (scrub_queue_insert_addr_o.row >= regs_scrub_cfg_i.row_first) &&
+    && (!walk_started_q || ((regs_scrub_cfg_i.row_first == chosen_first_q)
+    && (regs_scrub_cfg_i.row_last == chosen_last_q)))
+    |-> (scrub_queue_insert_addr_o.row >= regs_scrub_cfg_i.row_first) &&
       (scrub_queue_insert_addr_o.row <= regs_scrub_cfg_i.row_last));
+
+  row_step_in_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_end && (regs_scrub_cfg_i.row_first <= regs_scrub_cfg_i.row_last)
+    |=> (row_q >= $past(
+      regs_scrub_cfg_i.row_first
+  )) && (row_q <= $past(
+      regs_scrub_cfg_i.row_last
+  )));
 
   // One scrub at a time
   done_only_when_busy_a :
