@@ -1616,7 +1616,13 @@ Patrol scrubber
 
 ``mch_scrubber`` walks the rows from ``row_first`` to ``row_last`` of
 ``regs_sub_scrub_i`` with the column fastest, then the bank group, the bank
-and the row, and wraps to ``row_first``. With ``enable`` set and the
+and the row, and wraps to ``row_first``. The row step compares the row
+just finished with both ends of the range as they are at that moment, so a
+row that a ``SCRUB_ROWS`` write has left outside the range, below or above
+it, goes on at ``row_first``. For example, with rows 2 to 3 changed to 5 to
+6 while the walk is in row 2, the walk finishes row 2 and then scrubs row 5.
+Stepping to the next row instead would take the walk through rows 3 and 4
+first. With ``enable`` set and the
 sequencer's init done, the period counter ticks every ``period`` cycles. It
 reloads at its own tick and not at an insert, so a late start does not move
 the ticks after it. A two-bit count holds the scrubs that are due and have

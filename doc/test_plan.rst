@@ -539,8 +539,8 @@ one-to-one on the lines used, the tests also compare the line address with
 the line that was read, scrubbed or hammered, which does not rely on our
 inverse of the map.
 
-The walk of a test covers one row (``SCRUB_ROWS.FIRST`` equal to ``LAST``),
-so the scrub of column *k* of bank group 0, bank 0 comes *k* periods after the
+The walk of a test covers one row (``SCRUB_ROWS.FIRST`` equal to ``LAST``)
+unless the table says otherwise, so the scrub of column *k* of bank group 0, bank 0 comes *k* periods after the
 first, and a test places its lines there. Refresh is off in these tests
 unless the table says otherwise, so that scrub spacing and bandwidth are not
 disturbed by a refresh. Each test turns the scrub off before the end-of-test
@@ -605,6 +605,14 @@ checks, because the specification does not say whether a waiting scrub keeps
        request must be answered, those of the failed subchannel POISON or
        ERROR as the model allows, and the other subchannels must go on
        scrubbing.
+   * - ``test_scrub_rows_raised_past_walk``, ``test_scrub_rows_lowered_past_walk``
+     - The subchannels are idle, the scrub runs at period 1 and
+       ``SCRUB_ROWS`` is rewritten once every subchannel has placed 16
+       scrub RDs of the first row. In the first case rows 2 to 3 become 5
+       to 6, so the walk is left below ``FIRST``, and in the second rows 5
+       to 6 become 1 to 3, so it is left above ``LAST``. Every subchannel
+       must finish its row in walk order (4,096 RDs) and then read the
+       first two lines of the new ``FIRST`` row (5, then 1).
    * - ``test_chip_threshold``
      - Chip 5 of subchannel 0 is stuck and ``ERROR_THRESHOLD`` is 6. Host
        reads, one at a time, and the scrub of one row reach it. After each
