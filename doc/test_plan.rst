@@ -612,7 +612,9 @@ checks, because the specification does not say whether a waiting scrub keeps
        to 6, so the walk is left below ``FIRST``, and in the second rows 5
        to 6 become 1 to 3, so it is left above ``LAST``. Every subchannel
        must finish its row in walk order (4,096 RDs) and then read the
-       first two lines of the new ``FIRST`` row (5, then 1).
+       first two lines of the new ``FIRST`` row (5, then 1). Each case
+       scrubs a whole row, about 111,000 cycles, so the two cases sit in
+       ``dv/tests/test_scrub_rows.py`` and run at the small build only.
    * - ``test_chip_threshold``
      - Chip 5 of subchannel 0 is stuck and ``ERROR_THRESHOLD`` is 6. Host
        reads, one at a time, and the scrub of one row reach it. After each
