@@ -399,7 +399,6 @@ module mch_read_return
   logic                            merge_pop;
   logic                            rsp_room;
   logic                            merge_room;
-  logic          [  RET_SLOTS-1:0] ready_slots;
   logic                            pick_to_rsp;
   slot_owner_t                     pick_owner_q;
   logic                            pick_poison_q;
@@ -442,6 +441,9 @@ module mch_read_return
   logic [RET_SLOTS-1:0][RET_SLOTS-1:0] slot_older;
   logic [RET_SLOTS-1:0]                ready_any;
   logic [RET_SLOTS-1:0]                ready_oldest;
+  logic [RET_IDX_W-1:0]                oldest_slot;
+  logic [RET_SLOTS-1:0]                round_robin_grant;
+  logic [RET_IDX_W-1:0]                round_robin_slot;
 
   always_comb begin
     slot_take = alloc_onehot;
@@ -473,20 +475,32 @@ module mch_read_return
     for (int s = 0; s < RET_SLOTS; s++) begin
       ready_oldest[s] = ready_any[s] && !(|(slot_older[s] & ready_any));
     end
-    ready_slots = queue_ret_failed_i ? ready_oldest : ready_any;
+    oldest_slot = '0;
+    for (int s = 0; s < RET_SLOTS; s++) begin
+      if (ready_oldest[s]) begin
+        oldest_slot = oldest_slot | RET_IDX_W'(s);
+      end
+    end
   end
 
+  // The oldest pick runs beside the round robin and the failed flag only
+  // chooses. Every busy slot is in the age matrix, so an oldest ready slot
+  // exists whenever a ready one does. A failure lasts until reset, so the
+  // pointer that moves meanwhile is never used again.
   mch_rr_pick #(
       .N(RET_SLOTS)
   ) u_pick (
       .clk          (clk),
       .rst_n        (rst_n),
-      .req_i        (ready_slots),
+      .req_i        (ready_any),
       .advance_i    (pick_valid),
-      .grant_o      (pick_grant),
+      .grant_o      (round_robin_grant),
       .grant_valid_o(pick_valid),
-      .grant_index_o(pick_slot)
+      .grant_index_o(round_robin_slot)
   );
+
+  assign pick_grant = queue_ret_failed_i ? ready_oldest : round_robin_grant;
+  assign pick_slot = queue_ret_failed_i ? oldest_slot : round_robin_slot;
 
   assign pick_to_rsp = (slot_q[pick_slot].kind == RET_HOST_READ)
                        || (slot_q[pick_slot].kind == RET_FORWARD);

@@ -28,7 +28,7 @@ module mch_read_return_chk
     input logic [RET_SLOTS-1:0] ret_sched_free_o,
     input logic [RET_SLOTS-1:0] busy,
     input logic [RET_SLOTS-1:0] pick_grant,
-    input logic [RET_SLOTS-1:0] ready_slots,
+    input logic [RET_SLOTS-1:0] ready_oldest,
     input logic [RET_SLOTS-1:0] ready_any,
     input logic [RET_SLOTS-1:0] slot_take,
     input logic                 pick_valid,
@@ -161,7 +161,11 @@ module mch_read_return_chk
   assert property (@(posedge clk) disable iff (!rst_n) (pick_grant & ~retired_q) == '0);
 
   consume_only_ready_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (pick_grant & ~ready_slots) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (pick_grant & ~ready_any) == '0);
+
+  // The pick relies on a failure lasting until reset
+  failed_until_reset_a :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_ret_failed_i |=> queue_ret_failed_i);
 
   consume_one_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_grant));
@@ -248,7 +252,13 @@ module mch_read_return_chk
 
   ready_line_offered_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (ready_any != '0) |-> (ready_slots != '0) && ((ready_slots & ~ready_any) == '0));
+    (ready_any != '0) |-> pick_valid && (|pick_grant) && ((ready_oldest & ~ready_any) == '0));
+
+  failed_pick_one_oldest_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_ret_failed_i && (ready_any != '0) |-> $onehot(
+      ready_oldest
+  ));
 
 endmodule
 
