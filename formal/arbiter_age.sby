@@ -23,13 +23,14 @@ vcd_sim on
 smtbmc bitwuzla
 
 [script]
-~cover: read_slang mch_pkg.sv mch_arb_rotate.sv mch_arb_select.sv mch_host_arbiter.sv mch_arbiter_age_props.sv mch_host_arbiter_formal.sv --top mch_host_arbiter_formal
-cover: read_slang mch_pkg.sv mch_arb_rotate.sv mch_arb_select.sv mch_host_arbiter.sv mch_arbiter_age_props.sv mch_host_arbiter_formal.sv --top mch_host_arbiter_formal -G SLOTS=8
+~cover: read_slang mch_pkg.sv mch_arb_rotate.sv mch_arb_pick_data.sv mch_arb_select.sv mch_host_arbiter.sv mch_arbiter_age_props.sv mch_host_arbiter_formal.sv --top mch_host_arbiter_formal
+cover: read_slang mch_pkg.sv mch_arb_rotate.sv mch_arb_pick_data.sv mch_arb_select.sv mch_host_arbiter.sv mch_arbiter_age_props.sv mch_host_arbiter_formal.sv --top mch_host_arbiter_formal -G SLOTS=8
 prep -top mch_host_arbiter_formal
 
 [files]
 ../rtl/mch_pkg.sv
 ../rtl/mch_arb_rotate.sv
+../rtl/mch_arb_pick_data.sv
 ../rtl/mch_arb_select.sv
 ../rtl/mch_host_arbiter.sv
 mch_arbiter_age_props.sv

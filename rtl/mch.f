@@ -14,6 +14,7 @@ mch_addr_map.sv
 mch_ingress_credit.sv
 mch_ingress.sv
 mch_arb_rotate.sv
+mch_arb_pick_data.sv
 mch_arb_select.sv
 mch_host_arbiter.sv
 mch_response.sv

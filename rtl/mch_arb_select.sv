@@ -18,21 +18,23 @@ module mch_arb_select
 
     input logic [NUM_HOSTS-1:0][7:0] regs_quantum_i,
 
-    // Stage-1 flags, with the older grant in flight already taken off
+    // Stage-1 flags, with the older grant in flight already taken off. The
+    // room flags are those that stage 1 will register in this cycle.
     input logic [     GROUPS-1:0]                  group_valid_i,
     input logic [     GROUPS-1:0][    ENTRY_W-1:0] group_entry_i,
     input logic [     GROUPS-1:0]                  group_write_i,
     input logic [     GROUPS-1:0]                  group_aged_i,
     input logic [     GROUPS-1:0]                  group_cap_ok_i,
-    input logic [     QUEUES-1:0][ROOM_LEVELS-1:0] queue_room_i,
-    input logic [ROOM_LEVELS-1:0]                  pool_room_i,
+    input logic [     QUEUES-1:0][ROOM_LEVELS-1:0] queue_room_next_i,
+    input logic [ROOM_LEVELS-1:0]                  pool_room_next_i,
 
     input logic [SUBCH_PER_CHANNEL-1:0] write_block_i,
     input logic [SUBCH_PER_CHANNEL-1:0] block_i,
     input logic [           GROUPS-1:0] group_empty_i,
 
     // Pick, and the same registered as the grant
-    output logic [ GROUPS-1:0] pick_o,
+    output logic               pick_valid_o,
+    output logic [ENTRY_W-1:0] pick_entry_o,
     output logic               grant_valid_o,
     output logic [GROUP_W-1:0] grant_group_o,
     output logic [ENTRY_W-1:0] grant_entry_o,
@@ -40,25 +42,17 @@ module mch_arb_select
 );
 
   localparam int DEFICIT_W = 9;
-  localparam int QUEUE_W = $clog2(QUEUES);
   localparam int HOST_INDEX_W = (NUM_HOSTS > 1) ? $clog2(NUM_HOSTS) : 1;
 
-  logic               grant_round_robin_q;
-  logic               grant_turn_start_q;
-  logic [ GROUPS-1:0] grant_onehot_q;
-  logic [QUEUE_W-1:0] grant_queue;
+  logic              grant_turn_start_q;
+  logic [GROUPS-1:0] grant_onehot_q;
+  logic [QUEUES-1:0] served_q;
 
-  assign grant_queue = {grant_group_o[0], grant_write_o};
-
-  // Room left after the newer grant in flight
-  logic [QUEUES-1:0] queue_ok;
-  logic              pool_ok;
-
-  for (genvar q = 0; q < QUEUES; q++) begin : g_queue_room
-    assign queue_ok[q] = queue_room_i[q][grant_valid_o&&(grant_queue==QUEUE_W'(q))];
-  end
-
-  assign pool_ok = pool_room_i[grant_valid_o&&grant_write_o];
+  // Room left after the newer grant in flight. The room for the pick of this
+  // cycle is chosen before the register, because choosing it after the
+  // grant register put the grant's fanout in front of every head.
+  logic [QUEUES-1:0] queue_ok_q;
+  logic              pool_ok_q;
 
   // Eligible heads, a group sits out the cycle after its own pick
   logic [GROUPS-1:0] eligible;
@@ -69,33 +63,61 @@ module mch_arb_select
 
     logic write_ok;
 
-    assign write_ok = !group_write_i[g] || (pool_ok && !write_block_i[SUBCH]);
+    assign write_ok = !group_write_i[g] || (pool_ok_q && !write_block_i[SUBCH]);
     assign eligible[g] = group_valid_i[g] && !grant_onehot_q[g] && group_cap_ok_i[g] && write_ok
-                         && !block_i[SUBCH] && queue_ok[{1'(SUBCH), group_write_i[g]}];
+                         && !block_i[SUBCH] && queue_ok_q[{1'(SUBCH), group_write_i[g]}];
   end
 
   assign aged_eligible = eligible & group_aged_i;
 
+  // What a pick of each group grants
+  typedef struct packed {
+    logic [ENTRY_W-1:0] entry;
+    logic [GROUP_W-1:0] group;
+    logic               write;
+    logic [QUEUES-1:0]  queue_hit;
+  } pick_data_t;
+
+  pick_data_t [GROUPS-1:0] group_data;
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group_data
+    localparam int SUBCH = g % 2;
+
+    logic [QUEUES-1:0] queue_hit;
+
+    for (genvar q = 0; q < QUEUES; q++) begin : g_queue
+      assign queue_hit[q] = (q / 2 == SUBCH) && (group_write_i[g] == 1'(q % 2));
+    end
+
+    assign group_data[g] = '{
+            entry: group_entry_i[g],
+            group: GROUP_W'(g),
+            write: group_write_i[g],
+            queue_hit: queue_hit
+        };
+  end
+
   // Aged heads, round robin over groups
-  logic              aged_any;
-  logic [GROUPS-1:0] aged_pick;
-  logic [GROUPS-1:0] aged_last_q;
+  logic                    aged_any;
+  logic       [GROUPS-1:0] aged_last_q;
+  pick_data_t              aged_data;
 
-  assign aged_any = |aged_eligible;
-
-  mch_arb_rotate #(
-      .N(GROUPS)
+  mch_arb_pick_data #(
+      .N(GROUPS),
+      .W($bits(pick_data_t))
   ) u_aged_pick (
-      .req_i  (aged_eligible),
-      .last_i (aged_last_q),
-      .grant_o(aged_pick)
+      .req_i (aged_eligible),
+      .last_i(aged_last_q),
+      .data_i(group_data),
+      .any_o (aged_any),
+      .data_o(aged_data)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aged_last_q <= '0;
     end else if (aged_any) begin
-      aged_last_q <= aged_pick;
+      aged_last_q <= GROUPS'(1) << aged_data.group;
     end
   end
 
@@ -109,22 +131,81 @@ module mch_arb_select
 
     logic just_served;
 
-    assign just_served = grant_valid_o && grant_round_robin_q && (grant_queue == QUEUE_W'(q));
+    assign just_served = served_q[q];
 
     for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
       assign host_candidate[q][h] = eligible[2*h+SUBCH] && (group_write_i[2*h+SUBCH] == 1'(KIND))
                                     && !just_served;
     end
-
-    assign queue_candidate[q] = |host_candidate[q];
   end
 
-  // Queue turns
-  logic              round_robin_any;
-  logic [QUEUES-1:0] queue_pick;
-  logic [QUEUES-1:0] queue_last_q;
+  // Deficit round robin over hosts, per queue
+  logic       [QUEUES-1:0]                                  turn_valid_q;
+  logic       [QUEUES-1:0][HOST_INDEX_W-1:0]                turn_host_q;
+  logic       [QUEUES-1:0][   NUM_HOSTS-1:0][DEFICIT_W-1:0] deficit_q;
+  logic       [QUEUES-1:0]                                  stay;
+  pick_data_t [QUEUES-1:0]                                  queue_data;
 
-  assign round_robin_any = !aged_any && (|queue_candidate);
+  for (genvar q = 0; q < QUEUES; q++) begin : g_turn
+    localparam int SUBCH = q / 2;
+    localparam int KIND = q % 2;
+
+    logic       [NUM_HOSTS-1:0] current;
+    pick_data_t [NUM_HOSTS-1:0] host_data;
+    pick_data_t                 next_data;
+    pick_data_t                 current_data;
+
+    for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
+      assign current[h] = turn_valid_q[q] && (turn_host_q[q] == HOST_INDEX_W'(h));
+      assign host_data[h] = '{
+              entry: group_entry_i[2*h+SUBCH],
+              group: GROUP_W'(2 * h + SUBCH),
+              write: 1'(KIND),
+              queue_hit: QUEUES'(1) << q
+          };
+    end
+
+    always_comb begin
+      current_data = '0;
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        if (current[h]) begin
+          current_data = current_data | host_data[h];
+        end
+      end
+    end
+
+    assign stay[q] = |(current & host_candidate[q] & deficit_left(deficit_q[q]));
+
+    // Next candidate after the current host, wrapping to the lowest
+    mch_arb_pick_data #(
+        .N(NUM_HOSTS),
+        .W($bits(pick_data_t))
+    ) u_host_pick (
+        .req_i (host_candidate[q]),
+        .last_i(current),
+        .data_i(host_data),
+        .any_o (queue_candidate[q]),
+        .data_o(next_data)
+    );
+
+    assign queue_data[q] = stay[q] ? current_data : next_data;
+  end
+
+  function automatic logic [NUM_HOSTS-1:0] deficit_left(
+      input logic [NUM_HOSTS-1:0][DEFICIT_W-1:0] deficit);
+    for (int h = 0; h < NUM_HOSTS; h++) begin
+      deficit_left[h] = (deficit[h] != '0);
+    end
+  endfunction
+
+  // Queue turns
+  logic                    round_robin_any;
+  logic       [QUEUES-1:0] queue_pick;
+  logic       [QUEUES-1:0] queue_last_q;
+  logic                    queue_any;
+  pick_data_t              round_robin_data;
+
+  assign round_robin_any = !aged_any && queue_any;
 
   mch_arb_rotate #(
       .N(QUEUES)
@@ -132,6 +213,17 @@ module mch_arb_select
       .req_i  (queue_candidate),
       .last_i (queue_last_q),
       .grant_o(queue_pick)
+  );
+
+  mch_arb_pick_data #(
+      .N(QUEUES),
+      .W($bits(pick_data_t))
+  ) u_queue_data (
+      .req_i (queue_candidate),
+      .last_i(queue_last_q),
+      .data_i(queue_data),
+      .any_o (queue_any),
+      .data_o(round_robin_data)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -142,94 +234,36 @@ module mch_arb_select
     end
   end
 
-  // Deficit round robin over hosts, per queue
-  logic [QUEUES-1:0]                                  turn_valid_q;
-  logic [QUEUES-1:0][HOST_INDEX_W-1:0]                turn_host_q;
-  logic [QUEUES-1:0][   NUM_HOSTS-1:0][DEFICIT_W-1:0] deficit_q;
-  logic [QUEUES-1:0][   NUM_HOSTS-1:0]                host_pick;
-  logic [QUEUES-1:0]                                  stay;
-
-  for (genvar q = 0; q < QUEUES; q++) begin : g_turn
-    logic [NUM_HOSTS-1:0] current;
-    logic [NUM_HOSTS-1:0] next_host;
-
-    for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_host
-      assign current[h] = turn_valid_q[q] && (turn_host_q[q] == HOST_INDEX_W'(h));
-    end
-
-    assign stay[q] = |(current & host_candidate[q] & deficit_left(deficit_q[q]));
-
-    // Next candidate after the current host, wrapping to the lowest
-    mch_arb_rotate #(
-        .N(NUM_HOSTS)
-    ) u_host_pick (
-        .req_i  (host_candidate[q]),
-        .last_i (current),
-        .grant_o(next_host)
-    );
-
-    assign host_pick[q] = stay[q] ? current : next_host;
-  end
-
-  function automatic logic [NUM_HOSTS-1:0] deficit_left(
-      input logic [NUM_HOSTS-1:0][DEFICIT_W-1:0] deficit);
-    for (int h = 0; h < NUM_HOSTS; h++) begin
-      deficit_left[h] = (deficit[h] != '0);
-    end
-  endfunction
-
   // Pick
-  logic [ GROUPS-1:0] group_pick;
-  logic               pick_valid;
-  logic               pick_turn_start;
-  logic [GROUP_W-1:0] pick_group;
-  logic [ENTRY_W-1:0] pick_entry;
-  logic               pick_write;
-
-  for (genvar g = 0; g < GROUPS; g++) begin : g_pick
-    localparam int SUBCH = g % 2;
-    localparam int HOST = g / 2;
-
-    logic round_robin_pick;
-
-    assign round_robin_pick = (queue_pick[2*SUBCH] && host_pick[2*SUBCH][HOST])
-                              || (queue_pick[2*SUBCH+1] && host_pick[2*SUBCH+1][HOST]);
-    assign group_pick[g] = aged_any ? aged_pick[g] : (round_robin_any && round_robin_pick);
-  end
+  logic       [GROUPS-1:0] group_pick;
+  logic                    pick_valid;
+  logic                    pick_turn_start;
+  pick_data_t              pick_data;
 
   assign pick_valid = aged_any || round_robin_any;
-  assign pick_o = group_pick;
   assign pick_turn_start = |(queue_pick & ~stay);
 
-  always_comb begin
-    pick_group = '0;
-    pick_entry = '0;
-    pick_write = 1'b0;
-    for (int g = 0; g < GROUPS; g++) begin
-      if (group_pick[g]) begin
-        pick_group = pick_group | GROUP_W'(g);
-        pick_entry = pick_entry | group_entry_i[g];
-        pick_write = pick_write | group_write_i[g];
-      end
-    end
-  end
+  // The trees give the pick as data, zero when nothing is picked, and the
+  // one-hot pick is decoded from its group for the registers that need it
+  assign pick_data = aged_any ? aged_data : round_robin_data;
+  assign group_pick = pick_valid ? GROUPS'(1) << pick_data.group : '0;
+  assign pick_valid_o = pick_valid;
+  assign pick_entry_o = pick_data.entry;
 
   // Grant registers, loaded every cycle so that the late pick drives no enable
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grant_valid_o       <= 1'b0;
-      grant_group_o       <= '0;
-      grant_entry_o       <= '0;
-      grant_write_o       <= 1'b0;
-      grant_round_robin_q <= 1'b0;
-      grant_turn_start_q  <= 1'b0;
+      grant_valid_o      <= 1'b0;
+      grant_group_o      <= '0;
+      grant_entry_o      <= '0;
+      grant_write_o      <= 1'b0;
+      grant_turn_start_q <= 1'b0;
     end else begin
-      grant_valid_o       <= pick_valid;
-      grant_group_o       <= pick_group;
-      grant_entry_o       <= pick_entry;
-      grant_write_o       <= pick_write;
-      grant_round_robin_q <= round_robin_any;
-      grant_turn_start_q  <= round_robin_any && pick_turn_start;
+      grant_valid_o      <= pick_valid;
+      grant_group_o      <= pick_data.group;
+      grant_entry_o      <= pick_data.entry;
+      grant_write_o      <= pick_data.write;
+      grant_turn_start_q <= round_robin_any && pick_turn_start;
     end
   end
 
@@ -238,6 +272,21 @@ module mch_arb_select
       grant_onehot_q <= '0;
     end else begin
       grant_onehot_q <= group_pick;
+    end
+  end
+
+  // Room after this pick and the queue that the round robin served
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_ok_q <= '0;
+      pool_ok_q  <= 1'b0;
+      served_q   <= '0;
+    end else begin
+      for (int q = 0; q < QUEUES; q++) begin
+        queue_ok_q[q] <= queue_room_next_i[q][pick_data.queue_hit[q]];
+      end
+      pool_ok_q <= pool_room_next_i[pick_data.write];
+      served_q  <= round_robin_any ? queue_pick : '0;
     end
   end
 
@@ -255,7 +304,7 @@ module mch_arb_select
 
     logic served;
 
-    assign served = grant_valid_o && grant_round_robin_q && (grant_queue == QUEUE_W'(q));
+    assign served = served_q[q];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

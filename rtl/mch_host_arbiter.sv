@@ -79,7 +79,8 @@ module mch_host_arbiter
   end
 
   // Pick and registered grant from stage 2
-  logic [ GROUPS-1:0] pick;
+  logic               pick_valid;
+  logic [ENTRY_W-1:0] pick_entry;
   logic               grant_valid_q;
   logic [GROUP_W-1:0] grant_group_q;
   logic [ENTRY_W-1:0] grant_entry_q;
@@ -349,8 +350,8 @@ module mch_host_arbiter
   logic [     GROUPS-1:0]                  group_cap_two_q;
   logic [     QUEUES-1:0][ROOM_LEVELS-1:0] queue_room_q;
   logic [ROOM_LEVELS-1:0]                  pool_room_q;
-  logic [     QUEUES-1:0][ROOM_LEVELS-2:0] queue_room_after_q;
-  logic [ROOM_LEVELS-2:0]                  pool_room_after_q;
+  logic [     QUEUES-1:0][ROOM_LEVELS-2:0] queue_room_after;
+  logic [ROOM_LEVELS-2:0]                  pool_room_after;
   logic [     GROUPS-1:0]                  group_empty;
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_stage1
@@ -427,7 +428,8 @@ module mch_host_arbiter
   end
 
   // The same flags less the grant in grant_q, which is the older of the two
-  // in flight when stage 2 reads them. Stage 2 takes off only the newer one.
+  // in flight when stage 2 reads them. Stage 2 takes off only the newer one,
+  // and registers these flags itself once it knows the newer one.
   for (genvar q = 0; q < QUEUES; q++) begin : g_queue_room_after
     localparam int SUBCH = q / 2;
     localparam int KIND = q % 2;
@@ -437,24 +439,12 @@ module mch_host_arbiter
     assign older = grant_valid_q && (grant_group_q[0] == 1'(SUBCH)) && (grant_write_q == 1'(KIND));
 
     for (genvar level = 0; level < ROOM_LEVELS - 1; level++) begin : g_level
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          queue_room_after_q[q][level] <= 1'b0;
-        end else begin
-          queue_room_after_q[q][level] <= (queue_free_q[q] > FREE_W'(level + int'(older)));
-        end
-      end
+      assign queue_room_after[q][level] = (queue_free_q[q] > FREE_W'(level + int'(older)));
     end
   end
 
   for (genvar level = 0; level < ROOM_LEVELS - 1; level++) begin : g_pool_room_after
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        pool_room_after_q[level] <= 1'b0;
-      end else begin
-        pool_room_after_q[level] <= (pool_free_q > POOL_W'(level + int'(pool_taken)));
-      end
-    end
+    assign pool_room_after[level] = (pool_free_q > POOL_W'(level + int'(pool_taken)));
   end
 
   // Stage 2
@@ -462,24 +452,25 @@ module mch_host_arbiter
       .NUM_HOSTS(NUM_HOSTS),
       .ENTRY_W  (ENTRY_W)
   ) u_select (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .regs_quantum_i(regs_arb_cfg_i.quantum[NUM_HOSTS-1:0]),
-      .group_valid_i (group_valid_q),
-      .group_entry_i (group_entry_q),
-      .group_write_i (group_write_q),
-      .group_aged_i  (group_aged_q),
-      .group_cap_ok_i(group_cap_ok_q),
-      .queue_room_i  (queue_room_after_q),
-      .pool_room_i   (pool_room_after_q),
-      .write_block_i (write_block_q),
-      .block_i       (block_q),
-      .group_empty_i (group_empty),
-      .pick_o        (pick),
-      .grant_valid_o (grant_valid_q),
-      .grant_group_o (grant_group_q),
-      .grant_entry_o (grant_entry_q),
-      .grant_write_o (grant_write_q)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .regs_quantum_i   (regs_arb_cfg_i.quantum[NUM_HOSTS-1:0]),
+      .group_valid_i    (group_valid_q),
+      .group_entry_i    (group_entry_q),
+      .group_write_i    (group_write_q),
+      .group_aged_i     (group_aged_q),
+      .group_cap_ok_i   (group_cap_ok_q),
+      .queue_room_next_i(queue_room_after),
+      .pool_room_next_i (pool_room_after),
+      .write_block_i    (write_block_q),
+      .block_i          (block_q),
+      .group_empty_i    (group_empty),
+      .pick_valid_o     (pick_valid),
+      .pick_entry_o     (pick_entry),
+      .grant_valid_o    (grant_valid_q),
+      .grant_group_o    (grant_group_q),
+      .grant_entry_o    (grant_entry_q),
+      .grant_write_o    (grant_write_q)
   );
 
   // Grant to the ingress, the slot index goes straight from the register.
@@ -497,29 +488,18 @@ module mch_host_arbiter
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_grant
-    logic [      GROUPS-1:0] pick_here;
-    logic [SLOT_INDEX_W-1:0] slot_next;
+    logic in_port;
 
-    for (genvar g = 0; g < GROUPS; g++) begin : g_group
-      assign pick_here[g] = pick[g] && ((int'(group_entry_q[g]) >> SLOT_INDEX_W) == p);
-    end
-
-    always_comb begin
-      slot_next = '0;
-      for (int g = 0; g < GROUPS; g++) begin
-        if (pick_here[g]) begin
-          slot_next = slot_next | group_entry_q[g][SLOT_INDEX_W-1:0];
-        end
-      end
-    end
+    // The entry is zero without a pick, so the slot needs no valid
+    assign in_port = ((int'(pick_entry) >> SLOT_INDEX_W) == p);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         port_grant_q[p] <= 1'b0;
         port_slot_q[p]  <= '0;
       end else begin
-        port_grant_q[p] <= |pick_here;
-        port_slot_q[p]  <= slot_next;
+        port_grant_q[p] <= pick_valid && in_port;
+        port_slot_q[p]  <= in_port ? pick_entry[SLOT_INDEX_W-1:0] : '0;
       end
     end
 
