@@ -238,6 +238,12 @@ pool shows the same against a write in ``grant_q`` and the subchannel is not
 write-blocked. No group of a subchannel with ``block_q`` set is eligible. Note that a host cap belongs to one group only, and the group
 sits out *t* - 1, so only the pick of *t* - 2 can count against it.
 
+Stage 2 chooses the room flag of each queue and of the pool with its own
+pick before it registers them (``queue_ok_q``, ``pool_ok_q``), and it keeps
+the queue of a round-robin pick in ``served_q``, so eligibility starts from
+registers. Choosing them after the grant register had put the grant's fanout
+of over a hundred loads in front of every head.
+
 If any eligible head is aged, we pick the first aged eligible group after the
 last aged pick (``aged_last_q``) in group order, wrapping to the lowest, and
 load ``aged_last_q`` with it. Otherwise
@@ -248,9 +254,19 @@ a round-robin pick in *t* - 1. The first candidate queue after the last one
 whose turn runs stays while it has a candidate and a deficit above zero.
 Otherwise a new turn starts with the next candidate host after the current
 one. ``aged_last_q`` and ``queue_last_q`` are loaded in the pick cycle, like
-``grant_q``. Each rotating pick finds its first request with an
-OR tree over the lower bits rather than the usual x & -x, which synthesis
-builds as a ripple carry.
+``grant_q``.
+
+The aged pick and each queue's host pick form no one-hot grant. They carry
+the head's slot, group, kind and queue as data through two balanced trees of
+2:1 multiplexers (``mch_arb_pick_data``), one over the requests after the
+last pick and one from the lowest, each node steered by the OR of its lower
+half. The queue turns choose between the four results in the same way. The
+slot is therefore ready as early as a one-hot grant would be, without the
+AND-OR over 32 groups behind it, which synthesis had built as a chain. The one-hot pick that ``grant_onehot_q`` and
+``aged_last_q`` hold is decoded from the picked group. The queue turns also
+keep a one-hot pick (``mch_arb_rotate``), which finds its first request with
+an OR tree over the lower bits rather than the usual x & -x, because
+synthesis builds that as a ripple carry.
 
 A new turn sets the host's deficit to its carry, capped at one quantum, plus
 ``HOST_QUANTUM[h]`` minus the line just granted (a quantum of zero counts as
@@ -1601,7 +1617,12 @@ first once the subchannel has failed. The read queue hands the oldest read
 in the POISON state to the read return, by the age order that it keeps for
 the scheduler, and the read return picks the oldest ready slot by an age
 matrix over its slots, which records the cycle in which each slot was taken.
-Slots leave round robin in normal operation. For example, with 21 lines
+Slots leave round robin in normal operation. The oldest pick is formed
+beside the round robin, and the failed flag only chooses between the two, so
+the age matrix does not sit in front of the round robin on the way to the
+line RAM's read address. Every busy slot is in the age matrix, so there is
+an oldest ready slot whenever there is a ready one, and a failure lasts
+until reset. For example, with 21 lines
 waiting in their slots and 10 more reads queued at F, the 10 take slots as
 the 21 leave and follow them, ahead of the reads that came in behind them.
 
