@@ -262,11 +262,12 @@ the head's slot, group, kind and queue as data through two balanced trees of
 last pick and one from the lowest, each node steered by the OR of its lower
 half. The queue turns choose between the four results in the same way. The
 slot is therefore ready as early as a one-hot grant would be, without the
-AND-OR over 32 groups behind it, which synthesis had built as a chain. The one-hot pick that ``grant_onehot_q`` and
-``aged_last_q`` hold is decoded from the picked group. The queue turns also
-keep a one-hot pick (``mch_arb_rotate``), which finds its first request with
-an OR tree over the lower bits rather than the usual x & -x, because
-synthesis builds that as a ripple carry.
+AND-OR over 32 groups behind it, which synthesis had built as a chain. The
+one-hot pick that ``grant_onehot_q`` and ``aged_last_q`` hold is decoded
+from the picked group. The queue turns also keep a one-hot pick
+(``mch_arb_rotate``), which finds its first request with an OR tree over the
+lower bits rather than the usual x & -x, because synthesis builds that as a
+ripple carry.
 
 A new turn sets the host's deficit to its carry, capped at one quantum, plus
 ``HOST_QUANTUM[h]`` minus the line just granted (a quantum of zero counts as
@@ -1617,14 +1618,15 @@ first once the subchannel has failed. The read queue hands the oldest read
 in the POISON state to the read return, by the age order that it keeps for
 the scheduler, and the read return picks the oldest ready slot by an age
 matrix over its slots, which records the cycle in which each slot was taken.
-Slots leave round robin in normal operation. The oldest pick is formed
-beside the round robin, and the failed flag only chooses between the two, so
-the age matrix does not sit in front of the round robin on the way to the
-line RAM's read address. Every busy slot is in the age matrix, so there is
-an oldest ready slot whenever there is a ready one, and a failure lasts
-until reset. For example, with 21 lines
+Slots leave round robin in normal operation. For example, with 21 lines
 waiting in their slots and 10 more reads queued at F, the 10 take slots as
 the 21 leave and follow them, ahead of the reads that came in behind them.
+
+We form the read return's oldest pick beside its round robin, and the failed
+flag only chooses between the two, so the age matrix does not sit in front
+of the round robin on the way to the line RAM's read address. This works
+because every busy slot is in the age matrix, so there is an oldest ready
+slot whenever there is a ready one, and because a failure lasts until reset.
 
 The scrubber starts no scrub of a failed subchannel and drops one in
 progress, which pulses the scrub done status and counts in ``SCRUB_COUNT``.
