@@ -44,14 +44,11 @@ export TNS_END_PERCENT = 100
 # holds at this utilization, so pins take every track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# Timing repair
-# The port clock takes the tree's latency only before global routing, so
-# repair waits until then and runs in the flow's own repair after global
-# routing, which covers setup, hold and the reset's recovery and removal.
-export SKIP_CTS_REPAIR_TIMING = 1
-export PRE_GLOBAL_ROUTE_TCL = $(abspath $(SYN_DIR)/align_port_clock.tcl)
+# Reset timing
+# The flow carries the SDC's cut of the reset on from synthesis and has no
+# variable that lifts it, so this hook does that as the clock tree is built.
+export PRE_CTS_TCL = $(abspath $(SYN_DIR)/time_reset.tcl)
 
 # Figures for the report reader
-# The flow reports the worst slack over both corners together, so this hook
-# writes it per corner.
+# The flow's metrics merge the two corners, so this hook writes each one.
 export POST_FINAL_REPORT_TCL = $(abspath $(SYN_DIR)/corner_figures.tcl)

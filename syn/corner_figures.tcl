@@ -1,4 +1,5 @@
-# Worst slack per corner and unrouted nets, which the flow's reports leave out
+# Worst slack per corner and unrouted nets
+# The flow reports only the worst slack over both corners and no count of unrouted nets.
 
 set out [open $::env(REPORTS_DIR)/6_corner_figures.rpt w]
 

@@ -4,13 +4,6 @@
 set clock_period 2500
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Port clock
-# Port delays are given against a virtual copy of the clock. Once the tree
-# is built, the layout gives this clock the tree's earliest and latest
-# insertion delay, since a unit's neighbours sit on the same tree. With an
-# ideal clock at the ports every input would be padded for the whole tree.
-create_clock -name clk_io -period $clock_period
-
 # Clock uncertainty
 # Setup keeps 100 ps for jitter between consecutive edges and for the skew
 # between two units' leaves at the top, which neither unit's layout sees.
@@ -18,32 +11,68 @@ create_clock -name clk_io -period $clock_period
 # for that skew between units.
 set setup_uncertainty 100
 set hold_uncertainty 30
-set_clock_uncertainty -setup $setup_uncertainty [get_clocks {clk clk_io}]
-set_clock_uncertainty -hold $hold_uncertainty [get_clocks {clk clk_io}]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
 
 # Port budgets
-# The link, APB and PHY logic register close to the boundary, so 40% of the
-# cycle is given to the outside for setup. For hold a unit keeps each output
-# for 45 ps after the edge, and its neighbour counts on those 45 ps at its
-# inputs. The output and input minimum delays then add up to the hold
-# uncertainty, so a path from a register of one unit into a register of the
-# next is covered by the two units together. Registers drive nearly every
-# output, and their clock-to-output delay alone keeps an output that long.
-set port_delay_max [expr {0.4 * $clock_period}]
+# A path from a register of one unit into a register of its neighbour is cut
+# in two at the port, and each unit checks its own part. The output maximum
+# delay of one unit and the input maximum delay of the next add up to the
+# cycle less the setup uncertainty, so the two parts together never take more
+# than that. Inputs get the larger share because they reach deeper logic
+# (the pool check, the arbiter's deficits), while nearly every output leaves
+# a register. A path from an input straight to an output has no time left in
+# this split, which is why no unit has one.
+#
+# For hold a unit keeps each output for 45 ps after the edge, and its
+# neighbour counts on those 45 ps at its inputs. The output and input minimum
+# delays then add up to the hold uncertainty, so the pair covers the whole
+# path here as well.
+set path_budget [expr {$clock_period - $setup_uncertainty}]
+set input_delay_max 1000
+set output_delay_max [expr {$path_budget - $input_delay_max}]
 set port_hold 45
 set input_delay_min $port_hold
 set output_delay_min [expr {$hold_uncertainty - $port_hold}]
+
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -clock clk_io -max $port_delay_max $data_inputs
-set_input_delay -clock clk_io -min $input_delay_min $data_inputs
-set_output_delay -clock clk_io -max $port_delay_max [all_outputs]
-set_output_delay -clock clk_io -min $output_delay_min [all_outputs]
+proc mch_port_delays {args} {
+  set rst_n [get_ports rst_n]
+  set_input_delay -clock clk -max $::input_delay_max {*}$args $::data_inputs
+  set_input_delay -clock clk -min $::input_delay_min {*}$args $::data_inputs
+  set_input_delay -clock clk -max $::input_delay_max {*}$args $rst_n
+  set_input_delay -clock clk -min $::input_delay_min {*}$args $rst_n
+  set_output_delay -clock clk -max $::output_delay_max {*}$args [all_outputs]
+  set_output_delay -clock clk -min $::output_delay_min {*}$args [all_outputs]
+}
+mch_port_delays
 
 # Reset
 # The system releases rst_n from a register on clk, so the release has the
-# budget of a data input. Before placement rst_n reaches its registers on one
-# unbuffered net, but synthesis estimates it with the buffer tree that
-# placement builds, and the floorplan's timing repair found no miss on it in
-# the units laid out, so the reset is timed from the start.
-set_input_delay -clock clk_io -max $port_delay_max [get_ports rst_n]
-set_input_delay -clock clk_io -min $input_delay_min [get_ports rst_n]
+# budget of a data input. Before placement only data pins are timed, because
+# rst_n is still one unbuffered net to every register. The reset is cut here,
+# and the layout lifts the cut as the clock tree stage starts, once the reset
+# tree has been built. The flow reads this file only once, before placement,
+# and carries its own written copy on, so the cut cannot depend on a test in
+# this file. Synthesis never times the reset.
+set_false_path -from [get_ports rst_n]
+
+# Port clock
+# A neighbour's register sits on the same clock tree as this unit's own, so
+# the port delays count from the clock's arrival at one of our registers,
+# taken at each corner from the built tree. Before the tree exists that
+# arrival is the ideal edge. The register-file macros are left out, because
+# their clock pins arrive earlier than any register's and would make every
+# port pay that spread. The delays above stay in place where no register can
+# be named (synthesis reads this file before it has built any).
+set reference_names {}
+foreach cell [all_registers -edge_triggered -cells] {
+  if {![get_property $cell is_memory]} {
+    lappend reference_names [get_full_name $cell]
+  }
+}
+if {[llength $reference_names] > 0} {
+  set reference_cell [lindex [lsort $reference_names] [expr {[llength $reference_names] / 2}]]
+  set reference_pin [get_pins -of_objects [get_cells $reference_cell] -filter "is_clock"]
+  mch_port_delays -reference_pin $reference_pin
+}
