@@ -6,6 +6,10 @@ set -euo pipefail
 repo=$(cd "$(dirname "$0")/.." && pwd)
 
 work=$1 top=$2 params=${3:-}
+
+# The flow's make runs on its own, without the -j and -k of make pnr, because
+# in parallel it can ask for a floorplan SDC before the step that writes it.
+unset MAKEFLAGS MFLAGS
 mkdir -p "$work"
 work=$(cd "$work" && pwd)
 flow=(-C "$FLOW_HOME" "DESIGN_CONFIG=$repo/syn/config.mk"
