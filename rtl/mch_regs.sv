@@ -1,10 +1,11 @@
 // APB register file and init command table. Every access completes without
-// wait states. We decode read data and the slave error in the setup phase and
-// register them, so the access phase drives them from flops, and writes land
-// at the end of the access phase. Configuration leaves as the packed structs
-// of mch_pkg. The interrupt, the status counters and the error-log registers
-// sit in mch_regs_status, and the host and pool registers in mch_regs_host.
-// Both share the word address and the read mux of this module.
+// wait states. We decode read data, the slave error and the pulses to the
+// error log in the setup phase and register them, so the access phase drives
+// them from flops, and writes land at the end of the access phase.
+// Configuration leaves as the packed structs of mch_pkg. The interrupt, the
+// status counters and the error-log registers sit in mch_regs_status, and the
+// host and pool registers in mch_regs_host. Both share the word address and
+// the read mux of this module.
 module mch_regs
   import mch_pkg::*;
 #(
@@ -170,6 +171,7 @@ module mch_regs
   logic                  apb_ready_q;
   logic                  apb_setup;
   logic                  apb_write;
+  logic                  apb_write_next;
   logic [    WORD_W-1:0] apb_word;
   logic [APB_DATA_W-1:0] wdata;
   logic                  unused_byte_bits;
@@ -177,6 +179,7 @@ module mch_regs
   assign apb_setup        = apb_psel_i && !apb_penable_i;
   assign apb_write        = apb_psel_i && apb_penable_i && apb_pwrite_i && apb_ready_q;
   assign apb_word         = apb_paddr_i[APB_ADDR_W-1:2];
+  assign apb_write_next   = apb_psel_i && apb_pwrite_i && (!apb_penable_i || !apb_ready_q);
   assign wdata            = apb_pwdata_i;
   assign unused_byte_bits = ^apb_paddr_i[1:0];
 
@@ -504,6 +507,7 @@ module mch_regs
       .rst_n                  (rst_n),
       .apb_word_i             (apb_word),
       .apb_write_i            (apb_write),
+      .apb_write_next_i       (apb_write_next),
       .apb_wdata_i            (wdata[IRQ_SOURCES-1:0]),
       .status_read_value_o    (status_read_value),
       .status_read_hit_o      (status_read_hit),
@@ -693,7 +697,17 @@ module mch_regs
   end
 
   // The error log rebuilds its inverse map after every MAP_SEL write
-  assign regs_map_write_o = apb_write && hit_map_sel;
+  logic map_write_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_write_q <= 1'b0;
+    end else if (map_write_q || apb_write_next) begin
+      map_write_q <= apb_write_next && hit_map_sel;
+    end
+  end
+
+  assign regs_map_write_o = map_write_q;
 
   assign regs_sched_o = '{wr_high: wr_high_q, wr_low: wr_low_q, age_cap: sched_age_cap_q};
 

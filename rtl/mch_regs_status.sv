@@ -15,6 +15,7 @@ module mch_regs_status
     // Register access from mch_regs
     input  logic [     WORD_W-1:0] apb_word_i,
     input  logic                   apb_write_i,
+    input  logic                   apb_write_next_i,
     input  logic [IRQ_SOURCES-1:0] apb_wdata_i,
     output logic [ APB_DATA_W-1:0] status_read_value_o,
     output logic                   status_read_hit_o,
@@ -71,7 +72,6 @@ module mch_regs_status
   logic [3:0] chip_errors_chip;
   logic       write_irq_status;
   logic       write_irq_enable;
-  logic       write_chip_errors;
 
   assign scrub_count_index = apb_word_i[1:0];
   assign chip_errors_sub = apb_word_i[5:4];
@@ -85,7 +85,6 @@ module mch_regs_status
 
   assign write_irq_status = apb_write_i && (apb_word_i == IRQ_STATUS_WORD);
   assign write_irq_enable = apb_write_i && (apb_word_i == IRQ_ENABLE_WORD);
-  assign write_chip_errors = apb_write_i && hit_chip_errors;
 
   // Interrupt sources. A subchannel's PHY error is a level, so it sets the
   // status on its rising edge and software can clear the bit under it.
@@ -202,15 +201,37 @@ module mch_regs_status
   end
 
   // Error log requests
-  assign regs_log_pop_o = apb_write_i && (apb_word_i == RECORD_POP_WORD) && apb_wdata_i[0];
+  // Both are decoded from the setup phase and registered, so they are high in
+  // the access phase as a write there would be, without a path from the APB
+  // inputs to the unit's outputs.
+  logic                                pop_q;
+  logic [NUM_SUBCH-1:0][NUM_CHIPS-1:0] count_clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_q <= 1'b0;
+    end else if (pop_q || apb_write_next_i) begin
+      pop_q <= apb_write_next_i && (apb_word_i == RECORD_POP_WORD) && apb_wdata_i[0];
+    end
+  end
+
+  assign regs_log_pop_o = pop_q;
 
   for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_clear_sub
     for (genvar chip = 0; chip < NUM_CHIPS; chip++) begin : g_clear_chip
-      assign regs_log_count_clear_o[sub][chip] = write_chip_errors
-                                                 && (int'(chip_errors_sub) == sub)
-                                                 && (int'(chip_errors_chip) == chip);
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count_clear_q[sub][chip] <= 1'b0;
+        end else if (count_clear_q[sub][chip] || apb_write_next_i) begin
+          count_clear_q[sub][chip] <= apb_write_next_i && hit_chip_errors
+                                      && (int'(chip_errors_sub) == sub)
+                                      && (int'(chip_errors_chip) == chip);
+        end
+      end
     end
   end
+
+  assign regs_log_count_clear_o = count_clear_q;
 
   // Read views padded to the largest build, so that no read index can run
   // past the end of an array

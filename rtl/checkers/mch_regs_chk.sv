@@ -17,6 +17,7 @@ module mch_regs_chk
     input logic                              apb_pready_o,
     input logic                              apb_pslverr_o,
     input logic                              regs_cpu_irq_o,
+    input logic                              regs_map_write_o,
     input mch_refresh_cfg_t                  regs_refresh_o,
     input logic                              regs_init_start_o,
     input logic             [  INIT_IDX_W:0] regs_init_length_o,
@@ -137,6 +138,12 @@ module mch_regs_chk
   ));
 
   // Failed chip changes only by a write or by a mark of the error log
+  // The map write pulse marks exactly the completed writes of MAP_SEL
+  map_write_in_access_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_map_write_o == (apb_access && apb_pready_o && apb_pwrite_i
+                         && (apb_paddr_i[APB_ADDR_W-1:5] == (APB_ADDR_W - 5)'('h200 >> 5))));
+
   for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_failed_chip
     failed_chip_cause_a :
     assert property (@(posedge clk) disable iff (!rst_n) $changed(

@@ -10,6 +10,7 @@ module mch_regs_status_chk
     input logic                                                 rst_n,
     input logic            [     WORD_W-1:0]                    apb_word_i,
     input logic                                                 apb_write_i,
+    input logic                                                 hit_chip_errors,
     input logic            [IRQ_SOURCES-1:0]                    apb_wdata_i,
     input logic                                                 status_cpu_irq_o,
     input logic            [ APB_DATA_W-1:0]                    status_read_value_o,
@@ -94,6 +95,15 @@ module mch_regs_status_chk
   count_clear_by_write_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     regs_log_count_clear_o != '0 |-> apb_write_i);
+
+  // and leave in the access phase of that write
+  pop_on_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_write_i && apb_word_i == RECORD_POP_WORD && apb_wdata_i[0] |-> regs_log_pop_o);
+
+  count_clear_on_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_write_i && hit_chip_errors |-> regs_log_count_clear_o != '0);
 
   // Lost ticks saturate, scrub counts wrap
   for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_sub
