@@ -117,33 +117,36 @@ module mch_response
   assign rsp_arb_cpl_release_o = release_q;
 
   // No-data channel
-  logic     [            1:0] nodata_request;
+  // Round robin between the completion pool and the ingress errors. The
+  // error's ready is offered whether or not an error waits, so that the error
+  // valid input never reaches the ready output.
   logic     [            1:0] nodata_grant;
   logic                       nodata_grant_valid;
   logic                       nodata_index;
   logic                       nodata_push_ready;
   logic                       nodata_push;
+  logic                       error_offered;
+  logic                       prefer_error_q;
   mch_rsp_t                   nodata_rsp;
   logic     [OUT_COUNT_W-1:0] unused_nodata_count;
 
-  assign nodata_request[SOURCE_CPL] = cpl_valid;
-  assign nodata_request[SOURCE_ERR] = ingress_rsp_err_valid_i;
+  assign error_offered            = prefer_error_q || !cpl_valid;
+  assign nodata_grant[SOURCE_ERR] = ingress_rsp_err_valid_i && error_offered;
+  assign nodata_grant[SOURCE_CPL] = cpl_valid && !nodata_grant[SOURCE_ERR];
+  assign nodata_grant_valid       = cpl_valid || ingress_rsp_err_valid_i;
+  assign nodata_index             = nodata_grant[SOURCE_ERR];
 
-  mch_rr_pick #(
-      .N(2)
-  ) u_nodata_pick (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .req_i        (nodata_request),
-      .advance_i    (nodata_push),
-      .grant_o      (nodata_grant),
-      .grant_valid_o(nodata_grant_valid),
-      .grant_index_o(nodata_index)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefer_error_q <= 1'b0;
+    end else if (nodata_push) begin
+      prefer_error_q <= nodata_grant[SOURCE_CPL];
+    end
+  end
 
   assign nodata_push             = nodata_grant_valid && nodata_push_ready;
   assign cpl_pop                 = nodata_push && nodata_grant[SOURCE_CPL];
-  assign rsp_ingress_err_ready_o = nodata_push_ready && nodata_grant[SOURCE_ERR];
+  assign rsp_ingress_err_ready_o = nodata_push_ready && error_offered;
   assign nodata_rsp              = (nodata_index == 1'(SOURCE_ERR)) ? ingress_rsp_err_i : cpl_head;
 
   mch_fifo #(
