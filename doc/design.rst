@@ -1899,7 +1899,14 @@ The register file is split over three modules:
 The two submodules decode the word address of the setup phase themselves and
 return read data and a hit to the read mux of ``mch_regs``. The read data
 and the slave error are registered there, so the access phase drives them
-from flops. A write takes effect at the end of its access phase. The record
+from flops. A write takes effect at the end of its access phase. The pulses
+to the error log (the record pop, the count clears and the map write) are
+decoded from the setup phase as well and leave flops in the access phase of
+their write, because a pulse decoded from the access phase would be a path
+from the APB inputs straight to an output of the register file, which the
+layout's port budgets leave no time for. APB holds the address, write and
+data from the setup phase into the access phase, so the pulse still falls in
+the cycle in which the write lands. The record
 registers (``RECORD_INFO``, ``RECORD_ADDR``, ``RECORD_SYNDROME``,
 ``RECORD_LINE_LO`` and ``RECORD_LINE_HI``) show the head of the record queue
 and read 0 while it is empty.
