@@ -36,6 +36,7 @@ IRQ_PHY_ERROR = 1 << 0
 FEW_ENTRIES = cases.init_table("few_entries")
 ONE_ENTRY = cases.init_table("one_entry")
 FULL_TABLE = cases.init_table("full")
+BACK_TO_BACK = cases.init_table("back_to_back")
 
 
 class PortMonitor:
@@ -338,6 +339,13 @@ async def close(env, problems):
 async def test_init_done_few_entries(dut):
     """Four entries and REPLAY_WINDOW at 12."""
     env, problems = await init_case(dut, FEW_ENTRIES, 12)
+    await close(env, problems)
+
+
+@cocotb.test()
+async def test_init_done_back_to_back(dut):
+    """Entries with a wait of 0, each in the cycle after the one before."""
+    env, problems = await init_case(dut, BACK_TO_BACK, 12)
     await close(env, problems)
 
 
