@@ -1,7 +1,8 @@
 // Init table player. Once the PHY reports init complete, software has pulsed
 // start, the reset guard has run out and the alert is high, entries 0 to
-// length-1 are read one at a time, each command is handed to the slot
-// formatter for slot 0, and the entry's wait count runs before the next one.
+// length-1 are read one at a time, one entry ahead of the one in use, each
+// command is handed to the slot formatter for slot 0, and the entry's wait
+// count runs before the next one.
 // Done follows one replay window later and once the registered alert is
 // high, so that an alert of the last entry has ended, and then stays high
 // until reset.
@@ -158,7 +159,9 @@ module mch_phy_init
     end
   end
 
-  assign init_regs_index_o = index_q;
+  // The register file returns an entry a cycle after its index, so we ask
+  // for the entry after the active one, and for entry 0 while idle
+  assign init_regs_index_o = (state_q == INIT_IDLE) ? '0 : index_q + INIT_IDX_W'(1);
   assign init_seq_reset_guard_o = (guard_q != RESET_GUARD_W'(RESET_GUARD_CYCLES));
   // The DIMM drops every command while an init alert is still low, and no
   // recovery would replay them, so done waits for the alert to end

@@ -482,9 +482,23 @@ module mch_regs
     end
   end
 
+  // Init table read
+  // The entry leaves a flop a cycle after its index, so that no path runs
+  // from the index input to the entry output. The player asks for each entry
+  // one cycle ahead to keep its WAIT + 1 spacing.
+  mch_init_entry_t [NUM_SUBCH-1:0] init_entry_q;
+
   for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_init_read
-    assign regs_sub_init_entry_o[sub] = init_table_q[sub_regs_init_index_i[sub]];
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        init_entry_q[sub] <= '0;
+      end else begin
+        init_entry_q[sub] <= init_table_q[sub_regs_init_index_i[sub]];
+      end
+    end
   end
+
+  assign regs_sub_init_entry_o = init_entry_q;
 
   // Status
   logic                 ingress_empty;
