@@ -113,9 +113,13 @@ bars every insert to that subchannel in cycle *t* + ``WR_BLOCK_LEAD``. The
 scrubber raises it while a late scrub waits for its entry (see Patrol
 scrubber). The arbiter keeps it in ``block_q`` beside ``write_block_q``.
 
-At the insert of a write the arbiter also pushes its completion
-(``arb_rsp_cpl_o``, status OK) into the response unit of its port. The
-response unit holds ``NODATA_POOL`` (32) completions, and the arbiter counts
+In the cycle after the insert of a write the arbiter pushes its completion
+(``arb_rsp_cpl_o``) into the response unit of its port. The status is taken
+in the insert cycle, OK or, when the subchannel has failed, ERROR, because
+that is the cycle in which the write queue drops a write that meets a failed
+subchannel. The completion is registered so that no path runs from the
+failed flag at the arbiter's input to its completion output. The response
+unit holds ``NODATA_POOL`` (32) completions, and the arbiter counts
 reserved places, grants a write only while one is free, and frees one on
 ``rsp_arb_cpl_release_i``.
 

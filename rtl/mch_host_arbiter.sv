@@ -614,11 +614,32 @@ module mch_host_arbiter
   assign arb_sub_wdata_o = insert_data_q;
   assign arb_sub_wmask_o = insert_mask_q;
 
-  // Completion of a write at its insert, its place was reserved at the grant.
-  // The queue drops a write that meets a failed subchannel in the same cycle.
-  assign arb_rsp_cpl_valid_o  = insert_valid_q && insert_write_q;
-  assign arb_rsp_cpl_o.host   = insert_host_q;
-  assign arb_rsp_cpl_o.tag    = insert_tag_q;
-  assign arb_rsp_cpl_o.status = sub_arb_failed_i[insert_subch_q] ? RSP_ERROR : RSP_OK;
+  // Completion of a write, a cycle after its insert, its place was reserved at
+  // the grant. The status is taken in the insert cycle, in which the queue
+  // drops a write that meets a failed subchannel, and registered, so that the
+  // failed input never reaches the completion output.
+  logic     cpl_valid_q;
+  mch_rsp_t cpl_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_valid_q <= 1'b0;
+    end else if (cpl_valid_q || insert_valid_q) begin
+      cpl_valid_q <= insert_valid_q && insert_write_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_q <= '0;
+    end else if (insert_valid_q && insert_write_q) begin
+      cpl_q.host   <= insert_host_q;
+      cpl_q.tag    <= insert_tag_q;
+      cpl_q.status <= sub_arb_failed_i[insert_subch_q] ? RSP_ERROR : RSP_OK;
+    end
+  end
+
+  assign arb_rsp_cpl_valid_o = cpl_valid_q;
+  assign arb_rsp_cpl_o       = cpl_q;
 
 endmodule
