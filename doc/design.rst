@@ -1822,9 +1822,12 @@ count, for every chip that was just counted. It fires when ``ERROR_THRESHOLD``
 is not zero, the new count is at or above it and ``FAILED_CHIP[S].VALID`` is
 clear. Since only an increment starts the compare, a threshold lowered below an
 existing count marks the chip at its next corrected line, not at once. The mark
-(``log_regs_mark_o``) is combinational from that compare and is gated by the
-current ``FAILED_CHIP[S]``, so a second chip of the same subchannel cannot be
-marked in the cycle after the first.
+(``log_regs_mark_o``) leaves a flop in the cycle after the compare, so that
+neither ``ERROR_THRESHOLD`` nor ``FAILED_CHIP`` reaches an output of the log
+in the same cycle. Because the mark comes a cycle late, the register file
+writes it only while ``FAILED_CHIP[S].VALID`` is still clear. A second chip
+of the same subchannel whose compare comes in the cycle after the first is
+then not written over the first.
 
 .. list-table:: Error log timing, event driven by the subchannel in cycle *t*
    :header-rows: 1
@@ -1835,15 +1838,16 @@ marked in the cycle after the first.
      - Event registered, chip counter and event FIFO updated at the end of
        the cycle
    * - *t* + 2
-     - Threshold compare and mark, event popped from its FIFO into the line
-       stage if it wins the round robin
+     - Threshold compare, event popped from its FIFO into the line stage if
+       it wins the round robin
    * - *t* + 3
-     - ``FAILED_CHIP[S]`` holds the mark, line address picked and record
-       pushed into the queue at the end of the cycle (a cycle later if a
-       ``MAP_SEL`` write landed at the end of *t* + 2)
+     - Mark at the register file, line address picked and record pushed into
+       the queue at the end of the cycle (a cycle later if a ``MAP_SEL``
+       write landed at the end of *t* + 2)
    * - *t* + 4
-     - ``IRQ_STATUS.RECORD`` set and the record visible in ``RECORD_INFO`` if
-       the queue was empty
+     - ``FAILED_CHIP[S]`` holds the mark and ``IRQ_STATUS.CHIP_FAILED`` is
+       set, ``IRQ_STATUS.RECORD`` set and the record visible in
+       ``RECORD_INFO`` if the queue was empty
 
 A write to ``CHIP_ERRORS[S][c]`` in the cycle in which that counter counts an
 event leaves the counter at 1, so the event is not lost.
@@ -1926,7 +1930,12 @@ pulse counts in that subchannel's field of ``RH_EVENTS``.
 
 ``FAILED_CHIP[S]`` is written by software and by the error log's mark. A
 software write in the same cycle as a mark wins, and ``IRQ_STATUS.CHIP_FAILED``
-is still set by the mark.
+is still set by the mark. A mark is written only while ``VALID`` is clear,
+and it sets ``CHIP_FAILED`` unless a mark of the same subchannel was written
+in the cycle before. For example, when software sets ``FAILED_CHIP[S]`` in the
+cycle in which a count reaches the threshold, the mark that follows a cycle
+later finds ``VALID`` set and is not written, but the interrupt is still
+raised, as it would be for a mark that met the write in its own cycle.
 
 Some values are delivered to the units differently from how they read back:
 

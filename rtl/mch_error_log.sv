@@ -120,17 +120,35 @@ module mch_error_log
   assign log_regs_chip_errors_o = count_q;
 
   // Failed-chip mark, at most one chip per subchannel and cycle
+  // The mark leaves a flop, a cycle after its compare, so that neither the
+  // threshold nor FAILED_CHIP reaches the output in the same cycle. The
+  // register file writes it only while its FAILED_CHIP is still clear.
+  mch_failed_chip_t [NUM_SUBCH-1:0] mark_next;
+  mch_failed_chip_t [NUM_SUBCH-1:0] mark_q;
+
   always_comb begin
     for (int sub = 0; sub < NUM_SUBCH; sub++) begin
-      log_regs_mark_o[sub] = '0;
+      mark_next[sub] = '0;
       for (int chip = 0; chip < NUM_CHIPS; chip++) begin
         if (threshold_reached[sub][chip]) begin
-          log_regs_mark_o[sub].chip = log_regs_mark_o[sub].chip | CHIP_IDX_W'(chip);
+          mark_next[sub].chip = mark_next[sub].chip | CHIP_IDX_W'(chip);
         end
       end
-      log_regs_mark_o[sub].valid = (|threshold_reached[sub]) && !regs_log_failed_chip_i[sub].valid;
+      mark_next[sub].valid = (|threshold_reached[sub]) && !regs_log_failed_chip_i[sub].valid;
     end
   end
+
+  for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_mark
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mark_q[sub] <= '0;
+      end else if (mark_q[sub].valid || mark_next[sub].valid) begin
+        mark_q[sub] <= mark_next[sub];
+      end
+    end
+  end
+
+  assign log_regs_mark_o = mark_q;
 
   // Record of an event, tagged with its subchannel
   function automatic mch_record_t record_of(mch_event_t source_event,

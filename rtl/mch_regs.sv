@@ -406,19 +406,39 @@ module mch_regs
     end
   end
 
-  // A software write in the cycle of an error-log mark wins over the mark
+  // A software write in the cycle of an error-log mark wins over the mark.
+  // The mark comes a cycle after its compare, so it is written only while
+  // FAILED_CHIP is still clear, which keeps a second chip of the subchannel
+  // from replacing the first. It sets CHIP_FAILED unless a mark of the
+  // subchannel was written in the cycle before, so a mark that loses to a
+  // software write still raises the interrupt, as the compare asked for.
+  logic [NUM_SUBCH-1:0] mark_taken;
+  logic [NUM_SUBCH-1:0] mark_taken_q;
+  logic [NUM_SUBCH-1:0] chip_marked;
+
   for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_failed_chip
     logic failed_chip_write;
 
     assign failed_chip_write = apb_write && hit_failed_chip && int'(failed_chip_index) == sub;
+    assign mark_taken[sub] = log_regs_mark_i[sub].valid && !failed_chip_q[sub].valid
+                             && !failed_chip_write;
+    assign chip_marked[sub] = log_regs_mark_i[sub].valid && !mark_taken_q[sub];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         failed_chip_q[sub] <= '0;
       end else if (failed_chip_write) begin
         failed_chip_q[sub] <= '{valid: wdata[CHIP_IDX_W], chip: wdata[CHIP_IDX_W-1:0]};
-      end else if (log_regs_mark_i[sub].valid) begin
+      end else if (mark_taken[sub]) begin
         failed_chip_q[sub] <= log_regs_mark_i[sub];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mark_taken_q[sub] <= 1'b0;
+      end else if (mark_taken_q[sub] || mark_taken[sub]) begin
+        mark_taken_q[sub] <= mark_taken[sub];
       end
     end
   end
@@ -530,7 +550,7 @@ module mch_regs
       .sub_regs_failed_i      (sub_regs_failed_i),
       .sub_regs_alert_i       (sub_regs_alert_i),
       .log_regs_chip_errors_i (log_regs_chip_errors_i),
-      .log_regs_mark_i        (log_regs_mark_i),
+      .chip_marked_i          (chip_marked),
       .log_regs_overflow_i    (log_regs_overflow_i),
       .log_regs_record_valid_i(log_regs_record_valid_i),
       .log_regs_record_i      (log_regs_record_i),

@@ -28,7 +28,7 @@ module mch_regs_status
 
     // Error log
     input logic [NUM_SUBCH-1:0][NUM_CHIPS-1:0][CHIP_COUNT_W-1:0] log_regs_chip_errors_i,
-    input mch_failed_chip_t [NUM_SUBCH-1:0] log_regs_mark_i,
+    input logic [NUM_SUBCH-1:0] chip_marked_i,
     input logic [NUM_SUBCH-1:0][OVERFLOW_W-1:0] log_regs_overflow_i,
     input logic log_regs_record_valid_i,
     input mch_record_t log_regs_record_i,
@@ -92,7 +92,6 @@ module mch_regs_status
   logic [  NUM_SUBCH-1:0] phy_error_seen_q;
   logic [  NUM_SUBCH-1:0] refresh_lost;
   logic [  NUM_SUBCH-1:0] scrub_done;
-  logic [  NUM_SUBCH-1:0] chip_marked;
   logic [  NUM_SUBCH-1:0] rh_hot;
   logic [  NUM_SUBCH-1:0] failed_seen_q;
   logic [IRQ_SOURCES-1:0] irq_event;
@@ -104,7 +103,6 @@ module mch_regs_status
     assign phy_error[sub]    = sub_regs_status_i[sub].phy_error;
     assign refresh_lost[sub] = sub_regs_status_i[sub].refresh_lost;
     assign scrub_done[sub]   = sub_regs_status_i[sub].scrub_done;
-    assign chip_marked[sub]  = log_regs_mark_i[sub].valid;
     assign rh_hot[sub]       = sub_regs_status_i[sub].rh_hot;
   end
 
@@ -129,7 +127,7 @@ module mch_regs_status
     irq_event                   = '0;
     irq_event[IRQ_PHY_ERROR]    = |(phy_error & ~phy_error_seen_q);
     irq_event[IRQ_RECORD]       = log_regs_record_added_i;
-    irq_event[IRQ_CHIP_FAILED]  = |chip_marked;
+    irq_event[IRQ_CHIP_FAILED]  = |chip_marked_i;
     irq_event[IRQ_REFRESH_LOST] = |refresh_lost;
     irq_event[IRQ_ROW_HAMMER]   = |rh_hot;
     irq_event[IRQ_SUBCH_FAILED] = |(sub_regs_failed_i & ~failed_seen_q);

@@ -21,6 +21,7 @@ module mch_error_log_chk
     input logic regs_log_pop_i,
     input logic [NUM_SUBCH-1:0][NUM_CHIPS-1:0][CHIP_COUNT_W-1:0] log_regs_chip_errors_o,
     input mch_failed_chip_t [NUM_SUBCH-1:0] log_regs_mark_o,
+    input mch_failed_chip_t [NUM_SUBCH-1:0] mark_next,
     input logic [NUM_SUBCH-1:0][OVERFLOW_W-1:0] log_regs_overflow_o,
     input logic log_regs_record_valid_o,
     input logic [ADDR_W-1:0] log_regs_record_line_o,
@@ -169,17 +170,17 @@ module mch_error_log_chk
         overflow_expected[sub]
     ))));
 
-    // Failed-chip mark
+    // Failed-chip mark, from the compare and then registered
     mark_only_without_failed_chip_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      log_regs_mark_o[sub].valid |-> !regs_log_failed_chip_i[sub].valid);
+      mark_next[sub].valid |-> !regs_log_failed_chip_i[sub].valid);
 
     mark_at_threshold_a :
-    assert property (@(posedge clk) disable iff (!rst_n) log_regs_mark_o[sub].valid |->
-      int'(log_regs_mark_o[sub].chip) < NUM_CHIPS
+    assert property (@(posedge clk) disable iff (!rst_n) mark_next[sub].valid |->
+      int'(mark_next[sub].chip) < NUM_CHIPS
       && regs_log_cfg_i.threshold != '0
-      && log_regs_chip_errors_o[sub][log_regs_mark_o[sub].chip] >= regs_log_cfg_i.threshold
-      && count_hit_q[sub][log_regs_mark_o[sub].chip]);
+      && log_regs_chip_errors_o[sub][mark_next[sub].chip] >= regs_log_cfg_i.threshold
+      && count_hit_q[sub][mark_next[sub].chip]);
 
     mark_when_reached_a :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -187,10 +188,18 @@ module mch_error_log_chk
             && int'(event_q[sub].chip) < NUM_CHIPS
     ) && regs_log_cfg_i.threshold != '0 && log_regs_chip_errors_o[sub][$past(
         event_q[sub].chip
-    )] >= regs_log_cfg_i.threshold && !regs_log_failed_chip_i[sub].valid |->
-        log_regs_mark_o[sub].valid && log_regs_mark_o[sub].chip == $past(
+    )] >= regs_log_cfg_i.threshold &&
+        !regs_log_failed_chip_i[sub].valid |-> mark_next[sub].valid && mark_next[sub].chip == $past(
         event_q[sub].chip
     ));
+
+    mark_registered_a :
+    assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=>
+      log_regs_mark_o[sub].valid == $past(
+        mark_next[sub].valid
+    ) && (!log_regs_mark_o[sub].valid || log_regs_mark_o[sub].chip == $past(
+        mark_next[sub].chip
+    )));
 
     // Per-chip counters
     for (genvar chip = 0; chip < NUM_CHIPS; chip++) begin : g_chip

@@ -154,9 +154,16 @@ module mch_regs_chk
 
     mark_applied_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      log_regs_mark_i[sub].valid && !(apb_access && apb_pwrite_i)
-      |=> regs_failed_chip_o[sub] == $past(
+      log_regs_mark_i[sub].valid && !regs_failed_chip_o[sub].valid
+      && !(apb_access && apb_pwrite_i) |=> regs_failed_chip_o[sub] == $past(
         log_regs_mark_i[sub]
+    ));
+
+    mark_kept_out_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      log_regs_mark_i[sub].valid && regs_failed_chip_o[sub].valid
+      && !(apb_access && apb_pwrite_i) |=> $stable(
+        regs_failed_chip_o[sub]
     ));
   end
 
