@@ -1,9 +1,10 @@
 // Responses of one port. The data channel takes read lines from the two
-// subchannels of the channel in round-robin order. The no-data channel merges
-// write completions, parked in a pool of NODATA_POOL entries that the arbiter
-// reserves at the grant, with the port's error responses, also round robin.
-// Each channel leaves through a two-entry output queue, so the link sees
-// valid and payload straight from flops and a held response never changes.
+// subchannels of the channel in round-robin order, offering its ready a cycle
+// ahead. The no-data channel merges write completions, parked in a pool of
+// NODATA_POOL entries that the arbiter reserves at the grant, with the port's
+// error responses, also round robin. Each channel leaves through a two-entry
+// output queue, so the link sees valid and payload straight from flops and a
+// held response never changes.
 module mch_response
   import mch_pkg::*;
 (
@@ -45,27 +46,62 @@ module mch_response
   localparam int SOURCE_ERR = 1;
 
   // Data channel
-  logic [SUBCH_PER_CHANNEL-1:0] data_grant;
-  logic                         data_grant_valid;
+  // The ready goes to one subchannel at a time from a flop. The offer for a
+  // cycle is made in the cycle before, from the room that the output queue
+  // will have and the valids of that cycle, and it turns to the other
+  // subchannel after each transfer. Valid holds until ready, so a waiting
+  // subchannel keeps its offer, and no path runs from a valid input to a
+  // ready output. The index arithmetic assumes two subchannels per channel.
+  logic [SUBCH_PER_CHANNEL-1:0] offer_q;
+  logic [SUBCH_PER_CHANNEL-1:0] offer_next;
+  logic [    SUBCH_INDEX_W-1:0] prefer_q;
+  logic [    SUBCH_INDEX_W-1:0] prefer_next;
+  logic [    SUBCH_INDEX_W-1:0] other_next;
   logic [    SUBCH_INDEX_W-1:0] data_index;
-  logic                         data_push_ready;
   logic                         data_push;
-  logic [      OUT_COUNT_W-1:0] unused_data_count;
+  logic                         data_pop;
+  logic                         data_room_next;
+  logic                         unused_data_push_ready;
+  logic [      OUT_COUNT_W-1:0] data_count;
 
-  mch_rr_pick #(
-      .N(SUBCH_PER_CHANNEL)
-  ) u_data_pick (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .req_i        (sub_rsp_valid_i),
-      .advance_i    (data_push),
-      .grant_o      (data_grant),
-      .grant_valid_o(data_grant_valid),
-      .grant_index_o(data_index)
-  );
+  assign data_push = |(sub_rsp_valid_i & offer_q);
+  assign data_index = SUBCH_INDEX_W'(offer_q[1]);
+  assign data_pop = rsp_host_data_valid_o && host_rsp_data_ready_i;
+  assign prefer_next = data_push ? ~data_index : prefer_q;
+  assign other_next = ~prefer_next;
 
-  assign data_push       = data_grant_valid && data_push_ready;
-  assign rsp_sub_ready_o = data_push_ready ? data_grant : '0;
+  // Room in the next cycle
+  assign data_room_next = (data_count + OUT_COUNT_W'(data_push) - OUT_COUNT_W'(data_pop))
+                          < OUT_COUNT_W'(OUT_DEPTH);
+
+  always_comb begin
+    offer_next = '0;
+    if (data_room_next) begin
+      if (sub_rsp_valid_i[prefer_next] || !sub_rsp_valid_i[other_next]) begin
+        offer_next[prefer_next] = 1'b1;
+      end else begin
+        offer_next[other_next] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_q <= '0;
+    end else if (offer_q != offer_next) begin
+      offer_q <= offer_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefer_q <= '0;
+    end else if (data_push) begin
+      prefer_q <= prefer_next;
+    end
+  end
+
+  assign rsp_sub_ready_o = offer_q;
 
   mch_fifo #(
       .WIDTH(RSP_W + LINE_W),
@@ -73,13 +109,13 @@ module mch_response
   ) u_data_out (
       .clk         (clk),
       .rst_n       (rst_n),
-      .push_valid_i(data_grant_valid),
+      .push_valid_i(data_push),
       .push_data_i ({sub_rsp_i[data_index], sub_rsp_line_i[data_index]}),
-      .push_ready_o(data_push_ready),
+      .push_ready_o(unused_data_push_ready),
       .pop_valid_o (rsp_host_data_valid_o),
       .pop_data_o  ({rsp_host_data_o, rsp_host_data_line_o}),
       .pop_ready_i (host_rsp_data_ready_i),
-      .count_o     (unused_data_count)
+      .count_o     (data_count)
   );
 
   // Completion pool. The arbiter grants a write only with a place reserved

@@ -51,6 +51,9 @@ module mch_response_chk
   one_sub_taken_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sub_taken));
 
+  one_sub_offered_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rsp_sub_ready_o));
+
   err_held_until_ready_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     ingress_rsp_err_valid_i && !rsp_ingress_err_ready_o |=>
