@@ -22,7 +22,7 @@ set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
 # than that. Inputs get the larger share because they reach deeper logic
 # (the pool check, the arbiter's deficits), while nearly every output leaves
 # a register. A path from an input straight to an output has no time left in
-# this split, which is why no unit has one.
+# this split, so such a path must be registered in the RTL.
 #
 # For hold a unit keeps each output for 45 ps after the edge, and its
 # neighbour counts on those 45 ps at its inputs. The output and input minimum
