@@ -113,9 +113,13 @@ bars every insert to that subchannel in cycle *t* + ``WR_BLOCK_LEAD``. The
 scrubber raises it while a late scrub waits for its entry (see Patrol
 scrubber). The arbiter keeps it in ``block_q`` beside ``write_block_q``.
 
-At the insert of a write the arbiter also pushes its completion
-(``arb_rsp_cpl_o``, status OK) into the response unit of its port. The
-response unit holds ``NODATA_POOL`` (32) completions, and the arbiter counts
+In the cycle after the insert of a write the arbiter pushes its completion
+(``arb_rsp_cpl_o``) into the response unit of its port. The status is taken
+in the insert cycle, OK or, when the subchannel has failed, ERROR, because
+that is the cycle in which the write queue drops a write that meets a failed
+subchannel. The completion is registered so that no path runs from the
+failed flag at the arbiter's input to its completion output. The response
+unit holds ``NODATA_POOL`` (32) completions, and the arbiter counts
 reserved places, grants a write only while one is free, and frees one on
 ``rsp_arb_cpl_release_i``.
 
@@ -1945,9 +1949,12 @@ count, for every chip that was just counted. It fires when ``ERROR_THRESHOLD``
 is not zero, the new count is at or above it and ``FAILED_CHIP[S].VALID`` is
 clear. Since only an increment starts the compare, a threshold lowered below an
 existing count marks the chip at its next corrected line, not at once. The mark
-(``log_regs_mark_o``) is combinational from that compare and is gated by the
-current ``FAILED_CHIP[S]``, so a second chip of the same subchannel cannot be
-marked in the cycle after the first.
+(``log_regs_mark_o``) leaves a flop in the cycle after the compare, so that
+neither ``ERROR_THRESHOLD`` nor ``FAILED_CHIP`` reaches an output of the log
+in the same cycle. Because the mark comes a cycle late, the register file
+writes it only while ``FAILED_CHIP[S].VALID`` is still clear. A second chip
+of the same subchannel whose compare comes in the cycle after the first is
+then not written over the first.
 
 .. list-table:: Error log timing, event driven by the subchannel in cycle *t*
    :header-rows: 1
@@ -1958,15 +1965,16 @@ marked in the cycle after the first.
      - Event registered, chip counter and event FIFO updated at the end of
        the cycle
    * - *t* + 2
-     - Threshold compare and mark, event popped from its FIFO into the line
-       stage if it wins the round robin
+     - Threshold compare, event popped from its FIFO into the line stage if
+       it wins the round robin
    * - *t* + 3
-     - ``FAILED_CHIP[S]`` holds the mark, line address picked and record
-       pushed into the queue at the end of the cycle (a cycle later if a
-       ``MAP_SEL`` write landed at the end of *t* + 2)
+     - Mark at the register file, line address picked and record pushed into
+       the queue at the end of the cycle (a cycle later if a ``MAP_SEL``
+       write landed at the end of *t* + 2)
    * - *t* + 4
-     - ``IRQ_STATUS.RECORD`` set and the record visible in ``RECORD_INFO`` if
-       the queue was empty
+     - ``FAILED_CHIP[S]`` holds the mark and ``IRQ_STATUS.CHIP_FAILED`` is
+       set, ``IRQ_STATUS.RECORD`` set and the record visible in
+       ``RECORD_INFO`` if the queue was empty
 
 A write to ``CHIP_ERRORS[S][c]`` in the cycle in which that counter counts an
 event leaves the counter at 1, so the event is not lost.
@@ -2026,7 +2034,14 @@ The register file is split over three modules:
 The two submodules decode the word address of the setup phase themselves and
 return read data and a hit to the read mux of ``mch_regs``. The read data
 and the slave error are registered there, so the access phase drives them
-from flops. A write takes effect at the end of its access phase. The record
+from flops. A write takes effect at the end of its access phase. The pulses
+to the error log (the record pop, the count clears and the map write) are
+decoded from the setup phase as well and leave flops in the access phase of
+their write, because a pulse decoded from the access phase would be a path
+from the APB inputs straight to an output of the register file, which the
+layout's port budgets leave no time for. APB holds the address, write and
+data from the setup phase into the access phase, so the pulse still falls in
+the cycle in which the write lands. The record
 registers (``RECORD_INFO``, ``RECORD_ADDR``, ``RECORD_SYNDROME``,
 ``RECORD_LINE_LO`` and ``RECORD_LINE_HI``) show the head of the record queue
 and read 0 while it is empty.
@@ -2042,7 +2057,12 @@ pulse counts in that subchannel's field of ``RH_EVENTS``.
 
 ``FAILED_CHIP[S]`` is written by software and by the error log's mark. A
 software write in the same cycle as a mark wins, and ``IRQ_STATUS.CHIP_FAILED``
-is still set by the mark.
+is still set by the mark. A mark is written only while ``VALID`` is clear,
+and it sets ``CHIP_FAILED`` unless a mark of the same subchannel was written
+in the cycle before. For example, when software sets ``FAILED_CHIP[S]`` in the
+cycle in which a count reaches the threshold, the mark that follows a cycle
+later finds ``VALID`` set and is not written, but the interrupt is still
+raised, as it would be for a mark that met the write in its own cycle.
 
 Some values are delivered to the units differently from how they read back:
 

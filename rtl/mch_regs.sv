@@ -1,10 +1,11 @@
 // APB register file and init command table. Every access completes without
-// wait states. We decode read data and the slave error in the setup phase and
-// register them, so the access phase drives them from flops, and writes land
-// at the end of the access phase. Configuration leaves as the packed structs
-// of mch_pkg. The interrupt, the status counters and the error-log registers
-// sit in mch_regs_status, and the host and pool registers in mch_regs_host.
-// Both share the word address and the read mux of this module.
+// wait states. We decode read data, the slave error and the pulses to the
+// error log in the setup phase and register them, so the access phase drives
+// them from flops, and writes land at the end of the access phase.
+// Configuration leaves as the packed structs of mch_pkg. The interrupt, the
+// status counters and the error-log registers sit in mch_regs_status, and the
+// host and pool registers in mch_regs_host. Both share the word address and
+// the read mux of this module.
 module mch_regs
   import mch_pkg::*;
 #(
@@ -170,6 +171,7 @@ module mch_regs
   logic                  apb_ready_q;
   logic                  apb_setup;
   logic                  apb_write;
+  logic                  apb_write_next;
   logic [    WORD_W-1:0] apb_word;
   logic [APB_DATA_W-1:0] wdata;
   logic                  unused_byte_bits;
@@ -177,6 +179,7 @@ module mch_regs
   assign apb_setup        = apb_psel_i && !apb_penable_i;
   assign apb_write        = apb_psel_i && apb_penable_i && apb_pwrite_i && apb_ready_q;
   assign apb_word         = apb_paddr_i[APB_ADDR_W-1:2];
+  assign apb_write_next   = apb_psel_i && apb_pwrite_i && (!apb_penable_i || !apb_ready_q);
   assign wdata            = apb_pwdata_i;
   assign unused_byte_bits = ^apb_paddr_i[1:0];
 
@@ -403,19 +406,39 @@ module mch_regs
     end
   end
 
-  // A software write in the cycle of an error-log mark wins over the mark
+  // A software write in the cycle of an error-log mark wins over the mark.
+  // The mark comes a cycle after its compare, so it is written only while
+  // FAILED_CHIP is still clear, which keeps a second chip of the subchannel
+  // from replacing the first. It sets CHIP_FAILED unless a mark of the
+  // subchannel was written in the cycle before, so a mark that loses to a
+  // software write still raises the interrupt, as the compare asked for.
+  logic [NUM_SUBCH-1:0] mark_taken;
+  logic [NUM_SUBCH-1:0] mark_taken_q;
+  logic [NUM_SUBCH-1:0] chip_marked;
+
   for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_failed_chip
     logic failed_chip_write;
 
     assign failed_chip_write = apb_write && hit_failed_chip && int'(failed_chip_index) == sub;
+    assign mark_taken[sub] = log_regs_mark_i[sub].valid && !failed_chip_q[sub].valid
+                             && !failed_chip_write;
+    assign chip_marked[sub] = log_regs_mark_i[sub].valid && !mark_taken_q[sub];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         failed_chip_q[sub] <= '0;
       end else if (failed_chip_write) begin
         failed_chip_q[sub] <= '{valid: wdata[CHIP_IDX_W], chip: wdata[CHIP_IDX_W-1:0]};
-      end else if (log_regs_mark_i[sub].valid) begin
+      end else if (mark_taken[sub]) begin
         failed_chip_q[sub] <= log_regs_mark_i[sub];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mark_taken_q[sub] <= 1'b0;
+      end else if (mark_taken_q[sub] || mark_taken[sub]) begin
+        mark_taken_q[sub] <= mark_taken[sub];
       end
     end
   end
@@ -479,9 +502,23 @@ module mch_regs
     end
   end
 
+  // Init table read
+  // The entry leaves a flop a cycle after its index, so that no path runs
+  // from the index input to the entry output. The player asks for each entry
+  // one cycle ahead to keep its WAIT + 1 spacing.
+  mch_init_entry_t [NUM_SUBCH-1:0] init_entry_q;
+
   for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_init_read
-    assign regs_sub_init_entry_o[sub] = init_table_q[sub_regs_init_index_i[sub]];
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        init_entry_q[sub] <= '0;
+      end else begin
+        init_entry_q[sub] <= init_table_q[sub_regs_init_index_i[sub]];
+      end
+    end
   end
+
+  assign regs_sub_init_entry_o = init_entry_q;
 
   // Status
   logic                 ingress_empty;
@@ -504,6 +541,7 @@ module mch_regs
       .rst_n                  (rst_n),
       .apb_word_i             (apb_word),
       .apb_write_i            (apb_write),
+      .apb_write_next_i       (apb_write_next),
       .apb_wdata_i            (wdata[IRQ_SOURCES-1:0]),
       .status_read_value_o    (status_read_value),
       .status_read_hit_o      (status_read_hit),
@@ -512,7 +550,7 @@ module mch_regs
       .sub_regs_failed_i      (sub_regs_failed_i),
       .sub_regs_alert_i       (sub_regs_alert_i),
       .log_regs_chip_errors_i (log_regs_chip_errors_i),
-      .log_regs_mark_i        (log_regs_mark_i),
+      .chip_marked_i          (chip_marked),
       .log_regs_overflow_i    (log_regs_overflow_i),
       .log_regs_record_valid_i(log_regs_record_valid_i),
       .log_regs_record_i      (log_regs_record_i),
@@ -693,7 +731,17 @@ module mch_regs
   end
 
   // The error log rebuilds its inverse map after every MAP_SEL write
-  assign regs_map_write_o = apb_write && hit_map_sel;
+  logic map_write_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_write_q <= 1'b0;
+    end else if (map_write_q || apb_write_next) begin
+      map_write_q <= apb_write_next && hit_map_sel;
+    end
+  end
+
+  assign regs_map_write_o = map_write_q;
 
   assign regs_sched_o = '{wr_high: wr_high_q, wr_low: wr_low_q, age_cap: sched_age_cap_q};
 
