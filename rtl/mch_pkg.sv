@@ -598,4 +598,83 @@ package mch_pkg;
     mch_event_syndrome_t    syndrome;
   } mch_dec_half_t;
 
+  // Register reset values
+  localparam int TIMING_NCK_REGS = 22;
+  localparam logic [NCK_W-1:0] TIMING_RESET[TIMING_NCK_REGS] = '{
+      26,  // T_CL
+      24,  // T_CWL
+      26,  // T_RCD
+      26,  // T_RP
+      52,  // T_RAS
+      78,  // T_RC
+      8,  // T_RRD_S
+      8,  // T_RRD_L
+      32,  // T_FAW
+      8,  // T_CCD_S
+      8,  // T_CCD_L
+      32,  // T_CCD_L_WR
+      4,  // T_WTR_S
+      16,  // T_WTR_L
+      12,  // T_RTW
+      12,  // T_RTP
+      48,  // T_WR
+      23,  // T_MRD
+      8,  // T_MRW
+      472,  // T_RFC
+      208,  // T_RFCSB
+      48  // T_REFSBRD
+  };
+  localparam logic [REFI_W-1:0] REFI_RESET = 16'd6240;
+  localparam logic [7:0] REPLAY_WINDOW_RESET = 8'd16;
+  localparam logic [RETRY_LIMIT_W-1:0] RETRY_LIMIT_RESET = RETRY_LIMIT_W'(4);
+  localparam logic [READ_MARGIN_W-1:0] READ_MARGIN_RESET = READ_MARGIN_W'(4);
+  localparam logic [DEBT_W-1:0] DEBT_LIMIT_RESET = DEBT_W'(MAX_REFRESH_DEBT);
+  localparam logic [AGE_W-1:0] SCHED_AGE_CAP_RESET = 16'd160;
+  localparam logic [CHIP_COUNT_W-1:0] THRESHOLD_RESET = 16'd16;
+  localparam logic [SCRUB_PERIOD_W-1:0] SCRUB_PERIOD_RESET = 24'd128;
+  localparam logic [ROW_W-1:0] SCRUB_LAST_RESET = '1;
+  localparam logic [RH_COUNT_W-1:0] RH_LIMIT_RESET = 16'd512;
+  localparam logic [RH_CLEAR_W-1:0] RH_CLEAR_PERIOD_RESET = 16'd8192;
+  localparam logic [RAA_W-1:0] RAA_INITIAL_RESET = 10'd32;
+  localparam logic [RAA_W-1:0] RAA_MAX_RESET = 10'd96;
+  localparam logic [RAA_W-1:0] RAA_REF_DECREMENT_RESET = 10'd16;
+
+  function automatic mch_sched_cfg_t sched_cfg_reset(int depth);
+    return '{
+        wr_high: (QIDX_W + 1)'(depth * 3 / 4),
+        wr_low: (QIDX_W + 1)'(depth / 4),
+        age_cap: SCHED_AGE_CAP_RESET
+    };
+  endfunction
+
+  // Timing struct from the nCK registers in address order and tREFI
+  function automatic mch_timing_cfg_t timing_cfg(input logic [NCK_W-1:0] nck[TIMING_NCK_REGS],
+                                                input logic [REFI_W-1:0] refi);
+    return '{
+        t_cl: nck[0],
+        t_cwl: nck[1],
+        t_rcd: nck[2],
+        t_rp: nck[3],
+        t_ras: nck[4],
+        t_rc: nck[5],
+        t_rrd_s: nck[6],
+        t_rrd_l: nck[7],
+        t_faw: nck[8],
+        t_ccd_s: nck[9],
+        t_ccd_l: nck[10],
+        t_ccd_l_wr: nck[11],
+        t_wtr_s: nck[12],
+        t_wtr_l: nck[13],
+        t_rtw: nck[14],
+        t_rtp: nck[15],
+        t_wr: nck[16],
+        t_mrd: nck[17],
+        t_mrw: nck[18],
+        t_rfc: nck[19],
+        t_rfcsb: nck[20],
+        t_refsbrd: nck[21],
+        t_refi: refi
+    };
+  endfunction
+
 endpackage

@@ -73,8 +73,7 @@ module mch_regs
 );
 
   localparam int WORD_W = APB_ADDR_W - 2;
-  localparam int TIMING_REGS = 23;
-  localparam int TIMING_NCK_REGS = TIMING_REGS - 1;
+  localparam int TIMING_REGS = TIMING_NCK_REGS + 1;
   localparam int MAP_FIELDS_PER_REG = 4;
   localparam int SUBCH_INDEX_W = $clog2(NUM_SUBCH);
   localparam int TIMING_SLOTS = 32;
@@ -108,46 +107,11 @@ module mch_regs
   localparam int INIT_BASE = 'h1000 >> 2;
 
   // Reset values
-  localparam logic [NCK_W-1:0] TIMING_RESET[TIMING_NCK_REGS] = '{
-      26,  // T_CL
-      24,  // T_CWL
-      26,  // T_RCD
-      26,  // T_RP
-      52,  // T_RAS
-      78,  // T_RC
-      8,  // T_RRD_S
-      8,  // T_RRD_L
-      32,  // T_FAW
-      8,  // T_CCD_S
-      8,  // T_CCD_L
-      32,  // T_CCD_L_WR
-      4,  // T_WTR_S
-      16,  // T_WTR_L
-      12,  // T_RTW
-      12,  // T_RTP
-      48,  // T_WR
-      23,  // T_MRD
-      8,  // T_MRW
-      472,  // T_RFC
-      208,  // T_RFCSB
-      48  // T_REFSBRD
-  };
-  localparam logic [REFI_W-1:0] REFI_RESET = 16'd6240;
-  localparam logic [7:0] REPLAY_WINDOW_RESET = 8'd16;
-  localparam logic [RETRY_LIMIT_W-1:0] RETRY_LIMIT_RESET = RETRY_LIMIT_W'(4);
-  localparam logic [READ_MARGIN_W-1:0] READ_MARGIN_RESET = READ_MARGIN_W'(4);
-  localparam logic [DEBT_W-1:0] DEBT_LIMIT_RESET = DEBT_W'(MAX_REFRESH_DEBT);
-  localparam logic [QIDX_W:0] WR_HIGH_RESET = (QIDX_W + 1)'(QUEUE_DEPTH * 3 / 4);
-  localparam logic [QIDX_W:0] WR_LOW_RESET = (QIDX_W + 1)'(QUEUE_DEPTH / 4);
-  localparam logic [AGE_W-1:0] SCHED_AGE_CAP_RESET = 16'd160;
-  localparam logic [CHIP_COUNT_W-1:0] THRESHOLD_RESET = 16'd16;
-  localparam logic [SCRUB_PERIOD_W-1:0] SCRUB_PERIOD_RESET = 24'd128;
-  localparam logic [ROW_W-1:0] SCRUB_LAST_RESET = '1;
-  localparam logic [RH_COUNT_W-1:0] RH_LIMIT_RESET = 16'd512;
-  localparam logic [RH_CLEAR_W-1:0] RH_CLEAR_PERIOD_RESET = 16'd8192;
-  localparam logic [RAA_W-1:0] RAA_INITIAL_RESET = 10'd32;
-  localparam logic [RAA_W-1:0] RAA_MAX_RESET = 10'd96;
-  localparam logic [RAA_W-1:0] RAA_REF_DECREMENT_RESET = 10'd16;
+  // The other reset values are in the package, which the subchannel's
+  // configuration copies share.
+  localparam mch_sched_cfg_t SCHED_RESET = sched_cfg_reset(QUEUE_DEPTH);
+  localparam logic [QIDX_W:0] WR_HIGH_RESET = SCHED_RESET.wr_high;
+  localparam logic [QIDX_W:0] WR_LOW_RESET = SCHED_RESET.wr_low;
 
   // With two channels the reset map takes channel, subchannel and bank group
   // from address bits 0 to 4, the column from bits 5 to 11, and bank and row
@@ -656,35 +620,11 @@ module mch_regs
     end
   end
 
-  assign apb_prdata_o = prdata_q;
+  assign apb_prdata_o  = prdata_q;
   assign apb_pslverr_o = pslverr_q;
 
   // Configuration out
-  assign regs_timing_o = '{
-          t_cl: timing_q[0],
-          t_cwl: timing_q[1],
-          t_rcd: timing_q[2],
-          t_rp: timing_q[3],
-          t_ras: timing_q[4],
-          t_rc: timing_q[5],
-          t_rrd_s: timing_q[6],
-          t_rrd_l: timing_q[7],
-          t_faw: timing_q[8],
-          t_ccd_s: timing_q[9],
-          t_ccd_l: timing_q[10],
-          t_ccd_l_wr: timing_q[11],
-          t_wtr_s: timing_q[12],
-          t_wtr_l: timing_q[13],
-          t_rtw: timing_q[14],
-          t_rtp: timing_q[15],
-          t_wr: timing_q[16],
-          t_mrd: timing_q[17],
-          t_mrw: timing_q[18],
-          t_rfc: timing_q[19],
-          t_rfcsb: timing_q[20],
-          t_refsbrd: timing_q[21],
-          t_refi: refi_q
-      };
+  assign regs_timing_o = timing_cfg(timing_q, refi_q);
 
   always_comb begin
     for (int field = 0; field < MAP_FIELDS; field++) begin

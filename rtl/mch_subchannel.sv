@@ -63,6 +63,55 @@ module mch_subchannel
     input  logic                                 phy_sub_init_complete_i
 );
 
+  // Configuration copies
+  // Static configuration is registered at the inputs, so that no input reaches
+  // deep logic or an output in its own cycle. The scrub and refresh settings
+  // stay live, because their writes must take effect while scrubs and ticks run.
+  localparam mch_timing_cfg_t TIMING_CFG_RESET = timing_cfg(TIMING_RESET, REFI_RESET);
+  localparam mch_sched_cfg_t SCHED_CFG_RESET = sched_cfg_reset(QUEUE_DEPTH);
+  localparam mch_rh_cfg_t RH_CFG_RESET = '{
+      enable: 1'b0,
+      rfm_all_bank: 1'b0,
+      limit: RH_LIMIT_RESET,
+      clear_period: RH_CLEAR_PERIOD_RESET
+  };
+  localparam mch_raa_cfg_t RAA_CFG_RESET = '{
+      initial_threshold: RAA_INITIAL_RESET,
+      max_threshold: RAA_MAX_RESET,
+      ref_decrement: RAA_REF_DECREMENT_RESET
+  };
+
+  mch_timing_cfg_t                     timing_cfg_q;
+  mch_sched_cfg_t                      sched_cfg_q;
+  mch_rh_cfg_t                         rh_cfg_q;
+  mch_raa_cfg_t                        raa_cfg_q;
+  logic            [              7:0] replay_window_q;
+  logic            [RETRY_LIMIT_W-1:0] retry_limit_q;
+  logic            [READ_MARGIN_W-1:0] read_margin_q;
+  logic            [     INIT_IDX_W:0] init_length_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timing_cfg_q    <= TIMING_CFG_RESET;
+      sched_cfg_q     <= SCHED_CFG_RESET;
+      rh_cfg_q        <= RH_CFG_RESET;
+      raa_cfg_q       <= RAA_CFG_RESET;
+      replay_window_q <= REPLAY_WINDOW_RESET;
+      retry_limit_q   <= RETRY_LIMIT_RESET;
+      read_margin_q   <= READ_MARGIN_RESET;
+      init_length_q   <= '0;
+    end else begin
+      timing_cfg_q    <= regs_sub_timing_i;
+      sched_cfg_q     <= regs_sub_sched_i;
+      rh_cfg_q        <= regs_sub_rh_i;
+      raa_cfg_q       <= regs_sub_raa_i;
+      replay_window_q <= regs_sub_replay_window_i;
+      retry_limit_q   <= regs_sub_retry_limit_i;
+      read_margin_q   <= regs_sub_read_margin_i;
+      init_length_q   <= regs_sub_init_length_i;
+    end
+  end
+
   // Queues to scheduler
   mch_sched_cand_t [QUEUE_DEPTH-1:0]                  queue_sched_rd_cand;
   logic            [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] queue_sched_rd_older;
@@ -154,7 +203,7 @@ module mch_subchannel
       .clk                            (clk),
       .rst_n                          (rst_n),
       .arb_queue_insert_i             (arb_sub_insert_i),
-      .regs_queue_age_cap_i           (regs_sub_sched_i.age_cap),
+      .regs_queue_age_cap_i           (sched_cfg_q.age_cap),
       .sched_queue_issue_i            (sched_issue),
       .phy_queue_retire_i             (phy_retire),
       .rdp_queue_fwd_done_i           (rdp_queue_fwd_done),
@@ -219,8 +268,8 @@ module mch_subchannel
   ) u_scheduler (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .regs_sched_timing_i      (regs_sub_timing_i),
-      .regs_sched_cfg_i         (regs_sub_sched_i),
+      .regs_sched_timing_i      (timing_cfg_q),
+      .regs_sched_cfg_i         (sched_cfg_q),
       .phy_sched_init_done_i    (phy_init_done),
       .phy_sched_hold_i         (phy_sched_hold),
       .phy_sched_stall_i        (phy_sched_stall),
@@ -248,8 +297,8 @@ module mch_subchannel
       .clk                  (clk),
       .rst_n                (rst_n),
       .regs_ref_cfg_i       (regs_sub_refresh_i),
-      .regs_ref_rh_i        (regs_sub_rh_i),
-      .regs_ref_raa_i       (regs_sub_raa_i),
+      .regs_ref_rh_i        (rh_cfg_q),
+      .regs_ref_raa_i       (raa_cfg_q),
       .tick_ref_refresh_i   (tick_sub_refresh_i),
       .phy_ref_init_done_i  (phy_init_done),
       .phy_ref_failed_i     (phy_sub_failed),
@@ -269,7 +318,7 @@ module mch_subchannel
   ) u_rh_tracker (
       .clk                (clk),
       .rst_n              (rst_n),
-      .regs_rh_cfg_i      (regs_sub_rh_i),
+      .regs_rh_cfg_i      (rh_cfg_q),
       .phy_rh_act_i       (phy_act),
       .tick_rh_refresh_i  (tick_sub_refresh_i),
       .ref_rh_rfm_i       (ref_rh_rfm),
@@ -283,12 +332,12 @@ module mch_subchannel
   mch_phy_seq u_phy_seq (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .regs_phy_timing_i       (regs_sub_timing_i),
-      .regs_phy_replay_window_i(regs_sub_replay_window_i),
-      .regs_phy_retry_limit_i  (regs_sub_retry_limit_i),
-      .regs_phy_read_margin_i  (regs_sub_read_margin_i),
+      .regs_phy_timing_i       (timing_cfg_q),
+      .regs_phy_replay_window_i(replay_window_q),
+      .regs_phy_retry_limit_i  (retry_limit_q),
+      .regs_phy_read_margin_i  (read_margin_q),
       .regs_phy_init_start_i   (regs_sub_init_start_i),
-      .regs_phy_init_length_i  (regs_sub_init_length_i),
+      .regs_phy_init_length_i  (init_length_q),
       .phy_regs_init_index_o   (sub_regs_init_index_o),
       .regs_phy_init_entry_i   (regs_sub_init_entry_i),
       .sched_phy_cmd_i         (sched_phy_cmd),
