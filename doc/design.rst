@@ -393,6 +393,43 @@ Bound checker
 Subchannel
 ----------
 
+Configuration inputs
+~~~~~~~~~~~~~~~~~~~~
+
+The subchannel registers the static part of its configuration as it enters:
+the timing registers, the scheduler's watermarks and age cap, the replay
+window, the retry limit, the read margin, ``INIT_LENGTH`` and the row-hammer
+and RAA settings. Each copy loads in every cycle and resets to the register
+file's reset value, which both take from the package, so the copy and the
+register agree until the first write. A write whose access phase is in cycle
+*t* is in the register file from *t* + 1 and reaches the units of the
+subchannel in *t* + 2, one cycle after the rest of the controller sees it.
+
+We pay that cycle for timing. Without the copies, the retry limit reached
+``sub_arb_wr_block_o`` through the recovery, the replay of a WR and the write
+buffer's read port, and a path from an input straight to an output gets no
+time under the port budgets, because the output and input delays of two
+neighbours add up to the cycle. The timing registers also reached the PHY
+guard's gap counters through some 40 gates.
+
+Some inputs stay live because the Interface Specification ties their effect
+to the cycle in which the register changes:
+
+* ``regs_sub_scrub_i``. With a copy, a due scrub could still be placed in the
+  cycle after ``SCRUB_CTRL.ENABLE`` is cleared, where ``STATUS.SCRUB_BUSY``
+  read in that cycle shows 0, and a walk could step past a new
+  ``SCRUB_ROWS.LAST``.
+* ``regs_sub_refresh_i``. The refresh tick is registered from the enable of
+  the cycle before, so a tick can arrive in the cycle after ``REFRESH_EN`` is
+  cleared. The refresh engine must already be off then, or the tick would be
+  added to the debt or counted in ``REFRESH_LOST``.
+* ``FAILED_CHIP``, which applies to bursts whose first beat arrives after the
+  write, and the init start and table entry, whose read goes through the
+  register file and back.
+
+The scrub enable therefore still reaches ``sub_arb_block_o`` through the
+scrubber in a few gates.
+
 Queues
 ~~~~~~
 
