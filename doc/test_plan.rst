@@ -101,7 +101,8 @@ gives the fields of its rows.
        target and a one-channel map for the error log self-test, written as
        the line address bit of every field
    * - ``extents.yaml``
-     - The pool extents that every test writes after reset
+     - The pool extents that every test writes after reset, and the
+       overlapping extents and the handover extent of the pool cases
    * - ``faults.yaml``
      - The size and seed of the two-chip campaign on the code reference, and
        the chips that the top-level fault cases corrupt
@@ -223,6 +224,24 @@ while work is outstanding.
        writes queue at ingress. A's extent is removed, ``HOST_PENDING[A]`` is
        polled to zero, and the granule is given to host B, which writes and
        reads every line. B must read its own data.
+   * - ``test_region_reassignment_in_place``
+     - The same move made in one extent, in the order that the Interface
+       Specification, section Pool check, gives. ``VALID`` of A's extent is
+       cleared while A writes, ``HOST_PENDING[A]`` is polled to zero and the
+       extent is rewritten for B. Exactly A's four reads sent after that must
+       get ERROR, and B must read its own data. Once ``HOST_PENDING[B]``
+       reads zero, one write changes the extent's ``HOST`` back to A with
+       ``VALID`` kept set. Exactly B's four reads sent after that write must
+       get ERROR, and A must read B's data. The one-host build gives the
+       granule to host 1, which it does not have.
+   * - ``test_pool_overlapping_extents``
+     - Host 0 owns overlapping extents from the extents table
+       ``overlapping`` (read-only over writable, two read-only, two
+       writable), and host 1 shares one granule. 400 random requests must
+       pass or fail as any covering extent of their own host allows, with at
+       least 100 of them in the overlaps. Then the writable extent is
+       removed, and writes to the granule left under the read-only extent
+       and reads of the granule left under none must all get ERROR.
    * - ``test_dr5_both_channels_one_port``
      - Every host writes through port 0 only, alternating between lines of
        the two channels, and port 0 must carry a write in at least 90% of the
@@ -499,7 +518,11 @@ and fails otherwise.
      - ``test_reset_mid_traffic``, ``test_reset_first_cycles``
    * - Extent removed with requests queued, granule reassigned
      - test
-     - ``test_region_removed_while_queued``, ``test_region_reassignment``
+     - ``test_region_removed_while_queued``, ``test_region_reassignment``,
+       ``test_region_reassignment_in_place``
+   * - A request under two covering extents of its host
+     - test
+     - ``test_pool_overlapping_extents``
 
 Scrub and error log tests
 -------------------------

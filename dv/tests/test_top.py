@@ -579,6 +579,167 @@ async def test_region_reassignment(dut):
     await env.finish()
 
 
+@cocotb.test()
+async def test_region_reassignment_in_place(dut):
+    """Extent 50 goes from host A to host B and back without a second
+    extent. First VALID is cleared, HOST_PENDING[A] is polled to zero and the
+    extent is rewritten for B. Then, with HOST_PENDING[B] at zero, one write
+    changes its HOST back to A while VALID stays set."""
+    env = await bring_up(dut)
+    name = "handover" if env.num_hosts > 2 else "handover_one_host"
+    first, second = cases.extents(name)
+    host_a, host_b = first.host, second.host
+    granule = first.base
+    await env.write(REG_HOST_CAP + 4 * host_a, 8 | 2 << 8)
+    await env.set_extent(first.index, first.base, first.limit, host_a)
+    lines = lines_on_sub(env, granule, 1, 16)
+    for addr in lines:
+        env.preload(addr)
+
+    def writes(host):
+        return lambda h: env.request(h, env.rng.choice([Op.WRITE, Op.WRITE_PARTIAL]),
+                                     env.rng.choice(lines), byte_en=env.rng.getrandbits(LINE_BYTES))
+
+    async def wait_pending_zero(host):
+        start = env.cycle
+        while True:
+            access = await env.apb.read(REG_HOST_PENDING + 4 * host)
+            if access.rdata & 0x7F == 0:
+                env.model.mark_granted(host, access.setup_cycle, access.done_cycle)
+                return access
+            if env.cycle - start > 4000:
+                raise WatchdogError(f"HOST_PENDING[{host}] still {access.rdata} after 4000 cycles")
+
+    # Remove, wait, create for B
+    feeder = Feeder(env, [host_a], writes(host_a), depth=16)
+    await env.wait_cycles(200)
+    await env.set_extent(first.index, first.base, first.limit, host_a, valid=False)
+    removed = env.cycle
+    await env.wait_cycles(40)
+    feeder.stop()
+    env.link.queues[host_a].clear()
+    await wait_pending_zero(host_a)
+    await env.set_extent(second.index, second.base, second.limit, host_b)
+    refused_before = env.scoreboard.status_count["ERROR"]
+
+    if host_b < env.num_hosts:
+        for addr in lines:
+            env.request(host_b, Op.WRITE, addr)
+        await env.drain()
+        for addr in lines:
+            env.request(host_b, Op.READ, addr)
+    for addr in lines[:4]:
+        env.request(host_a, Op.READ, addr)
+    await env.drain()
+    refused_a = env.scoreboard.status_count["ERROR"] - refused_before
+    assert refused_a == 4, f"{refused_a} ERROR responses after B got the granule, expected A's 4 reads"
+    for addr in lines:
+        assert env.model.expected_line(addr) is not None, f"line 0x{addr:x} is not settled after B's writes"
+
+    # One write hands the granule back, with B's reads before and after it
+    if host_b < env.num_hosts:
+        reads = Feeder(env, [host_b], lambda h: env.request(h, Op.READ, env.rng.choice(lines)), depth=4)
+        await env.wait_cycles(100)
+        reads.stop()
+        await env.wait_for(lambda: not env.link.queues[host_b], 500, "B's reads sent")
+        await wait_pending_zero(host_b)
+    before = env.scoreboard.status_count["ERROR"]
+    access = await env.write(REG_POOL_EXTENT + 4 * second.index,
+                             extent_word(second.base, second.limit, host_a))
+    if host_b < env.num_hosts:
+        for addr in lines[:4]:
+            env.request(host_b, Op.READ, addr)
+    for addr in lines:
+        env.request(host_a, Op.READ, addr)
+    feeder = Feeder(env, [host_a], writes(host_a), depth=8)
+    await env.wait_cycles(200)
+    feeder.stop()
+    await read_back(env, {addr: host_a for addr in lines})
+    refused_b = env.scoreboard.status_count["ERROR"] - before
+    if host_b < env.num_hosts:
+        assert refused_b == 4, f"{refused_b} ERROR responses after the handover, expected B's 4 reads"
+    else:
+        assert refused_b == 0, f"{refused_b} ERROR responses for host {host_a} after it got the granule back"
+    figure(dut, "region_reassignment_in_place", removed_at=removed, handover_at=access.done_cycle,
+           refused_a=refused_a, refused_b=refused_b)
+    await env.finish()
+
+
+# Expected outcome of a read and a write of host 0 in each granule of the
+# extents table "overlapping", under the rule of the Interface Specification,
+# section Pool check, that a request passes if any covering extent allows it
+OVERLAP_OUTCOME = {
+    40: (True, False),
+    41: (True, True),
+    42: (True, True),
+    43: (True, False),
+    44: (True, False),
+    45: (True, True),
+    46: (False, False),
+}
+
+
+@cocotb.test()
+async def test_pool_overlapping_extents(dut):
+    """Host 0 owns overlapping extents, read-only over writable, read-only
+    over read-only and writable over writable, and host 1 shares one of the
+    granules. Every request of host 0 must pass or fail as the granule's
+    covering extents allow. Then the writable extent of granule 41 is removed
+    and writes there must fail."""
+    env = await bring_up(dut)
+    table = cases.extents("overlapping", env.num_hosts)
+    for extent in table:
+        await env.set_extent(extent.index, extent.base, extent.limit, extent.host,
+                             read_only=extent.read_only)
+    host = table[0].host
+    other = 1 if env.num_hosts > 1 else None
+    lines = {granule: spread_lines(env, granule, 6, span=1024) for granule in OVERLAP_OUTCOME}
+    for granule, addresses in lines.items():
+        if OVERLAP_OUTCOME[granule][0]:
+            for addr in addresses:
+                env.preload(addr)
+
+    expected = 0
+    counted = {granule: [0, 0] for granule in OVERLAP_OUTCOME}
+    for step in range(400):
+        granule = env.rng.choice(list(OVERLAP_OUTCOME))
+        opcode = env.rng.choice([Op.READ, Op.READ, Op.WRITE, Op.WRITE_PARTIAL])
+        write = opcode != Op.READ
+        env.request(host, opcode, env.rng.choice(lines[granule]),
+                    byte_en=env.rng.getrandbits(LINE_BYTES))
+        expected += not OVERLAP_OUTCOME[granule][write]
+        counted[granule][write] += 1
+        if other is not None and step % 4 == 0:
+            shared = env.rng.choice([40, 41])
+            env.request(other, env.rng.choice([Op.READ, Op.WRITE]), env.rng.choice(lines[shared]))
+            expected += shared != 41
+    await env.drain()
+    errors = env.scoreboard.status_count["ERROR"]
+    assert errors == expected, f"{errors} ERROR responses with overlapping extents, expected {expected}"
+    overlapped = sum(sum(counted[granule]) for granule in (41, 43, 45))
+    assert overlapped >= 100, f"only {overlapped} requests in the overlaps"
+
+    # Granule 41 is left under the read-only extent alone, 42 under none
+    writable = table[1]
+    await env.set_extent(writable.index, writable.base, writable.limit, writable.host, valid=False)
+    before = errors
+    for addr in lines[41]:
+        env.request(host, Op.WRITE, addr)
+        env.request(host, Op.READ, addr)
+    for addr in lines[42]:
+        env.request(host, Op.READ, addr)
+    await env.drain()
+    refused = env.scoreboard.status_count["ERROR"] - before
+    wanted = len(lines[41]) + len(lines[42])
+    assert refused == wanted, f"{refused} ERROR responses after the removal, expected {wanted}"
+    for pending_host in [host] + ([other] if other is not None else []):
+        pending = await env.host_pending(pending_host)
+        assert pending == 0, f"HOST_PENDING[{pending_host}] reads {pending} with nothing outstanding"
+    figure(dut, "pool_overlapping_extents", requests=env.scoreboard.accepted, errors=errors,
+           in_overlap=overlapped, refused_after_removal=refused)
+    await env.finish()
+
+
 # Design review cases
 
 @cocotb.test()

@@ -30,6 +30,7 @@ class Extent(NamedTuple):
     base: int
     limit: int
     host: int
+    read_only: bool = False
 
 
 @cache
@@ -72,10 +73,11 @@ def address_map(name):
     return tuple(selects)
 
 
-def extents(name, num_hosts):
-    """The extent writes of a table for the hosts that the build has."""
+def extents(name, num_hosts=None):
+    """The extent writes of a table, for the hosts that the build has when
+    num_hosts is given."""
     rows = [Extent(*row) for row in _named("extents", name)]
-    return tuple(row for row in rows if row.host < num_hosts)
+    return tuple(row for row in rows if num_hosts is None or row.host < num_hosts)
 
 
 def faults(name):
