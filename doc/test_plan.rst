@@ -335,6 +335,19 @@ while work is outstanding.
        ``HOST_PENDING[0]`` must equal ``HOST_CREDITS[0]``, although the held
        requests have aged. The reads are answered once the subchannel comes
        up.
+   * - ``test_host_cap_zero``
+     - Subchannels 0 and 1 are held uninitialized, both fields of
+       ``HOST_CAP`` are 0 for host 0 and 1 for host 1, and ``ARB_AGE_LIMIT``
+       is 64. Each of the two hosts sends reads for subchannel 0 and writes
+       for subchannel 1 in turn on port 0, and host 2 sends reads for
+       subchannel 0 at the reset cap. After 400 cycles host 0 and host 1
+       must each have exactly 2 + ``HOST_CREDITS`` accepted (a cap of 0 counts
+       as 1), host 2 8 + ``HOST_CREDITS``, and each ``HOST_PENDING`` must equal
+       ``HOST_CREDITS``. The other hosts stream to the other channel
+       meanwhile and each must get responses. Once the subchannels are up,
+       every host streams random traffic for 1,500 cycles and every request
+       must be answered. The specification gives no latency bound for a host
+       at a cap of 0 or 1, so the worst reads are printed only.
    * - ``test_phy_unexpected_read_beats``
      - The DIMM model of the last subchannel drives a burst of read beats
        with no RD behind it. ``STATUS.PHY_ERROR`` of that subchannel alone,

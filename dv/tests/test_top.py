@@ -1481,6 +1481,108 @@ async def test_host_cap_at_stalled_subchannel(dut):
 
 
 @cocotb.test()
+async def test_host_cap_zero(dut):
+    """HOST_CAP is 0 for host 0 and 1 for host 1, both fields, and the other
+    hosts keep the reset cap. With subchannels 0 and 1 held uninitialized,
+    each capped host sends reads for subchannel 0 and writes for subchannel 1
+    in turn. A cap of 0 counts as 1, so both capped hosts must get exactly
+    one read and one write granted, a host at the reset cap its eight reads,
+    and the hosts streaming to the other channel must be served meanwhile.
+    Once the subchannels are up, the capped hosts stream beside the others
+    and every request is answered."""
+    env = MchEnv(dut)
+    await env.start()
+    stalled = [0, 1]
+    for sub in stalled:
+        env.dimms[sub].set_init_delay(10 ** 9)
+    live = list(range(2, env.num_subch))
+    await env.setup(refresh=False, subchannels=live)
+    hosts = some_hosts(env)
+    caps = {host: cap for host, cap in zip(hosts, (0, 1))}
+    reset_cap = env.model.registers.reset_value(REG_HOST_CAP) & 0x3F
+    full_cap = hosts[2] if len(hosts) > 2 else None
+    streaming = hosts[3:] if live else []
+    for host, cap in caps.items():
+        await env.write(REG_HOST_CAP + 4 * host, cap | cap << 8)
+    await env.write(REG_ARB_AGE_LIMIT, 64)
+    credits = env.model.registers.reset_value(REG_HOST_CREDITS)
+
+    # Held at the stalled subchannels
+    held = {}
+    for host in caps:
+        reads = lines_on_sub(env, host, 0, credits + 4, start=4096)
+        writes = lines_on_sub(env, host, 1, credits + 4, start=4096)
+        for addr in reads:
+            env.preload(addr)
+        held[host] = []
+        for read, write in zip(reads, writes):
+            held[host].append(env.request(host, Op.READ, read, port=0))
+            held[host].append(env.request(host, Op.WRITE, write, port=0))
+    if full_cap is not None:
+        lines = lines_on_sub(env, full_cap, 0, reset_cap + credits + 4, start=4096)
+        for addr in lines:
+            env.preload(addr)
+        held[full_cap] = [env.request(full_cap, Op.READ, addr, port=0) for addr in lines]
+    served = Recorder(env)
+    own = {host: [a for sub in live for a in lines_on_sub(env, host, sub, 4)] for host in streaming}
+    for addresses in own.values():
+        for addr in addresses:
+            env.preload(addr)
+    feeder = Feeder(env, streaming, lambda h: random_request(env, h, own[h]), depth=4)
+    start = env.cycle
+    await env.wait_cycles(400)
+
+    granted = {host: (2 if host in caps else reset_cap) for host in held}
+    for host, requests in held.items():
+        accepted = sum(1 for r in requests if r.accept is not None)
+        pending = await env.host_pending(host)
+        figure(dut, "host_cap_zero_held", host=host, cap=caps.get(host, reset_cap),
+               accepted=accepted, pending=pending)
+        assert accepted == granted[host] + credits, \
+            f"host {host}: {accepted} requests accepted for the stalled subchannels, " \
+            f"expected {granted[host]} granted + credits {credits}"
+        assert pending == credits, f"HOST_PENDING[{host}] reads {pending}, expected {credits}"
+    beside = [r for r in served.since(start) if r.host in streaming]
+    for host in streaming:
+        answered = sum(1 for r in beside if r.host == host)
+        assert answered, f"host {host} got no response in 400 cycles beside the stall"
+    feeder.stop()
+
+    # The subchannels come up and the capped hosts stream too
+    for sub in stalled:
+        env.dimms[sub].set_init_delay(0)
+    await env.run_init(start=False)
+    await env.drain()
+    mixed = {host: [a for sub in range(env.num_subch) for a in lines_on_sub(env, host, sub, 4, start=64)]
+             for host in hosts}
+    for addresses in mixed.values():
+        for addr in addresses:
+            env.preload(addr)
+    start = env.cycle
+    feeder = Feeder(env, hosts, lambda h: random_request(env, h, mixed[h]), depth=4)
+    await env.wait_cycles(1500)
+    feeder.stop()
+    await env.drain()
+    streamed = served.since(start)
+    answered = {host: sum(1 for r in streamed if r.host == host) for host in hosts}
+    for host in caps:
+        assert answered[host], f"host {host} at HOST_CAP {caps[host]} got no response"
+
+    def worst_read(requests):
+        return max((r.response_cycle - r.accept for r in requests if r.opcode == Op.READ), default=0)
+
+    worst_beside = worst_read(beside)
+    worst_others = worst_read(r for r in streamed if r.host not in caps)
+    worst_capped = worst_read(r for r in streamed if r.host in caps)
+    # Random traffic of every host has no stated latency bound, so the worst
+    # reads are printed but not judged.
+    figure(dut, "host_cap_zero_streams", worst_read_beside_stall=worst_beside,
+           worst_read_others=worst_others, worst_read_capped=worst_capped,
+           **{f"host{host}": count for host, count in answered.items()})
+    await env.finish()
+
+
+@cocotb.test()
 async def test_phy_unexpected_read_beats(dut):
     """Read beats with no RD behind them set STATUS.PHY_ERROR of their
     subchannel and IRQ_STATUS.PHY_ERROR. A reset clears both."""
