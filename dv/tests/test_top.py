@@ -579,6 +579,167 @@ async def test_region_reassignment(dut):
     await env.finish()
 
 
+@cocotb.test()
+async def test_region_reassignment_in_place(dut):
+    """Extent 50 goes from host A to host B and back without a second
+    extent. First VALID is cleared, HOST_PENDING[A] is polled to zero and the
+    extent is rewritten for B. Then, with HOST_PENDING[B] at zero, one write
+    changes its HOST back to A while VALID stays set."""
+    env = await bring_up(dut)
+    name = "handover" if env.num_hosts > 2 else "handover_one_host"
+    first, second = cases.extents(name)
+    host_a, host_b = first.host, second.host
+    granule = first.base
+    await env.write(REG_HOST_CAP + 4 * host_a, 8 | 2 << 8)
+    await env.set_extent(first.index, first.base, first.limit, host_a)
+    lines = lines_on_sub(env, granule, 1, 16)
+    for addr in lines:
+        env.preload(addr)
+
+    def writes(host):
+        return lambda h: env.request(h, env.rng.choice([Op.WRITE, Op.WRITE_PARTIAL]),
+                                     env.rng.choice(lines), byte_en=env.rng.getrandbits(LINE_BYTES))
+
+    async def wait_pending_zero(host):
+        start = env.cycle
+        while True:
+            access = await env.apb.read(REG_HOST_PENDING + 4 * host)
+            if access.rdata & 0x7F == 0:
+                env.model.mark_granted(host, access.setup_cycle, access.done_cycle)
+                return access
+            if env.cycle - start > 4000:
+                raise WatchdogError(f"HOST_PENDING[{host}] still {access.rdata} after 4000 cycles")
+
+    # Remove, wait, create for B
+    feeder = Feeder(env, [host_a], writes(host_a), depth=16)
+    await env.wait_cycles(200)
+    await env.set_extent(first.index, first.base, first.limit, host_a, valid=False)
+    removed = env.cycle
+    await env.wait_cycles(40)
+    feeder.stop()
+    env.link.queues[host_a].clear()
+    await wait_pending_zero(host_a)
+    await env.set_extent(second.index, second.base, second.limit, host_b)
+    refused_before = env.scoreboard.status_count["ERROR"]
+
+    if host_b < env.num_hosts:
+        for addr in lines:
+            env.request(host_b, Op.WRITE, addr)
+        await env.drain()
+        for addr in lines:
+            env.request(host_b, Op.READ, addr)
+    for addr in lines[:4]:
+        env.request(host_a, Op.READ, addr)
+    await env.drain()
+    refused_a = env.scoreboard.status_count["ERROR"] - refused_before
+    assert refused_a == 4, f"{refused_a} ERROR responses after B got the granule, expected A's 4 reads"
+    for addr in lines:
+        assert env.model.expected_line(addr) is not None, f"line 0x{addr:x} is not settled after B's writes"
+
+    # One write hands the granule back, with B's reads before and after it
+    if host_b < env.num_hosts:
+        reads = Feeder(env, [host_b], lambda h: env.request(h, Op.READ, env.rng.choice(lines)), depth=4)
+        await env.wait_cycles(100)
+        reads.stop()
+        await env.wait_for(lambda: not env.link.queues[host_b], 500, "B's reads sent")
+        await wait_pending_zero(host_b)
+    before = env.scoreboard.status_count["ERROR"]
+    access = await env.write(REG_POOL_EXTENT + 4 * second.index,
+                             extent_word(second.base, second.limit, host_a))
+    if host_b < env.num_hosts:
+        for addr in lines[:4]:
+            env.request(host_b, Op.READ, addr)
+    for addr in lines:
+        env.request(host_a, Op.READ, addr)
+    feeder = Feeder(env, [host_a], writes(host_a), depth=8)
+    await env.wait_cycles(200)
+    feeder.stop()
+    await read_back(env, {addr: host_a for addr in lines})
+    refused_b = env.scoreboard.status_count["ERROR"] - before
+    if host_b < env.num_hosts:
+        assert refused_b == 4, f"{refused_b} ERROR responses after the handover, expected B's 4 reads"
+    else:
+        assert refused_b == 0, f"{refused_b} ERROR responses for host {host_a} after it got the granule back"
+    figure(dut, "region_reassignment_in_place", removed_at=removed, handover_at=access.done_cycle,
+           refused_a=refused_a, refused_b=refused_b)
+    await env.finish()
+
+
+# Expected outcome of a read and a write of host 0 in each granule of the
+# extents table "overlapping", under the rule of the Interface Specification,
+# section Pool check, that a request passes if any covering extent allows it
+OVERLAP_OUTCOME = {
+    40: (True, False),
+    41: (True, True),
+    42: (True, True),
+    43: (True, False),
+    44: (True, False),
+    45: (True, True),
+    46: (False, False),
+}
+
+
+@cocotb.test()
+async def test_pool_overlapping_extents(dut):
+    """Host 0 owns overlapping extents, read-only over writable, read-only
+    over read-only and writable over writable, and host 1 shares one of the
+    granules. Every request of host 0 must pass or fail as the granule's
+    covering extents allow. Then the writable extent of granule 41 is removed
+    and writes there must fail."""
+    env = await bring_up(dut)
+    table = cases.extents("overlapping", env.num_hosts)
+    for extent in table:
+        await env.set_extent(extent.index, extent.base, extent.limit, extent.host,
+                             read_only=extent.read_only)
+    host = table[0].host
+    other = 1 if env.num_hosts > 1 else None
+    lines = {granule: spread_lines(env, granule, 6, span=1024) for granule in OVERLAP_OUTCOME}
+    for granule, addresses in lines.items():
+        if OVERLAP_OUTCOME[granule][0]:
+            for addr in addresses:
+                env.preload(addr)
+
+    expected = 0
+    counted = {granule: [0, 0] for granule in OVERLAP_OUTCOME}
+    for step in range(400):
+        granule = env.rng.choice(list(OVERLAP_OUTCOME))
+        opcode = env.rng.choice([Op.READ, Op.READ, Op.WRITE, Op.WRITE_PARTIAL])
+        write = opcode != Op.READ
+        env.request(host, opcode, env.rng.choice(lines[granule]),
+                    byte_en=env.rng.getrandbits(LINE_BYTES))
+        expected += not OVERLAP_OUTCOME[granule][write]
+        counted[granule][write] += 1
+        if other is not None and step % 4 == 0:
+            shared = env.rng.choice([40, 41])
+            env.request(other, env.rng.choice([Op.READ, Op.WRITE]), env.rng.choice(lines[shared]))
+            expected += shared != 41
+    await env.drain()
+    errors = env.scoreboard.status_count["ERROR"]
+    assert errors == expected, f"{errors} ERROR responses with overlapping extents, expected {expected}"
+    overlapped = sum(sum(counted[granule]) for granule in (41, 43, 45))
+    assert overlapped >= 100, f"only {overlapped} requests in the overlaps"
+
+    # Granule 41 is left under the read-only extent alone, 42 under none
+    writable = table[1]
+    await env.set_extent(writable.index, writable.base, writable.limit, writable.host, valid=False)
+    before = errors
+    for addr in lines[41]:
+        env.request(host, Op.WRITE, addr)
+        env.request(host, Op.READ, addr)
+    for addr in lines[42]:
+        env.request(host, Op.READ, addr)
+    await env.drain()
+    refused = env.scoreboard.status_count["ERROR"] - before
+    wanted = len(lines[41]) + len(lines[42])
+    assert refused == wanted, f"{refused} ERROR responses after the removal, expected {wanted}"
+    for pending_host in [host] + ([other] if other is not None else []):
+        pending = await env.host_pending(pending_host)
+        assert pending == 0, f"HOST_PENDING[{pending_host}] reads {pending} with nothing outstanding"
+    figure(dut, "pool_overlapping_extents", requests=env.scoreboard.accepted, errors=errors,
+           in_overlap=overlapped, refused_after_removal=refused)
+    await env.finish()
+
+
 # Design review cases
 
 @cocotb.test()
@@ -1316,6 +1477,108 @@ async def test_host_cap_at_stalled_subchannel(dut):
     env.dimms[0].set_init_delay(0)
     await env.run_init(start=False)
     await env.drain()
+    await env.finish()
+
+
+@cocotb.test()
+async def test_host_cap_zero(dut):
+    """HOST_CAP is 0 for host 0 and 1 for host 1, both fields, and the other
+    hosts keep the reset cap. With subchannels 0 and 1 held uninitialized,
+    each capped host sends reads for subchannel 0 and writes for subchannel 1
+    in turn. A cap of 0 counts as 1, so both capped hosts must get exactly
+    one read and one write granted, a host at the reset cap its eight reads,
+    and the hosts streaming to the other channel must be served meanwhile.
+    Once the subchannels are up, the capped hosts stream beside the others
+    and every request is answered."""
+    env = MchEnv(dut)
+    await env.start()
+    stalled = [0, 1]
+    for sub in stalled:
+        env.dimms[sub].set_init_delay(10 ** 9)
+    live = list(range(2, env.num_subch))
+    await env.setup(refresh=False, subchannels=live)
+    hosts = some_hosts(env)
+    caps = {host: cap for host, cap in zip(hosts, (0, 1))}
+    reset_cap = env.model.registers.reset_value(REG_HOST_CAP) & 0x3F
+    full_cap = hosts[2] if len(hosts) > 2 else None
+    streaming = hosts[3:] if live else []
+    for host, cap in caps.items():
+        await env.write(REG_HOST_CAP + 4 * host, cap | cap << 8)
+    await env.write(REG_ARB_AGE_LIMIT, 64)
+    credits = env.model.registers.reset_value(REG_HOST_CREDITS)
+
+    # Held at the stalled subchannels
+    held = {}
+    for host in caps:
+        reads = lines_on_sub(env, host, 0, credits + 4, start=4096)
+        writes = lines_on_sub(env, host, 1, credits + 4, start=4096)
+        for addr in reads:
+            env.preload(addr)
+        held[host] = []
+        for read, write in zip(reads, writes):
+            held[host].append(env.request(host, Op.READ, read, port=0))
+            held[host].append(env.request(host, Op.WRITE, write, port=0))
+    if full_cap is not None:
+        lines = lines_on_sub(env, full_cap, 0, reset_cap + credits + 4, start=4096)
+        for addr in lines:
+            env.preload(addr)
+        held[full_cap] = [env.request(full_cap, Op.READ, addr, port=0) for addr in lines]
+    served = Recorder(env)
+    own = {host: [a for sub in live for a in lines_on_sub(env, host, sub, 4)] for host in streaming}
+    for addresses in own.values():
+        for addr in addresses:
+            env.preload(addr)
+    feeder = Feeder(env, streaming, lambda h: random_request(env, h, own[h]), depth=4)
+    start = env.cycle
+    await env.wait_cycles(400)
+
+    granted = {host: (2 if host in caps else reset_cap) for host in held}
+    for host, requests in held.items():
+        accepted = sum(1 for r in requests if r.accept is not None)
+        pending = await env.host_pending(host)
+        figure(dut, "host_cap_zero_held", host=host, cap=caps.get(host, reset_cap),
+               accepted=accepted, pending=pending)
+        assert accepted == granted[host] + credits, \
+            f"host {host}: {accepted} requests accepted for the stalled subchannels, " \
+            f"expected {granted[host]} granted + credits {credits}"
+        assert pending == credits, f"HOST_PENDING[{host}] reads {pending}, expected {credits}"
+    beside = [r for r in served.since(start) if r.host in streaming]
+    for host in streaming:
+        answered = sum(1 for r in beside if r.host == host)
+        assert answered, f"host {host} got no response in 400 cycles beside the stall"
+    feeder.stop()
+
+    # The subchannels come up and the capped hosts stream too
+    for sub in stalled:
+        env.dimms[sub].set_init_delay(0)
+    await env.run_init(start=False)
+    await env.drain()
+    mixed = {host: [a for sub in range(env.num_subch) for a in lines_on_sub(env, host, sub, 4, start=64)]
+             for host in hosts}
+    for addresses in mixed.values():
+        for addr in addresses:
+            env.preload(addr)
+    start = env.cycle
+    feeder = Feeder(env, hosts, lambda h: random_request(env, h, mixed[h]), depth=4)
+    await env.wait_cycles(1500)
+    feeder.stop()
+    await env.drain()
+    streamed = served.since(start)
+    answered = {host: sum(1 for r in streamed if r.host == host) for host in hosts}
+    for host in caps:
+        assert answered[host], f"host {host} at HOST_CAP {caps[host]} got no response"
+
+    def worst_read(requests):
+        return max((r.response_cycle - r.accept for r in requests if r.opcode == Op.READ), default=0)
+
+    worst_beside = worst_read(beside)
+    worst_others = worst_read(r for r in streamed if r.host not in caps)
+    worst_capped = worst_read(r for r in streamed if r.host in caps)
+    # Random traffic of every host has no stated latency bound, so the worst
+    # reads are printed but not judged.
+    figure(dut, "host_cap_zero_streams", worst_read_beside_stall=worst_beside,
+           worst_read_others=worst_others, worst_read_capped=worst_capped,
+           **{f"host{host}": count for host, count in answered.items()})
     await env.finish()
 
 
