@@ -1,15 +1,20 @@
 """Gate-level tests of the synthesized top."""
 
+import resource
+import time
+
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 from mch_tb.env import CLOCK_NS
 from mch_tb.phy_fields import CMD_W, SLOTS_PER_CYCLE
-from test_top import test_stuck_chip_correction  # noqa: F401
+import test_top
 
 RESET_CYCLES = 8
 CMD_CODE_W = 4
+PROGRESS_CYCLES = 100
 
 
 def control_outputs(dut):
@@ -82,3 +87,25 @@ async def test_reset_from_x(dut):
     await ReadOnly()
     after = unknown(control_outputs(dut))
     assert not after, "unknown after reset: " + ", ".join(after)
+
+
+async def log_progress(dut):
+    """Logs the cycle reached, the wall and CPU time and the peak memory of
+    the run every PROGRESS_CYCLES cycles, so that the end of a long run can
+    be foreseen. The CPU time is that of the whole simulator process."""
+    wall_start = time.monotonic()
+    cpu_start = time.process_time()
+    while True:
+        await Timer(PROGRESS_CYCLES * CLOCK_NS, unit="ns")
+        cycle = round(get_sim_time(unit="ns") / CLOCK_NS)
+        wall = time.monotonic() - wall_start
+        cpu = time.process_time() - cpu_start
+        peak_mb = resource.getrusage(resource.RUSAGE_SELF).ru_maxrss // 1024
+        dut._log.info(f"PROGRESS cycle {cycle}, wall {wall:.0f} s, CPU {cpu:.0f} s, peak {peak_mb} MB")
+
+
+@cocotb.test()
+async def test_stuck_chip_correction(dut):
+    """The top-level stuck-chip case, unchanged, with the progress log beside it."""
+    cocotb.start_soon(log_progress(dut))
+    await test_top.test_stuck_chip_correction.func(dut)
