@@ -12,7 +12,7 @@ rtl=$(cd "${RTL_DIR:-$repo/rtl}" && pwd)
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 cell_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
 
-# Small build, the one that the simulator runs in minutes
+# Small build
 params=(NUM_HOSTS=1 NUM_CHANNELS=1 QUEUE_DEPTH=8 RH_ENTRIES=4)
 
 # Synthesis
@@ -47,6 +47,9 @@ simulate() {
   export PYTHONPATH=$repo/dv/tb:$repo/dv/tests
   export MCH_QUEUE_DEPTH=8 MCH_RH_ENTRIES=4 MCH_NUM_HOSTS=1 MCH_NUM_CHANNELS=1
   export MCH_GALOIS_COMPILE=python-calculate
+  # The stuck-chip case runs for an hour, so Python writes its progress lines
+  # to sim.log as they come instead of in blocks.
+  export PYTHONUNBUFFERED=1
   # Each case runs in a simulation of its own, so that the reset test really
   # starts from X.
   cases=("$@")
