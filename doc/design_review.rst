@@ -16,7 +16,11 @@ D-cases come from a review of the planned closure fixes (the placement of a
 late scrub, forced refreshes against an aged read, and the layout
 constraints). The E-cases come from a reading of the landed closure work as a
 reviewer of a production block would read it, and from the tests and
-reasoning of the fixes that followed. Each
+reasoning of the fixes that followed. The F-cases come from the review of
+three changes before their RTL (a register stage on the subchannel's
+configuration inputs, one read bound for a failed subchannel, and registers
+on the paths that ran from a unit's input straight to its output), and from
+the tests, traces and timing runs of the work beside them. Each
 finding below held for the plan or change, and its fix
 is in the design or, for a part not built yet, in the Interface
 Specification, except where the row says it is open. The last column names
@@ -796,18 +800,28 @@ the test or run that covers it, or says that none does yet.
        youngest reads queued at F can leave later than ``QUEUE_DEPTH`` + 16
        ready cycles, and a read inserted behind older waiting ones cannot
        meet its own 16 cycles.
-     - Open. The Interface Specification's two bounds cannot both hold when
-       the queue is full and reads keep arriving, which needs a decision in
-       the specification.
-     - None
+     - The Interface Specification now gives one bound for every read of a
+       failed subchannel, ``QUEUE_DEPTH`` + 39 counted cycles from F or from
+       the cycle after its grant, derived in the design document from the
+       reads that can be ahead and the cycles of the read's own path.
+     - Top checker's ``failed_read_within_bound_a`` and
+       ``reads_outstanding_within_limit_a`` in every run.
+       ``sub_failed_default`` and ``sub_failed_small``:
+       ``test_failed_by_retry_limit``, ``test_failed_by_stuck_alert``, with
+       the queue full at F and reads still arriving
    * - E-15
      - low
      - An unexpected beat stops retirement from the registered flag, so a
        command popped in the cycle E of the beat can still retire in E + 1,
        where the specification stops retirement from E + 1. Found by
-       reasoning.
-     - Open.
-     - None
+       reasoning. A lone RD whose unexpected beats began two cycles before
+       its due point retired and was not replayed.
+     - The aligner's unexpected flag, which now starts from flops because the
+       aligner keeps its oldest record in a register, also stops the window
+       in cycle E.
+     - ``seq_unit_default``: ``test_seq_unexpected_beat_before_retirement``
+       (failed before the fix), ``test_seq_unexpected_beat_at_retirement``.
+       Sequencer checker's ``no_retire_after_unexpected_beat`` in every run
    * - E-16
      - high
      - The setup budgets give 40% of the cycle to the outside on each side of
@@ -852,3 +866,124 @@ the test or run that covers it, or says that none does yet.
      - Scheduler checker's ``a_aged_head_served`` in every run.
        ``scrub_log_default``: ``test_scrub_failed_while_late``,
        ``test_scrub_rate_period_64``; ``scheduler_d8``
+   * - F-1
+     - high
+     - With a register stage on every configuration input of the
+       subchannel, the scrubber still saw ``SCRUB_CTRL.ENABLE`` set in the
+       cycle after software cleared it. A due scrub could then be placed in
+       that cycle, while a ``STATUS`` read set up in it showed
+       ``SCRUB_BUSY`` clear, and a late scrub's host block lasted a cycle
+       longer than the specification allows.
+     - The scrub configuration stays live at the subchannel's inputs. Only
+       the configuration that is written while the controller is idle is
+       copied.
+     - ``scrub_log_*``: ``test_scrub_disable_while_late``.
+       ``scrub_status_*``, the disable sequence
+   * - F-2
+     - medium
+     - With the same stage, a ``SCRUB_ROWS`` write in cycle t and the last
+       line of row 300 accepted in t + 1 stepped the walk against the old
+       ``LAST`` to row 301, outside the new range.
+     - As F-1.
+     - As F-1
+   * - F-3
+     - medium
+     - With the same stage, a refresh tick in the cycle after
+       ``REFRESH_EN`` was cleared was added to the debt, or counted in
+       ``REFRESH_LOST`` with the debt at eight, because the tick unit is
+       registered from the live enable.
+     - The refresh configuration stays live at the subchannel's inputs.
+     - None beyond the refresh cases of ``top_default`` and ``top_small``,
+       since the input is as it was
+   * - F-4
+     - medium
+     - A read of a failed subchannel that was still counted on a write entry
+       at F waited for a round-robin unlink while younger reads, also ones
+       inserted after F, took the POISON answers ahead of it. Found by
+       reasoning.
+     - The read queue unlinks oldest first, and its POISON pick waits for
+       the oldest POISON read.
+     - Read queue checker's ``unlink_oldest_first_a`` and
+       ``poison_oldest_first_a`` in every run. ``sub_failed_*``
+   * - F-5
+     - medium
+     - With the response unit's data ready offered from a register, a read
+       of a failed subchannel can take one more cycle to the port when the
+       other subchannel's last line was just taken, so the read bound
+       derived before that change no longer held in the worst case.
+     - The bound counts that cycle (``QUEUE_DEPTH`` + 39).
+     - ``sub_failed_default`` and ``sub_failed_small`` on the RTL with both
+       changes
+   * - F-6
+     - medium
+     - The register file's pulses to the error log (``RECORD_POP``, the
+       counter clear, the map write) moved into flops loaded in the setup
+       phase. Loaded only on a new access, a pulse would stay high after
+       its access phase and pop a record in every cycle.
+     - Each pulse flop loads in every cycle in which it is high or an access
+       is set up.
+     - Register checker's ``map_write_in_access_a``, ``pop_on_write_a`` and
+       ``count_clear_on_write_a`` in every run. ``error_log``,
+       ``scrub_log_*``: ``test_record_queue``
+   * - F-7
+     - low
+     - With the failed-chip mark registered, software setting
+       ``FAILED_CHIP[S].VALID`` in the cycle in which a count reaches the
+       threshold dropped both the mark and ``IRQ_STATUS.CHIP_FAILED``, where
+       the specification still raises the interrupt.
+     - A mark sets ``CHIP_FAILED`` unless a mark of the same subchannel was
+       written in the cycle before.
+     - ``error_log``
+   * - F-8
+     - medium
+     - ``SCRUB_ROWS`` changed from rows 2 to 3 to rows 5 to 6 while the walk
+       was in row 2. The row step compared the finished row only with
+       ``LAST``, so the walk went on through rows 3 and 4 before 5.
+     - A finished row below ``FIRST``, as well as one at or above ``LAST``,
+       steps to ``FIRST``.
+     - ``scrub_log_small``: ``test_scrub_rows_raised_past_walk`` (failed
+       before the fix), ``test_scrub_rows_lowered_past_walk``. Scrubber
+       checker's ``row_step_in_range_a`` in every run
+   * - F-9
+     - medium
+     - At a period of 64 under 16 streaming hosts a window of 2,500 cycles
+       counted 38 scrubs on one subchannel. The due points keep their
+       cadence and none is skipped, but a scrub ends 26 to 93 cycles after
+       its due point, and a window of W cycles is only sure to count
+       floor((W - spread) / period) scrubs.
+     - Open. It needs a bound on a scrub's completion under load, which is a
+       change of the scheduler's policy. Counting a finished scrub only at
+       the next due point was rejected, because it moves what
+       ``SCRUB_COUNT`` reports without making the scrub faster.
+     - ``scrub_log_default.test_scrub_period_under_load`` (listed as
+       failing)
+   * - F-10
+     - low
+     - The refresh engine clamped a debt limit of 0 to 8, and the cover
+       point of a zero limit watched that input, but the register file
+       already delivers a written 0 as 8, so neither could be reached.
+     - The clamp is gone, the limit's range is asserted in the register
+       file's and the refresh engine's checkers and assumed in the debt
+       proofs, and the cover point watches the register file's stored 0.
+     - ``top_default`` and ``top_small``:
+       ``test_refresh_debt_limit_zero``. ``make formal``, ``refresh_debt``
+   * - F-11
+     - medium
+     - ``make synth``: the host arbiter's ``port_slot_q`` missed by 128.0 ps.
+       The registered write grant fanned out to 126 loads in every head's
+       room check, and the one-hot pick ran through an AND-OR chain over 32
+       groups.
+     - The selector chooses its room flags before the register, and the
+       picks carry slot, group, kind and queue as data through balanced
+       trees.
+     - ``make synth``. ``arbiter_default``, ``arbiter_d8``. ``make formal``,
+       ``arbiter_age_prove``. Arbiter checker's ``pick_reference_a``
+   * - F-12
+     - medium
+     - ``make synth``: the read return's response RAM read missed by up to
+       70.5 ps, because the failed subchannel's oldest-slot pick sat in front
+       of the round robin that drives the RAM address.
+     - The oldest pick runs beside the round robin, and the failed flag
+       chooses between the two.
+     - ``make synth``. ``sub_failed_*``. Read return checker's
+       ``failed_pick_one_oldest_a`` and ``failed_pick_oldest_a``
