@@ -163,31 +163,39 @@ needs no new RTL and survives changes to the arbiter's ports.
 example `PNR_PARAMS_mch_subchannel="QUEUE_DEPTH 8 RH_ENTRIES 4"`). None of
 these runs in CI. `tools/README.rst` tells which tool runs each step.
 
-The clock is 400 MHz. Ports are timed against a virtual copy of the clock,
-with a minimum and a maximum delay on every port.
+The clock is 400 MHz, with a minimum and a maximum delay on every port.
 
 | Figure | Value | Reason |
 | --- | --- | --- |
 | Setup uncertainty | 100 ps | Jitter between consecutive edges, and the skew between two units' leaves at the top, which neither unit's layout sees |
 | Hold uncertainty | 30 ps | The same skew between units. Hold compares an edge with itself, so jitter drops out |
-| Input and output maximum delay | 1,000 ps (40% of the cycle) | The link, APB and PHY logic register close to the boundary |
+| Input maximum delay | 1,000 ps | The neighbour's part of a path into the unit |
+| Output maximum delay | 1,400 ps | The cycle less the setup uncertainty less the input maximum, so the two units' parts of a path between them add up to 2,400 ps |
 | Input minimum delay | 45 ps | A unit holds each output for 45 ps after the edge, and its neighbour counts on that |
 | Output minimum delay | -15 ps | The hold uncertainty less those 45 ps, so a unit's output and its neighbour's input together cover the hold uncertainty |
 
-With these minimum delays, a register-to-register path from one unit into
-the next is checked in full by the two units together (the 1,000-odd bits of
-line data into the response unit are an example). The reset is timed like a
-data input from the start, and hold repair pads `rst_n` where its removal
-check needs it. There is no timing exception.
+With these budgets a path from a register of one unit into a register of
+the next is checked in full by the two units together, for setup and for
+hold. A path from an input straight to an output has no time left, so every
+such path is registered in the RTL. Port delays count from the clock's
+arrival at one register of the unit, which the timer takes per corner from
+the built tree, and from the ideal edge before the tree exists. The
+register-file macros are left out of that choice because their clock pins
+arrive earliest (144.7 ps against 322.2 ps for a register in the ingress at
+WC). The reference register is picked by name, not by its latency, so its
+local skew shows in the port slacks.
+
+Before placement only data pins are timed. The SDC cuts `rst_n`, which is
+still one unbuffered net, and `syn/time_reset.tcl` (`PRE_CTS_TCL`) lifts
+the cut as the clock tree stage starts, because the flow reads the SDC only
+once. The reset's recovery and removal are then timed in the clock tree and
+global-route repair and in the final report. This cut is the only timing
+exception. Synthesis (`make synth`) does not time the reset.
 
 The layout is the stock flow with two hooks, each for a step that the flow
 has no variable for:
 
-- `syn/align_port_clock.tcl` runs before global routing. It gives the
-  virtual clock the built tree's earliest and latest insertion delay,
-  because a unit's neighbours sit on the same tree. Timing repair waits for
-  it (`SKIP_CTS_REPAIR_TIMING`), so the flow's own repair after global
-  routing does the setup and hold repair.
+- `syn/time_reset.tcl`, for the reset as above.
 - `syn/corner_figures.tcl` runs after the final report. It writes the worst
   setup and hold slack of each corner and the count of unrouted nets,
   because the flow's reports merge the corners.
@@ -299,41 +307,37 @@ the release checks of layout, equivalence and the gate-level test have not
 passed, `make coverage` has not completed a run, and a target is missed.
 
 - Timing: `make synth` misses 400 MHz at the slow corner before placement
-  on this tree (run before the last change to the failed read queue's
-  POISON pick, which only derives its valid from the grant). The worst slack is -128.0 ps, 323 of the 400 worst end points
-  are negative, and the three worst are the host arbiter's registered grant
-  slot (`port_slot_q`, -128.0 ps, from the selector's registered write
-  grant), the replay window's retirement lanes (`lane_q`, -85.1 ps, from
-  the read aligner's record pointer, which reaches retirement in the same
-  cycle since a whole burst retires in the cycle after its last beat), and
-  the read return's response RAM output (-70.5 ps), whose pick now also
-  chooses the oldest slot of a failed subchannel. The arbiter's path was not
-  analysed; its logic changed only by the late scrub's grant block. The tree
-  before the recovery, failed-read and scrub-order fixes met the
-  clock with +8.7 ps, after the queues, the window pointers, the read
-  return's FIFO room, the scheduler's lookups (a one-hot bank copy per
-  entry) and its stage 3 kind flags were reworked; the landed tree before
-  this work gave -207.5 ps. Synthesis gives slacks that move by up to about
-  100 ps from run to run on these paths, even where the logic is unchanged.
-- Patrol scrub: at a period of 64 under 16 streaming hosts one subchannel
-  got 38 scrubs in 2,500 cycles, one short of the 39 that the target asks
-  (`scrub_log_default.test_scrub_period_under_load`, listed). A window of
-  2,500 cycles holds 39.06 periods, so the count depends on how long each
-  scrub takes after its due point, which the specification does not bound.
-  A late scrub is placed within four cycles, and a placed scrub goes ahead of
-  host requests as an aged request does. A scrub that falls due while two
-  are already due is skipped, which happens only when the period is shorter
-  than a scrub takes.
-- Failed subchannel: a read entry is freed when its RD retires, not when its
-  response leaves. At the failure the queue can therefore hold
-  `QUEUE_DEPTH` reads besides up to 16 finished lines in return slots and 3
-  in the response FIFO, so the youngest reads queued at the failure can
-  leave later than the specification's `QUEUE_DEPTH` + 16 ready cycles, and
-  a read inserted behind older waiting ones cannot meet its own 16 cycles.
-  The two bounds of the specification cannot both hold when the queue is
-  full and reads keep arriving. In `sub_failed_default` the reads queued at
-  the failure left within 32 ready cycles. The bound also holds there only
-  because the other subchannel of the port sends no responses then.
+  on this tree, with a worst slack of -229.2 ps, and every one of the 400
+  worst end points is negative. The worst are the read queue's oldest-first
+  unlink of a failed subchannel (`unlink_q`, down to -229.2 ps) and its
+  POISON pick (`poison_tag_q`, -170.2 ps), both from the age matrix, then
+  the register file's pool extents from the APB address (-66.6 ps, under
+  the port budgets that now add up to the cycle) and the read aligner's
+  records from the recovery (-39.9 ps). The host arbiter's grant slot
+  (+293.4 ps), the read return's response RAM (+114.8 ps) and the replay
+  window (+210.5 ps) were fixed, each measured on its own branch before the
+  merge. The best figure of the design is +8.7 ps (met), on a tree before
+  the recovery, failed-read and scrub-order fixes. Synthesis gives slacks
+  that move by up to about 400 ps from run to run on some paths, even where
+  their logic is unchanged.
+- Patrol scrub: at a period of 64 under 16 streaming hosts subchannel 0
+  counts 38 scrubs in the case's window, one short of the 39 that the target
+  asks (`scrub_log_default.test_scrub_period_under_load`, listed). The due
+  points lie exactly one period apart, every scrub is placed 1 to 5 cycles
+  after its due point (up to 31 behind a running one) and none is skipped,
+  but a scrub ends 26 to 93 cycles after its due point. A window of W cycles
+  is only sure to count floor((W - spread) / period) scrubs, so 39 in 2,500
+  cycles needs the end to vary by at most 4 cycles. That needs a bound on a
+  scrub's completion under load, which is a change of the scheduler's
+  policy and was not made. A scrub that falls due while two are already due
+  is skipped, which happens only when the period is shorter than a scrub
+  takes.
+- Failed subchannel: the read bound (`QUEUE_DEPTH` + 39 counted cycles) is
+  checked with the queue full at F and reads still arriving, but the cases
+  need the data channel ready only 30% of the time to keep the queue full,
+  so no case reaches the full-queue term and the path terms of the bound at
+  once. Later reads are checked from the ports for one host only, and the
+  checker matches responses by host and tag.
 - Worst read under forced refreshes: the budget in the design document
   closes at 794 of the 800 cycles with `SCHED_AGE_CAP` at its reset of 160,
   and only for a read that is its host's oldest for its subchannel. The
@@ -345,10 +349,9 @@ passed, `make coverage` has not completed a run, and a target is missed.
 - Replay window: at most four entries retire a cycle, one of them a column
   command, as the specification states. The closing PREab of a recovery
   waits for the last replayed RD's burst, where the specification asks only
-  for the timing distances. By reasoning, an unexpected read beat stops
-  retirement one cycle late, so a command popped in the cycle of the beat
-  can still retire in the next, where the specification stops retirement
-  from that next cycle. No test reaches the `READ_MARGIN` retirement, since
+  for the timing distances. After a failure an unexpected beat holds
+  retirement for two cycles, where the specification ignores such beats.
+  No test reaches the `READ_MARGIN` retirement, since
   by the specification a RD that is not whole has a missing beat and does
   not retire until it is driven again.
 - Host arbiter: the age bound is proved by induction at two hosts, one port,
