@@ -227,12 +227,13 @@ Pool check
 
 The pool table has 64 extents (``POOL_EXTENT``). An extent covers granules
 ``BASE`` to ``LIMIT`` inclusive, where a granule is 2^22 lines (256 MiB) and
-the granule of a request is ``addr[33:22]``. A request passes when some valid
-extent has its host and covers its granule, and, for a write, no such covering
-extent is read-only. A request from a host with no valid extent, outside all
-of its extents, or writing where its covering extent is read-only fails. When
-two extents of one host overlap, the request passes if any covering extent
-allows it.
+the granule of a request is ``addr[33:22]``. A read passes when some valid
+extent has its host and covers its granule, and a write passes when some such
+covering extent is not read-only. A request from a host with no valid extent,
+outside all of its extents, or writing where every covering extent is
+read-only fails. So when two extents of one host overlap, the request passes
+if any covering extent allows it (a write under a read-only and a writable
+extent passes).
 
 A failed request holds its slot, never reaches a queue or the DRAM, and is
 answered with status ERROR on the no-data channel of the port it entered.
