@@ -208,42 +208,55 @@ neither corner (WC and BC) has negative setup or hold slack.
 
 ### Results
 
-These layouts were made from the RTL of the landed tree before this work,
-with the constraints and flow settings above. Each unit ran alone or beside
-one other layout, on four cores of a shared machine. Slacks are in ps.
+Slacks are in ps. Each unit ran beside one other layout on two cores of a
+shared machine. The host arbiter and the register file were laid out from
+this tree. The response unit, the error log and the ingress were laid out
+from the tree just before the last merges, whose RTL of these units and
+constraints are the same as this tree's (the package gained constants that
+they do not use). The subchannel was laid out from the RTL before its
+configuration inputs were registered, with this tree's constraints.
 
-| Unit | Cells | Area | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Layout time | Result |
+| Unit | Cells | Area | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Synthesis and layout | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `mch_response` | 11,372 | 1,338.2 um² | 59.0% | +210.4 | +7.1 | +286.1 | -0.2 | 0 | 0 | 1,278 s | fails hold at BC |
-| `mch_regs` | 29,104 | 4,038.6 um² | 52.6% | -5.3 | +9.1 | +153.3 | +5.8 | 0 | 0 | 964 s | fails setup at WC |
-| `mch_error_log` | 36,881 | 4,729.0 um² | 52.8% | -3.9 | +41.2 | +166.9 | +2.5 | 0 | 0 | 2,568 s | fails setup at WC |
-| `mch_ingress` | 23,274 | 5,354.4 um² | 54.4% | +237.8 | -194.5 | +739.3 | -86.8 | 0 | 0 | 2,321 s | fails hold |
-| `mch_host_arbiter` | 49,738 | 6,149.2 um² | 52.4% | +198.8 | +23.0 | +277.4 | +0.3 | 0 | 0 | 1,424 s | passes |
-| `mch_subchannel` | 390,306 | 51,663.8 um² | 52.8% | -391.0 | -12.2 | -152.8 | -120.6 | 0 | 0 | 3,442 s (synthesis 517 s) | fails setup and hold |
+| `mch_response` | 9,594 | 1,206.8 um² | 53.1% | +644.9 | +0.6 | +825.6 | +3.1 | 0 | 0 | 11 s, 1,506 s | passes |
+| `mch_regs` | 28,987 | 4,002.6 um² | 51.9% | +293.0 | +14.1 | +805.9 | +8.7 | 0 | 0 | 9 s, 297 s | passes |
+| `mch_error_log` | 33,437 | 4,360.3 um² | 49.2% | +375.1 | +9.5 | +698.4 | +4.4 | 0 | 0 | 58 s, 1,023 s | passes |
+| `mch_ingress` | 19,915 | 5,009.2 um² | 50.9% | +119.1 | +11.8 | +661.6 | +4.2 | 0 | 0 | 20 s, 1,055 s | passes |
+| `mch_host_arbiter` | 45,729 | 5,782.7 um² | 49.2% | +489.7 | +16.3 | +905.4 | +7.9 | 0 | 0 | 21 s, 367 s | passes |
+| `mch_subchannel` | 380,408 (37 macros) | 50,828.2 um² | 49.6% | -298.3 | +3.1 | -158.6 | +4.5 | 0 | 0 | 629 s, 5,698 s | fails setup at both corners |
 
-With pins on every second track, the response unit passed (+215.6 and +24.4
-ps at WC, +289.5 and +2.8 ps at BC). The pins now take every track because
-the register file's 4,356 ports did not fit. The misses of the register file
-and the error log are through paths from a port to a port. The subchannel's
-largest misses are through paths and inputs (`regs_sub_retry_limit_i` to
-`sub_arb_wr_block_o`, `regs_sub_timing_i` to the guard), while its
-register-to-register paths meet setup with 8.2 ps to spare.
+The subchannel misses setup on exactly two end points, both outputs reached
+from an input in the same cycle: `sub_arb_wr_block_o` from
+`regs_sub_retry_limit_i` (-298.3 ps at WC) and `sub_arb_block_o` from the
+scrub settings (-105.6 ps at WC). Its next worst setup slack is +222.5 ps, and
+its register-to-register paths have +284.3 ps. This tree registers the retry
+limit with the other static configuration at the subchannel's inputs, which
+synthesis shows removes the first path, but that RTL has not been laid out.
+The scrub settings stay live (see the design document, section
+Configuration inputs), so the second path remains. In the response unit the
+worst hold is the reset's removal at +0.6 ps at WC, which is thin.
 
 `make equiv` proved the routed netlists of the response unit, the register
-file, the error log, the ingress and the subchannel equal to their RTL (exit
-0, in 20 s, 179 s, 230 s, 109 s and 3,693 s). The pass is in the
+file, the error log, the ingress and the host arbiter equal to their RTL
+(exit 0, in 23 s, 18 s, 48 s, 48 s and 24 s). The pass is in the
 equivalence tool's mode `replace` with registers free, so it holds for every
-power-up state of the netlist against some state of the RTL. The host
-arbiter's netlist has not been checked.
+power-up state of the netlist against some state of the RTL. On the routed
+subchannel it gave no answer after 1,562 s (exit 2, 1,254 registers without
+a partner), which counts as a failure.
 
-The small top (one host, one channel, depth 8, tracker 4) is 374,126 cells
-after synthesis, which took 667 s. Started from X in the simulator, it leaves
-reset with every control output known in its first cycle
+The gate-level release checks run on the small build, because the stuck-chip
+case already takes about 1,400 CPU seconds there. The small top (one host,
+one channel, depth 8, tracker 4) is 390,764 cells after synthesis, 77,663 of
+them registers, and synthesis took 87 s (`make gate`, on the RTL of the tree
+before this one's merges). Started from X in the simulator, it leaves reset
+with every control output known in its first cycle
 (`test_gate.test_reset_from_x` passes, with 15 of those outputs unknown
 before reset). The top has no init or status pins, since those are read
-through APB. The stuck-chip test on the same netlist
-(`test_top.test_stuck_chip_correction`, imported into `test_gate`) ran in
-3.3 GB and had not finished after 65 minutes, when it was stopped.
+through APB. The stuck-chip test also passes on the same netlist in four
+states (`test_gate.test_stuck_chip_correction`, which runs
+`test_top.test_stuck_chip_correction` unchanged). Its 3,820 cycles took
+1,376 CPU s and 6.2 GiB, and 3,504 s of wall time on one core of a loaded
+machine. `tools/README.rst` says where that time goes.
 
 ## Coverage
 
