@@ -211,7 +211,7 @@ neither corner (WC and BC) has negative setup or hold slack.
 Slacks are in ps. Each unit ran beside one other layout on two cores of a
 shared machine. The host arbiter and the register file were laid out from
 this tree. The response unit, the error log and the ingress were laid out
-from the tree just before the last merges, whose RTL of these units and
+from an earlier state of this tree whose RTL of these units and whose
 constraints are the same as this tree's (the package gained constants that
 they do not use). The subchannel was laid out from the RTL before its
 configuration inputs were registered, with this tree's constraints.
@@ -247,8 +247,8 @@ a partner), which counts as a failure.
 The gate-level release checks run on the small build, because the stuck-chip
 case already takes about 1,400 CPU seconds there. The small top (one host,
 one channel, depth 8, tracker 4) is 390,764 cells after synthesis, 77,663 of
-them registers, and synthesis took 87 s (`make gate`, on the RTL of the tree
-before this one's merges). Started from X in the simulator, it leaves reset
+them registers, and synthesis took 87 s (`make gate`, on the RTL as it was
+before the changes listed in the design review's F-cases). Started from X in the simulator, it leaves reset
 with every control output known in its first cycle
 (`test_gate.test_reset_from_x` passes, with 15 of those outputs unknown
 before reset). The top has no init or status pins, since those are read
