@@ -247,8 +247,9 @@ a partner), which counts as a failure.
 The gate-level release checks run on the small build, because the stuck-chip
 case already takes about 1,400 CPU seconds there. The small top (one host,
 one channel, depth 8, tracker 4) is 390,764 cells after synthesis, 77,663 of
-them registers, and synthesis took 87 s (`make gate`, on the RTL as it was
-before the changes listed in the design review's F-cases). Started from X in the simulator, it leaves reset
+them registers, and synthesis took 87 s (`make gate`, on RTL that predates this tree's registered through
+paths, configuration copies, failed-subchannel read bound, unexpected-beat
+stop and timing rework). Started from X in the simulator, it leaves reset
 with every control output known in its first cycle
 (`test_gate.test_reset_from_x` passes, with 15 of those outputs unknown
 before reset). The top has no init or status pins, since those are read
