@@ -317,8 +317,8 @@ bank that unrolls over 32 entries or 32 banks.
 
 Failing tests stay in the suite and are listed in `dv/known_failures.yaml`,
 so they are reported but do not fail `make test`. No release has been made:
-the release checks of layout, equivalence and the gate-level test have not
-passed, `make coverage` has not completed a run, and a target is missed.
+the subchannel's layout and equivalence have not passed, `make coverage` has
+not completed a run, and the timing and scrub-period targets are missed.
 
 - Timing: `make synth` misses 400 MHz at the slow corner before placement
   on this tree, with a worst slack of -229.2 ps, and every one of the 400
@@ -373,35 +373,36 @@ passed, `make coverage` has not completed a run, and a target is missed.
   counted from the arbiter's new-request event, so the ingress latency is
   not covered. A `HOST_CAP` of 0 or 1 never meets the condition of at most
   `HOST_CAP` - 2 held entries, so such a host's requests have no stated
-  bound, and no test covers a cap of 0.
+  bound. `test_host_cap_zero` checks that a cap of 0 counts as 1 and that
+  the other hosts keep their entries, and does not judge latency. Under
+  random traffic from every host the capped hosts' worst read was 1,747
+  cycles.
 - Formal: the timed refresh properties are checked in simulation only while
   no tick has overrun, as `formal/README.rst` explains. `make formal` took
-  321 s on two cores in the CI run.
+  365 s on two cores in the CI run. The debt proofs assume the debt limit's
+  range of 1 to 8, which only the register file's checker asserts in
+  simulation.
 - Coverage: `make coverage` has not completed a run and is outside CI (see
-  Coverage). Three cover points are not hit. `c_debt_limit_zero` watches a
-  limit that the register file never delivers as 0, `c_granule_reassigned`
-  misses a reassignment made through a second extent, and no test programs
-  overlapping extents. A full run takes about 11,900 CPU seconds, some 100
-  minutes on two cores, which does not fit beside the rest of CI.
-- Layout and sign-off: `make pnr` does not pass (see Layout and
-  sign-off). Only the host arbiter passes. The response unit misses hold at
-  the fast corner by 0.2 ps on an output, the register file and the error
-  log miss setup at the slow corner by 5.3 and 3.9 ps on paths from a port
-  to a port, the ingress misses hold by 194.5 ps after hold repair stopped
-  at the flow's limit on added buffers, and the subchannel misses setup by
-  391.0 ps and hold by 120.6 ps on port paths, with one internal path from a
-  write-buffer macro missing hold by 12.2 ps. The port clock takes one
-  earliest and one latest tree latency for both corners, and the earliest is
-  a macro's clock pin, so a path between two ports pays the whole spread (77
-  to 384 ps in the subchannel). The setup budgets of 40% of the cycle on
-  each side of a port do not add up to the cycle, so a path between two
-  units is not fully checked for setup. The SDC times the reset like a data
-  input from the start, where the flow's notes ask that only data pins be
-  timed before placement, because no stock variable or SDC line cuts the
-  reset before placement alone. The layouts were made from the RTL of the
-  landed tree before this work, the routed host arbiter has not been checked
-  for equivalence, and the gate-level stuck-chip test ran in 3.3 GB but had
-  not finished after 65 minutes, when it was stopped.
+  Coverage). The last run was stopped with 233 of 330 cases done, on a
+  machine with a load of 26 to 43 on eight cores, and the two arbiter builds
+  did not run. A full run takes about 11,900 CPU seconds, some 100 minutes
+  on two cores, which does not fit beside the rest of CI. `c_debt_limit_zero`
+  now watches the register file's stored limit and was hit in a coverage
+  build of the small top alone, not in that run. `c_granule_reassigned` is
+  reached only by a one-write handover of an extent after the old owner's
+  `HOST_PENDING` reads zero, which the specification allows but does not
+  describe as a reassignment.
+- Layout and sign-off: `make pnr` passes for five units and fails for the
+  subchannel (see Layout and sign-off). The subchannel misses setup at both
+  corners on two through paths, and its layout has not been repeated on this
+  tree's registered configuration inputs, which remove one of them. The
+  other, from the scrub settings to `sub_arb_block_o`, needs the register
+  file to send the settings' next value. `make equiv` gave no answer on the
+  routed subchannel. The reset's removal in the response unit has +0.6 ps.
+  The port delays count from a register picked by name, and the
+  register-file macros' clock pins arrive about 180 ps before the registers
+  in the ingress, which was not analysed further. The gate-level checks ran
+  on the small build only.
 - Row hammer: with a small `RH_LIMIT` the rows of ordinary streams become
   hot, and the reads of other hosts can then wait well past 2 us (2,470
   cycles at a limit of 4). The specification gives no floor for the limit. A
@@ -418,11 +419,20 @@ passed, `make coverage` has not completed a run, and a target is missed.
   over the units, and `make mutants` runs every row but M03 and M41, which
   are waived with their reasons, the limit of two. No test catches M17, M19,
   M21, M35, M38, M48 or M57, and eqy proves each equal, M17, M38, M48 and
-  M57 on a cut that keeps only the signal their line assigns. M17 is proved
+  M57 on a cut that keeps only the signal their line assigns (M57's cut also
+  takes the registers and candidates that feed it as inputs, since the
+  arbiter's picks were rewritten). M17 is proved
   at a `QUEUE_DEPTH` of 32 only, where the extra pass can only add a zero
   index to the result. The simulator's two-state start puts an out-of-range
   write (M57's extra loop pass) onto bit 0, so a top-level case fails on
   that mutant for a reason that is not in the design.
+- Synthesis warns that reads in `mch_host_arbiter.sv` (lines 554, 599 and
+  600) and `mch_fifo.sv` (line 66) can pass the end of their array, where
+  the RTL gives X and the netlist any value, and that the 15-deep record
+  FIFO of the read aligner can be read past its end, which its wrapping
+  pointer never does. Synthesis also ties 210 register bits of the small top
+  to constants, for bits that no reset sets. None of these was analysed
+  further.
 - Linting the default build with Verilator takes about five minutes of one
   core. Every top-level case runs in a simulator run of its own, because the
   random start state is drawn once per run.
