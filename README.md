@@ -130,8 +130,8 @@ that measured each. `make test` runs them all.
 | Patrol scrub at a period of 64 under 16 streaming hosts | at least 2,500 / 64 - 1 scrubs per subchannel in 2,500 cycles | 38, 39, 40 and 40 (missed by one on one subchannel); 40 and 39 at the small build | `make test`, `scrub_log_default.test_scrub_period_under_load`, `scrub_log_small.test_scrub_period_under_load` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
 | Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | worst slack -128.0 ps (missed), in the host arbiter's registered grant slot; +8.7 ps (met) on the tree before the last three fixes | `make synth` |
-| Line and branch coverage of `rtl/` | 90% each | 98.9% of lines and 97.9% of branches, 61 of 64 cover points, from an incomplete run (see Coverage) | `make coverage` |
-| Layout at both corners | every net routed, no DRC, no negative slack | not passed, see Layout and sign-off | `make pnr` |
+| Line and branch coverage of `rtl/` | 90% each | 98.5% of lines and 97.2% of branches, 63 of 64 cover points, from an incomplete run of 233 of 330 cases (see Coverage) | `make coverage` |
+| Layout at both corners | every net routed, no DRC, no negative slack | five units pass, the subchannel misses setup by 298.3 ps at WC (see Layout and sign-off) | `make pnr` |
 | CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 75 minutes | `.ci/run` under `taskset -c 0,1` |
 
 The `make test` figures come from one full run of the suite on this tree
@@ -291,23 +291,26 @@ of each parameter. Note that in Verilator `$past` of a net declared inside a
 generate block reads the net of another iteration, so the checkers take
 `$past` only of module-level nets.
 
-`make coverage` has not completed a run. It was run in parts, and the
-figures below are merged from those parts. The small top and the unit
-testbenches ran on the design and checkers of this tree before the last
-scheduler, queue and recovery fixes. The default top ran with the error log
-checker from before its fix, and 50 of its 125 cases did not run (among
-them the utilization, fairness and scrub-rate targets), and the four-host
-build was not run.
+`make coverage` has not completed a run. The last run built every
+configuration and then ran 233 of its 330 cases before it was stopped, on
+the RTL that predates this tree's RTL changes, with the new pool and cap
+cases. The builds took 2,363 CPU seconds and the runs 5,853. Among the cases
+not run are three of the default top (the utilization targets and the
+fairness target with scrub), two of the small top, every case of the two
+arbiter builds and most of the init, lost-beat, replay-hold, scrub-status,
+failed-subchannel, sequencer and scrub-log cases. No case failed but the
+listed scrub-period case, and none failed in Verilator only.
 
-| Build | Cases | Lines | Branches | Cover points |
-| --- | --- | --- | --- | --- |
-| Small top | 106 of 106 ran, 3 failed | 3,665 of 3,729 (98.3%) | 1,184 of 1,224 (96.7%) | 56 of 64 |
-| Default top | 75 of 125 ran | 3,661 of 3,729 (98.2%) | 1,184 of 1,224 (96.7%) | 55 of 64 |
-| Unit testbenches (6 builds) | 75, all passed | 1,264 of 1,278 (98.9%) | 403 of 416 (96.9%) | none built |
-| All merged | | 3,687 of 3,729 (98.9%) | 1,198 of 1,224 (97.9%) | 61 of 64 |
+| Build | Lines | Branches | Cover points |
+| --- | --- | --- | --- |
+| All builds merged, 233 of 330 cases | 3,774 of 3,832 (98.5%) | 1,229 of 1,264 (97.2%) | 63 of 64 |
 
-The three failed small-top cases read signals inside the generate blocks,
-which the failed-subchannel cases no longer do. Most of the generated C++
+The unhit cover point is `c_debt_limit_zero` in its old place, which watched
+a limit the register file never delivers as 0. It now watches the register
+file's stored limit, and a coverage build of the small top alone hit it in
+`top_small.test_refresh_debt_limit_zero`.
+
+Most of the generated C++
 comes from the scheduler: verilated alone at depth 32 with line coverage it
 gives 869,000 instructions of evaluation code, then the queues with
 242,000 and the read path with 140,000, all of it logic per entry or per
