@@ -57,7 +57,8 @@ corrects any one failed x4 chip. It is written in SystemVerilog and runs on one
   and go ahead of host traffic once placed. A scrub still unplaced when the
   next one falls due holds back every host request to its subchannel and is
   placed within four cycles, and `STATUS.SCRUB_BUSY` shows a scrub in
-  progress.
+  progress. A row that a change of `SCRUB_ROWS` leaves outside the range is
+  finished, and the walk then goes on at the range's first row.
 - Error log: per-chip corrected-error counters that mark a chip failed at a
   threshold, event FIFOs per subchannel, and a 32-entry record queue
   (kind, source, subchannel, DRAM address, line address, chip, syndromes,
@@ -72,7 +73,8 @@ corrects any one failed x4 chip. It is written in SystemVerilog and runs on one
   missing or arrive out of place is replayed the same way and logged as a
   PHY data error, so no read waits for ever on its beats. A retry limit and
   a stuck-alert time-out fail the subchannel, which then answers its reads
-  POISON and its writes ERROR and frees its entries, while the other
+  POISON and its writes ERROR and frees its entries, every read within
+  `QUEUE_DEPTH` + 39 cycles of the port's ready, while the other
   subchannels keep their service.
 - Row-hammer tracking: a space-saving table of `RH_ENTRIES` rows per bank in
   the register-file macros, hot rows held from their next ACT until an RFM
@@ -129,7 +131,7 @@ that measured each. `make test` runs them all.
 | Host arbiter age bound, `ARB_AGE_LIMIT` 8, with the conditions of the Interface Specification held | grant within `ARB_AGE_LIMIT` + 4 + 2 x `NUM_HOSTS` cycles of acceptance (44 at 16 hosts, 20 at 4 hosts) | granted at most 21 cycles after acceptance at 16 hosts, 7 at 4 hosts, and proved at two hosts and four slots | `make test`, `arbiter_default.test_arb_age_bound`, `arbiter_d8.test_arb_age_bound`; `make formal`, `arbiter_age_prove` |
 | Patrol scrub at a period of 64 under 16 streaming hosts | at least 2,500 / 64 - 1 scrubs per subchannel in 2,500 cycles | 38, 39, 40 and 40 (missed by one on one subchannel); 40 and 39 at the small build | `make test`, `scrub_log_default.test_scrub_period_under_load`, `scrub_log_small.test_scrub_period_under_load` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
-| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | worst slack -128.0 ps (missed), in the host arbiter's registered grant slot; +8.7 ps (met) on the tree before the last three fixes | `make synth` |
+| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | worst slack -229.2 ps (missed), in the read queue's oldest-first unlink of a failed subchannel; +8.7 ps (met) on an earlier tree | `make synth` |
 | Line and branch coverage of `rtl/` | 90% each | 98.5% of lines and 97.2% of branches, 63 of 64 cover points, from an incomplete run of 233 of 330 cases (see Coverage) | `make coverage` |
 | Layout at both corners | every net routed, no DRC, no negative slack | five units pass, the subchannel misses setup by 298.3 ps at WC (see Layout and sign-off) | `make pnr` |
 | CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 75 minutes | `.ci/run` under `taskset -c 0,1` |
