@@ -830,18 +830,26 @@ the test or run that covers it, or says that none does yet.
        adds up, synthesis estimates misses of 51 to 356 ps on the through
        paths of the response unit, the register file, the error log and the
        host arbiter.
-     - Open. The through paths must be registered in the RTL before the
-       budget can be split so that it adds up.
-     - None yet
+     - Input maximum 1,000 ps and output maximum 1,400 ps, which add up to
+       the cycle less the setup uncertainty. The through paths are
+       registered: the init table entry (asked for one entry ahead), the
+       register file's pulses to the error log, the failed-chip mark, the
+       response unit's ready and the arbiter's write completion.
+     - ``make pnr`` of those four units and the ingress (all pass).
+       ``init_*``: ``test_init_done_back_to_back``. Checkers'
+       ``pop_on_write_a``, ``map_write_in_access_a``, ``mark_registered_a``
+       and ``one_sub_offered_a``
    * - E-17
      - high
      - The port clock takes one earliest and one latest tree latency for both
        corners, and the earliest is a macro's clock pin, so a path between
        two ports pays the whole spread (77 to 384 ps in the subchannel) both
-       ways and an input into a register pays it once.
-     - Open. A latency per corner and a look at the tree skew behind the
-       macros are needed.
-     - ``make pnr``
+       ways and an input into a register pays it once. In the ingress this
+       needed more hold buffers than the flow adds and left -194.5 ps.
+     - Port delays count from one register's clock pin per corner, with the
+       macros left out (in the ingress at WC a macro's clock arrives at
+       144.7 ps, a register's at 322.2 ps).
+     - ``make pnr``, ``mch_ingress`` (+11.8 and +4.2 ps hold)
    * - E-18
      - medium
      - The scheduler's lookups decoded each entry's bank from its address
@@ -923,8 +931,8 @@ the test or run that covers it, or says that none does yet.
      - Each pulse flop loads in every cycle in which it is high or an access
        is set up.
      - Register checker's ``map_write_in_access_a``, ``pop_on_write_a`` and
-       ``count_clear_on_write_a`` in every run. ``error_log``,
-       ``scrub_log_*``: ``test_record_queue``
+       ``count_clear_on_write_a`` in every run. ``top_small``,
+       ``scrub_log_small``
    * - F-7
      - low
      - With the failed-chip mark registered, software setting
@@ -933,7 +941,8 @@ the test or run that covers it, or says that none does yet.
        the specification still raises the interrupt.
      - A mark sets ``CHIP_FAILED`` unless a mark of the same subchannel was
        written in the cycle before.
-     - ``error_log``
+     - No case drives the collision. Register checker's ``mark_applied_a``
+       and ``mark_kept_out_a`` in every run
    * - F-8
      - medium
      - ``SCRUB_ROWS`` changed from rows 2 to 3 to rows 5 to 6 while the walk
@@ -987,3 +996,29 @@ the test or run that covers it, or says that none does yet.
        chooses between the two.
      - ``make synth``. ``sub_failed_*``. Read return checker's
        ``failed_pick_one_oldest_a`` and ``failed_pick_oldest_a``
+   * - F-13
+     - medium
+     - The SDC timed the reset like a data input from the start, although
+       before placement ``rst_n`` is one unbuffered net to every register.
+     - The SDC cuts ``rst_n``, and a hook lifts the cut as the clock tree
+       stage starts, so recovery and removal are timed in the repair after
+       the tree and in the final report.
+     - ``make pnr`` (reset removal +0.6 to +54.5 ps)
+   * - F-14
+     - high
+     - In the subchannel ``regs_sub_retry_limit_i`` reached
+       ``sub_arb_wr_block_o`` in the same cycle, through the recovery, the
+       replay of a WR, the write buffer's read port and the merge grant
+       (-298.3 ps at WC after layout).
+     - The subchannel copies its static configuration at its inputs. The
+       scrub and refresh settings stay live (F-1 to F-3).
+     - ``top_*``, ``alert_*``, ``sub_failed_*``, ``arbiter_*``. The layout
+       has not been repeated on this RTL
+   * - F-15
+     - medium
+     - The scrub settings reach ``sub_arb_block_o`` through the scrubber in
+       four gates, a path from an input to an output (-105.6 ps at WC after
+       layout).
+     - Open. The register file would have to send the settings' next value
+       from its own flops.
+     - ``make pnr``
