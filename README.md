@@ -132,7 +132,7 @@ that measured each. `make test` runs them all.
 | Patrol scrub at a period of 64 under 16 streaming hosts | at least 2,500 / 64 - 1 scrubs per subchannel in 2,500 cycles | 38, 39, 40 and 40 (missed by one on one subchannel); 40 and 39 at the small build | `make test`, `scrub_log_default.test_scrub_period_under_load`, `scrub_log_small.test_scrub_period_under_load` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
 | Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | worst slack -229.2 ps (missed), in the read queue's oldest-first unlink of a failed subchannel; +8.7 ps (met) on an earlier tree | `make synth` |
-| Line and branch coverage of `rtl/` | 90% each | 98.5% of lines and 97.2% of branches, 63 of 64 cover points, from an incomplete run of 233 of 330 cases (see Coverage) | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each | 98.3% of lines and 98.4% of branches, 64 of 64 cover points; the run fails on one case that cannot run in the coverage build (see Coverage) | `make coverage` |
 | Layout at both corners | every net routed, no DRC, no negative slack | five units pass, the subchannel misses setup by 298.3 ps at WC (see Layout and sign-off) | `make pnr` |
 | CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 75 minutes | `.ci/run` under `taskset -c 0,1` |
 
@@ -293,24 +293,23 @@ of each parameter. Note that in Verilator `$past` of a net declared inside a
 generate block reads the net of another iteration, so the checkers take
 `$past` only of module-level nets.
 
-`make coverage` has not completed a run. The last run built every
-configuration and then ran 233 of its 330 cases before it was stopped, on
-the RTL that predates this tree's RTL changes, with the new pool and cap
-cases. The builds took 2,363 CPU seconds and the runs 5,853. Among the cases
-not run are three of the default top (the utilization targets and the
-fairness target with scrub), two of the small top, every case of the two
-arbiter builds and most of the init, lost-beat, replay-hold, scrub-status,
-failed-subchannel, sequencer and scrub-log cases. No case failed but the
-listed scrub-period case, and none failed in Verilator only.
+`make coverage` ran in full on this tree, with six jobs on an otherwise
+quiet machine: nine builds (2,068 CPU seconds), then 336 cases in 267
+simulator runs (11,401 CPU seconds), 2,703 s of wall time in all. It reports
+FAIL, because one case failed, `seq_unit_default.test_seq_stall_keeps_banks`,
+which forces a net inside the generate blocks and so cannot run in the
+coverage build (see the known issues). Every other case passed, and no case
+failed in Verilator only.
 
-| Build | Lines | Branches | Cover points |
-| --- | --- | --- | --- |
-| All builds merged, 233 of 330 cases | 3,774 of 3,832 (98.5%) | 1,229 of 1,264 (97.2%) | 63 of 64 |
+| Measure | Covered | Target |
+| --- | --- | --- |
+| Lines of `rtl/` (49 files) | 3,911 of 3,977 (98.3%) | 90% |
+| Branches of `rtl/` | 1,312 of 1,334 (98.4%) | 90% |
+| Cover points | 64 of 64 | every one |
 
-The unhit cover point is `c_debt_limit_zero` in its old place, which watched
-a limit the register file never delivers as 0. It now watches the register
-file's stored limit, and a coverage build of the small top alone hit it in
-`top_small.test_refresh_debt_limit_zero`.
+The largest line hole is 30 lines of `mch_pkg.sv`, the reset-value
+functions of the configuration that the synthesis tools evaluate as
+constants.
 
 Most of the generated C++
 comes from the scheduler: verilated alone at depth 32 with line coverage it
@@ -322,8 +321,9 @@ bank that unrolls over 32 entries or 32 banks.
 
 Failing tests stay in the suite and are listed in `dv/known_failures.yaml`,
 so they are reported but do not fail `make test`. No release has been made:
-the subchannel's layout and equivalence have not passed, `make coverage` has
-not completed a run, and the timing and scrub-period targets are missed.
+the subchannel's layout and equivalence have not passed, `make coverage`
+fails on one case that cannot run in its build, and the timing and
+scrub-period targets are missed.
 
 - Timing: `make synth` misses 400 MHz at the slow corner before placement
   on this tree, with a worst slack of -229.2 ps, and every one of the 400
@@ -387,14 +387,11 @@ not completed a run, and the timing and scrub-period targets are missed.
   365 s on two cores in the CI run. The debt proofs assume the debt limit's
   range of 1 to 8, which only the register file's checker asserts in
   simulation.
-- Coverage: `make coverage` has not completed a run and is outside CI (see
-  Coverage). The last run was stopped with 233 of 330 cases done, on a
-  machine with a load of 26 to 43 on eight cores, and the two arbiter builds
-  did not run. A full run takes about 11,900 CPU seconds, some 100 minutes
-  on two cores, which does not fit beside the rest of CI. `c_debt_limit_zero`
-  now watches the register file's stored limit and was hit in a coverage
-  build of the small top alone, not in that run. `c_granule_reassigned` is
-  reached only by a one-write handover of an extent after the old owner's
+- Coverage: `make coverage` is outside CI. A full run takes about 13,500
+  CPU seconds, some 115 minutes on two cores, which does not fit beside the
+  rest of CI. Its one failed case is `seq_unit_default.test_seq_stall_keeps_banks`
+  (see Tests), so the run reports FAIL. `c_granule_reassigned` is reached
+  only by a one-write handover of an extent after the old owner's
   `HOST_PENDING` reads zero, which the specification allows but does not
   describe as a reassignment.
 - Layout and sign-off: `make pnr` passes for five units and fails for the
