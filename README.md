@@ -307,9 +307,9 @@ failed in Verilator only.
 | Branches of `rtl/` | 1,312 of 1,334 (98.4%) | 90% |
 | Cover points | 64 of 64 | every one |
 
-The largest line hole is 30 lines of `mch_pkg.sv`, the reset-value
-functions of the configuration that the synthesis tools evaluate as
-constants.
+The largest line hole is 30 lines of `mch_pkg.sv`, the bodies of its two
+configuration functions (`sched_cfg_reset` and `timing_cfg`), which was not
+analysed further.
 
 Most of the generated C++
 comes from the scheduler: verilated alone at depth 32 with line coverage it
