@@ -120,29 +120,29 @@ that measured each. `make test` runs them all.
 | Data-bus utilization, 2:1 sequential traffic from 16 hosts, refresh and row-hammer tracking on, one bank per stream (the test plan's map) | at least 80% | 90.8% | `make test`, `top_default.test_target_utilization` |
 | The same with patrol scrub on at its reset period of 128 | at least 80% | 87.5%, 127 scrubs in 4,000 cycles | `make test`, `top_default.test_target_utilization_scrub` |
 | The same traffic under the reset address map | none, for comparison | 41.2% | `make test`, `top_default.test_target_utilization_reset_map` |
-| Fairness, one host offering eight times its share, row-hammer tracking on | every other host at least 90% of its weighted bandwidth, worst read under 2 us (800 cycles) | 98.4%, worst read 266 cycles (0.67 us) | `make test`, `top_default.test_target_fairness` |
+| Fairness, one host offering eight times its share, row-hammer tracking on | every other host at least 90% of its weighted bandwidth, worst read under 2 us (800 cycles) | 98.4%, worst read 267 cycles (0.67 us) | `make test`, `top_default.test_target_fairness` |
 | The same with patrol scrub on at its reset period | as above | 98.8%, worst read 465 cycles (1.16 us) | `make test`, `top_default.test_target_fairness_scrub` |
-| Correction cost | at most 8 cycles, no stall | 0 cycles (median 32 cycles clean and corrected) | `make test`, `top_default.test_stuck_chip_correction` |
+| Correction cost | at most 8 cycles, no stall | 0 cycles (median 33 cycles clean and corrected) | `make test`, `top_default.test_stuck_chip_correction` |
 | Two-chip detection, model, 100,000 bursts | at least 99.9% uncorrectable | 100.000% | `make test`, `two_chip_campaign` |
 | Two-chip detection, decoder RTL, 1,000 bursts | at least 99.9% uncorrectable | 100.0% (1,000 of 1,000) | `make test`, `rs_decoder.test_two_chip_detection` |
-| Full refresh debt during a read burst from all hosts | worst read under 2 us | 595 cycles (1.49 us) | `make test`, `top_default.test_dr12_refresh_debt_read_burst` |
-| One host hammering one row (limit 8) while the others stream | every other host at least 90% of its weighted bandwidth, worst read under 2 us | 100.4%, 258 cycles, at most 8 ACTs to the row between RFMs | `make test`, `rowhammer_default.test_one_host_hammers_one_row` |
-| Failed subchannel (stuck alert, retry limit), forced refreshes every 400 cycles | worst read of the serving subchannels under 800 cycles | 678 and 704 cycles | `make test`, `sub_failed_default` |
+| Full refresh debt during a read burst from all hosts | worst read under 2 us | 596 cycles (1.49 us) | `make test`, `top_default.test_dr12_refresh_debt_read_burst` |
+| One host hammering one row (limit 8) while the others stream | every other host at least 90% of its weighted bandwidth, worst read under 2 us | 98.6%, 298 cycles, at most 8 ACTs to the row between RFMs | `make test`, `rowhammer_default.test_one_host_hammers_one_row` |
+| Failed subchannel (stuck alert, retry limit), forced refreshes every 400 cycles | worst read of the serving subchannels under 800 cycles | 631 and 667 cycles | `make test`, `sub_failed_default` |
+| Read bound of a failed subchannel, queue full at F and reads still arriving | every read within `QUEUE_DEPTH` + 39 counted cycles of F or of its grant (71 at depth 32, 47 at depth 8) | 54 (default build), 30 (small build) | `make test`, `sub_failed_default`, `sub_failed_small` |
 | Host arbiter age bound, `ARB_AGE_LIMIT` 8, with the conditions of the Interface Specification held | grant within `ARB_AGE_LIMIT` + 4 + 2 x `NUM_HOSTS` cycles of acceptance (44 at 16 hosts, 20 at 4 hosts) | granted at most 21 cycles after acceptance at 16 hosts, 7 at 4 hosts, and proved at two hosts and four slots | `make test`, `arbiter_default.test_arb_age_bound`, `arbiter_d8.test_arb_age_bound`; `make formal`, `arbiter_age_prove` |
 | Patrol scrub at a period of 64 under 16 streaming hosts | at least 2,500 / 64 - 1 scrubs per subchannel in 2,500 cycles | 38, 39, 40 and 40 (missed by one on one subchannel); 40 and 39 at the small build | `make test`, `scrub_log_default.test_scrub_period_under_load`, `scrub_log_small.test_scrub_period_under_load` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
 | Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | worst slack -229.2 ps (missed), in the read queue's oldest-first unlink of a failed subchannel; +8.7 ps (met) on an earlier tree | `make synth` |
 | Line and branch coverage of `rtl/` | 90% each | 98.3% of lines and 98.4% of branches, 64 of 64 cover points; the run fails on one case that cannot run in the coverage build (see Coverage) | `make coverage` |
 | Layout at both corners | every net routed, no DRC, no negative slack | five units pass, the subchannel misses setup by 298.3 ps at WC (see Layout and sign-off) | `make pnr` |
-| CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 75 minutes | `.ci/run` under `taskset -c 0,1` |
+| CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 94.6 minutes | `.ci/run` under `taskset -c 0,1` |
 
-The `make test` figures come from one full run of the suite on this tree
-before the scheduler's aging order for a placed scrub was added, and the
-scrub rows from the scrub cases rerun after it. The CI time was measured on
-an earlier state of this tree that already ran the formal proofs and every
-test entry but the error log's unit testbench. The RAM wrapper builds the
-ingress copies and the write buffers from the PDK's 1R1W register-file
-macros.
+The `make test` figures and the CI time come from one run of `.ci/run` on
+this tree, under `taskset -c 0,1` on a fresh clone with an empty `HOME`:
+525 cases passed and the listed scrub-period case failed, in 271 jobs. Of
+its 94.6 minutes, lint, elab and mutants took 713 s, the formal proofs
+365 s and the tests 4,592 s. The RAM wrapper builds the ingress copies and
+the write buffers from the PDK's 1R1W register-file macros.
 
 ## Layout and sign-off
 
