@@ -435,6 +435,10 @@ scrub-period targets are missed.
   pointer never does. Synthesis also ties 210 register bits of the small top
   to constants, for bits that no reset sets. None of these was analysed
   further.
+- CI took 94.6 minutes on two cores, close to its 100-minute limit. The
+  two scrub-row cases of the small build scrub a whole row each (about
+  111,000 cycles and 220 CPU seconds apiece), and the failed-subchannel
+  cases now keep the queue full through the failure.
 - Linting the default build with Verilator takes about five minutes of one
   core. Every top-level case runs in a simulator run of its own, because the
   random start state is drawn once per run.
