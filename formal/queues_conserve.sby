@@ -18,7 +18,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang mch_pkg.sv mch_rr_pick.sv mch_queue_release.sv mch_age_matrix.sv mch_read_queue.sv mch_write_queue.sv mch_queues.sv mch_queues_conserve_props.sv mch_queues_formal.sv --top mch_queues_formal
+read_slang mch_pkg.sv mch_rr_pick.sv mch_queue_release.sv mch_age_matrix.sv mch_oldest_pick.sv mch_read_queue.sv mch_write_queue.sv mch_queues.sv mch_queues_conserve_props.sv mch_queues_formal.sv --top mch_queues_formal
 prep -top mch_queues_formal
 # The entry arrays would stay memories, whose ports the SMT flow takes for a
 # loop
@@ -29,6 +29,7 @@ memory_map
 ../rtl/mch_rr_pick.sv
 ../rtl/mch_queue_release.sv
 ../rtl/mch_age_matrix.sv
+../rtl/mch_oldest_pick.sv
 ../rtl/mch_read_queue.sv
 ../rtl/mch_write_queue.sv
 ../rtl/mch_queues.sv

@@ -18,6 +18,7 @@ mch_arb_pick_data.sv
 mch_arb_select.sv
 mch_host_arbiter.sv
 mch_response.sv
+mch_oldest_pick.sv
 mch_read_queue.sv
 mch_write_queue.sv
 mch_queues.sv

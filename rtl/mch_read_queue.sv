@@ -207,22 +207,16 @@ module mch_read_queue
   // Unlinks go oldest first as well. A linked read that is the oldest in the
   // POISON state then gives up its count in the cycle it becomes oldest and
   // holds the answers back for that cycle only.
-  logic [QUEUE_DEPTH-1:0] unlink_oldest;
-
-  always_comb begin
-    unlink_grant_index = '0;
-    for (int k = 0; k < QUEUE_DEPTH; k++) begin
-      unlink_oldest[k] = unlink_eligible[k] && !(|(queue_sched_rd_older_o[k] & unlink_eligible));
-    end
-    unlink_grant = ((unlink_oldest & (unlink_oldest - QUEUE_DEPTH'(1))) == '0) ? unlink_oldest : '0;
-    for (int k = 0; k < QUEUE_DEPTH; k++) begin
-      if (unlink_grant[k]) begin
-        unlink_grant_index = INDEX_W'(k);
-      end
-    end
-  end
-
-  assign unlink_grant_valid = |unlink_grant;
+  mch_oldest_pick #(
+      .N(QUEUE_DEPTH)
+  ) u_unlink_pick (
+      .req_i        (unlink_eligible),
+      .ahead_i      (unlink_eligible),
+      .older_i      (queue_sched_rd_older_o),
+      .grant_o      (unlink_grant),
+      .grant_valid_o(unlink_grant_valid),
+      .grant_index_o(unlink_grant_index)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,22 +238,16 @@ module mch_read_queue
   // it waits for its unlink.
   // The valid and index come from the grant itself, so the pick stays one-hot
   // and answers nothing unless the age order names exactly one oldest entry.
-  logic [QUEUE_DEPTH-1:0] poison_oldest;
-
-  always_comb begin
-    poison_grant_index = '0;
-    for (int k = 0; k < QUEUE_DEPTH; k++) begin
-      poison_oldest[k] = poison_eligible[k] && !(|(queue_sched_rd_older_o[k] & poison_waiting));
-    end
-    poison_grant = ((poison_oldest & (poison_oldest - QUEUE_DEPTH'(1))) == '0) ? poison_oldest : '0;
-    for (int k = 0; k < QUEUE_DEPTH; k++) begin
-      if (poison_grant[k]) begin
-        poison_grant_index = INDEX_W'(k);
-      end
-    end
-  end
-
-  assign poison_grant_valid = |poison_grant;
+  mch_oldest_pick #(
+      .N(QUEUE_DEPTH)
+  ) u_poison_pick (
+      .req_i        (poison_eligible),
+      .ahead_i      (poison_waiting),
+      .older_i      (queue_sched_rd_older_o),
+      .grant_o      (poison_grant),
+      .grant_valid_o(poison_grant_valid),
+      .grant_index_o(poison_grant_index)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
