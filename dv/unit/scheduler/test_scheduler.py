@@ -47,6 +47,10 @@ SCHED_CFG_FIELDS = (("wr_high", 6), ("wr_low", 6), ("age_cap", 16))
 # The scheduler registers its inputs and then selects and places in two more stages.
 PIPE_LATENCY = 4
 
+# The stall is not registered. It drops what stage 2 picks in its own cycle,
+# so the outputs go quiet one cycle after it is driven.
+STALL_LATENCY = 1
+
 COLUMN_CMDS = frozenset({Cmd.RD, Cmd.WR})
 PRECHARGES = frozenset({Cmd.PRE, Cmd.PREAB, Cmd.PRESB})
 REFRESHES = frozenset({Cmd.REFAB, Cmd.REFSB, Cmd.RFMAB, Cmd.RFMSB})
@@ -503,6 +507,8 @@ class Bench:
         self.cycle = 0
         self.in_reset = True
         self.init_done = True
+        self.stall = False
+        self.stall_driven = {}
         self.ref_requests = deque()
         self.ref_current = None
         self.ref_next_at = 0
@@ -598,12 +604,15 @@ class Bench:
         queue_values = self.queue.drive(self.age_cap)
         self.wr_count_seen[now] = queue_values["wr_count"]
         self.wr_count_seen.pop(now - 64, None)
+        self.stall_driven[now] = self.stall
+        self.stall_driven.pop(now - 64, None)
 
         dut.rst_n.value = int(not self.in_reset)
         dut.regs_sched_timing_i.value = pack(TIMING_FIELDS, self.programmed)
         dut.regs_sched_cfg_i.value = pack(SCHED_CFG_FIELDS, {
             "wr_high": self.wr_high, "wr_low": self.wr_low, "age_cap": self.age_cap})
         dut.phy_sched_init_done_i.value = int(self.init_done and not self.in_reset)
+        dut.phy_sched_stall_i.value = int(self.stall)
         dut.queue_sched_rd_cand_i.value = queue_values["rd"]
         dut.queue_sched_wr_cand_i.value = queue_values["wr"]
         dut.queue_sched_mrd_cand_i.value = queue_values["mrd"]
@@ -645,6 +654,8 @@ class Bench:
                 self.fail(f"output {state}: {[str(p) for p in commands]} issue {issue} "
                           f"ref done {ref_done}")
             return
+        if self.stall_driven.get(now - STALL_LATENCY) and (commands or issue["valid"]):
+            self.fail(f"output in a stall: {[str(p) for p in commands]} issue {issue}")
 
         self._check_slots(commands)
         columns = [p for p in commands if p.command.cmd in COLUMN_CMDS]
@@ -1489,6 +1500,67 @@ async def test_return_slots(dut):
               f"was freed, slots used {slots}")
 
 
+STALL_CYCLES = 200
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_stall_keeps_banks(dut):
+    """A stall of 200 cycles under a stream of row hits places nothing and closes no bank.
+    Once it ends, the hits go to the rows it left open at the first legal clock, and every
+    read, the row misses queued in the stall too, is served once."""
+    bench = Bench(dut, base_seed(), free_delay=(2, 4), ret_hold=(8, 16))
+    await bench.start()
+    pace = Pace(bench, acts=True, columns=True)
+    bench.monitors.append(pace)
+    kept = [(bg, 1) for bg in range(NUM_BANK_GROUPS)]
+    spare = max(2, bench.depth // 4)
+    stream = HitStream(kept, spare=spare)
+    bench.hooks.append(stream)
+
+    def all_open():
+        return all(bench.checker.open_row.get(bank) == stream.rows[bank] for bank in kept)
+
+    await bench.run_until(lambda: all_open() and len(bench.placed_of(Cmd.RD)) >= 8, 400,
+                          "reads under way in every bank of the stream")
+
+    # Stall, with row misses to closed banks queued in its first cycle
+    misses = []
+
+    def add_misses(bench):
+        misses.extend(bench.add_read(Addr(bg, 2, 0x600 + bg, bg)) for bg in range(spare))
+        bench.hooks.remove(add_misses)
+
+    bench.hooks.insert(0, add_misses)
+    start = bench.cycle + 1
+    stop = start + STALL_CYCLES - 1
+    pace.floor = dram_clock(stop + 1 + STALL_LATENCY, 0)
+    bench.stall = True
+    await bench.step(STALL_CYCLES)
+    bench.stall = False
+    assert None not in misses, "no free entry for the row misses"
+
+    await bench.run_until(lambda: len(bench.placed_of(Cmd.RD, stop)) >= 2 * bench.depth, 400,
+                          f"{2 * bench.depth} RDs after the stall")
+    stream.enabled = False
+    await bench.drain(wait_bound(bench))
+
+    since = [p for p in bench.placed if p.cycle >= start]
+    closes = [p for p in since if p.command.cmd in PRECHARGES]
+    assert not closes, f"bank closed after the stall began: {closes[0]}"
+    reopened = [p for p in since if p.command.cmd == Cmd.ACT
+                and (p.command.bg, p.command.bank) in kept]
+    assert not reopened, f"bank of the stream opened again after the stall: {reopened[0]}"
+    assert all_open(), f"open rows after the stall {bench.checker.open_row}"
+    assert all(e.issued.keys() == {Src.RQ} for e in misses), \
+        f"row misses not served: {[str(e) for e in misses if Src.RQ not in e.issued]}"
+    served = bench.counts["RQ"]
+    assert served == stream.next + len(misses), \
+        f"{served} reads served of {stream.next + len(misses)} queued"
+    bench.log(f"stall of {STALL_CYCLES} cycles from cycle {start}: first RD after it {bench.placed_of(Cmd.RD, stop)[0]}, "
+              f"{len(bench.placed_of(Cmd.RD, stop))} RDs and {len(bench.placed_of(Cmd.ACT, stop))} "
+              f"ACTs after it, {served} reads served")
+
+
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def test_reset_under_traffic(dut):
     """After a reset in mid-traffic, candidates shown in the first cycle out of reset are served."""
@@ -1611,12 +1683,13 @@ class Pace:
         self.lanes = {}
         self.acts = []
         self.columns = []
+        self.floor = 0
 
     # Earliest legal clocks
 
     def visible(self, entry):
         # Entries added between steps carry the previous cycle, so we allow one cycle more.
-        return dram_clock(entry.ready_since + PIPE_LATENCY + 1, 0)
+        return max(dram_clock(entry.ready_since + PIPE_LATENCY + 1, 0), self.floor)
 
     def act_clock(self, entry):
         t = self.t
