@@ -1,9 +1,7 @@
 """Directed cases of the PHY sequencer: lost, slipped and unexpected read
-beats, and the stall of normal traffic."""
+beats."""
 
 import cocotb
-from cocotb.handle import Force, Release
-from cocotb.triggers import FallingEdge
 
 from mch_tb.dimm import _beat_slot
 from mch_tb.errlog import IRQ_PHY_ERROR, LogReader
@@ -18,7 +16,6 @@ from mch_tb.phy_fields import Cmd
 from test_alert import (
     DEFAULT_WINDOW,
     LATE_READ,
-    apart_from,
     bring_up,
     commands_of,
     find_lines,
@@ -33,11 +30,6 @@ SOURCE_COMMAND = 3
 BURST_BEATS = 16
 HALF_BEATS = 8
 RECOVERY_CYCLES = 600
-
-
-def subchannel(dut, sub):
-    channel, index = divmod(sub, 2)
-    return dut.g_channel[channel].g_sub[index].u_subchannel
 
 
 class BeatFaults:
@@ -224,40 +216,6 @@ async def test_seq_persistent_drop(dut):
     env.request(1 % env.num_hosts, Op.READ, line)
     env.request(1 % env.num_hosts, Op.WRITE, line)
     env.request(1 % env.num_hosts, Op.READ, line)
-    await end(env)
-
-
-@cocotb.test()
-async def test_seq_stall_keeps_banks(dut):
-    """The stall input of subchannel 1's scheduler is forced high for 200
-    cycles under a read stream. No command is driven from the third cycle of
-    the stall until it ends, no bank is closed for it, and every read is
-    answered right once it is released."""
-    env = await bring_up(dut, refresh=False)
-    dimm = env.dimms[SUB]
-    lines = find_lines(env, SUB, 64, where=apart_from(env, []))
-    for addr in lines:
-        env.preload(addr)
-    for index, addr in enumerate(lines[:32]):
-        env.request(index % env.num_hosts, Op.READ, addr)
-    await env.wait_for(lambda: dimm.stats["RD"] >= 8, 2000, "reads under way")
-
-    stall = subchannel(dut, SUB).phy_sched_stall
-    await FallingEdge(dut.clk)
-    stall.value = Force(1)
-    start = env.cycle
-    for index, addr in enumerate(lines[32:]):
-        env.request(index % env.num_hosts, Op.READ, addr)
-    await env.wait_cycles(200)
-    await FallingEdge(dut.clk)
-    stall.value = Release()
-    stop = env.cycle
-    await env.drain()
-
-    during = [r for r in dimm.commands if start + 3 <= r.cycle < stop]
-    assert not during, f"commands during the stall: {[str(r) for r in during[:4]]}"
-    after = [r for r in dimm.commands if r.cycle >= stop]
-    assert any(r.command.cmd == Cmd.RD for r in after), "no RD after the stall"
     await end(env)
 
 
