@@ -12,6 +12,14 @@ while these tests cover the paths between units and the cases where requests
 meet. The scheduler testbench also forces a refresh with every return slot
 taken and an aged write waiting (``test_forced_refresh_with_return_slots_taken``),
 which must place the REFab and REFsb within the scheduler checker's bound.
+In ``test_stall_keeps_banks`` it raises the stall input, a port of its own
+top, for 200 cycles under a stream of row hits to eight open banks, and
+queues row misses to closed banks in the first cycle of the stall. No command
+and no issue may come out in a cycle that follows a stalled one, and no bank
+may be closed or opened again because of the stall. Once the stall ends, the
+first RD must go at the first legal and free clock, every row of the stream
+must still be open, and every read must be served exactly once at its own row
+and column.
 
 Testbench
 ---------
