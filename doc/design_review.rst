@@ -500,7 +500,8 @@ the test or run that covers it, or says that none does yet.
        stage, and the window never holds more than 61.
      - The window checker's ``never_overflows``, ``no_push_when_full`` and
        ``stall_keeps_fill_bound`` in every top-level run, and
-       ``seq_unit_default.test_seq_stall_keeps_banks``, and
+       ``test_stall_keeps_banks`` of the scheduler testbench at both queue
+       depths, and
        ``replay_hold_default.test_replay_window_hold``, which fills the
        window past 56 with alerts placed inside a stall, and
        ``test_replay_window_hold_no_alerts``, at both builds (see E-1)
