@@ -293,13 +293,17 @@ of each parameter. Note that in Verilator `$past` of a net declared inside a
 generate block reads the net of another iteration, so the checkers take
 `$past` only of module-level nets.
 
-`make coverage` ran in full on this tree, with six jobs on an otherwise
+`make coverage` last ran in full with six jobs on an otherwise
 quiet machine: nine builds (2,068 CPU seconds), then 336 cases in 267
-simulator runs (11,401 CPU seconds), 2,703 s of wall time in all. It reports
+simulator runs (11,401 CPU seconds), 2,703 s of wall time in all. It reported
 FAIL, because one case failed, `seq_unit_default.test_seq_stall_keeps_banks`,
-which forces a net inside the generate blocks and so cannot run in the
-coverage build (see the known issues). Every other case passed, and no case
-failed in Verilator only.
+which forced a net inside the generate blocks and so could not run in the
+coverage build. Every other case passed, and no case failed in Verilator
+only. That case has since been replaced by `test_stall_keeps_banks` of the
+scheduler testbench, which drives the stall from a port of its top and
+passes in the coverage builds of `scheduler_d32` and `scheduler_d8`. The
+full run has not been repeated since, so the figures below are those of the
+run with the old case.
 
 | Measure | Covered | Target |
 | --- | --- | --- |
@@ -389,11 +393,11 @@ scrub-period targets are missed.
   simulation.
 - Coverage: `make coverage` is outside CI. A full run takes about 13,500
   CPU seconds, some 115 minutes on two cores, which does not fit beside the
-  rest of CI. Its one failed case is `seq_unit_default.test_seq_stall_keeps_banks`
-  (see Tests), so the run reports FAIL. `c_granule_reassigned` is reached
-  only by a one-write handover of an extent after the old owner's
-  `HOST_PENDING` reads zero, which the specification allows but does not
-  describe as a reassignment.
+  rest of CI. The last full run failed only on a stall case that has since
+  been replaced (see Coverage), and it has not been repeated.
+  `c_granule_reassigned` is reached only by a one-write handover of an
+  extent after the old owner's `HOST_PENDING` reads zero, which the
+  specification allows but does not describe as a reassignment.
 - Layout and sign-off: `make pnr` passes for five units and fails for the
   subchannel (see Layout and sign-off). The subchannel misses setup at both
   corners on two through paths, and its layout has not been repeated on this
@@ -410,11 +414,9 @@ scrub-period targets are missed.
   cycles at a limit of 4). The specification gives no floor for the limit. A
   scrub's ACT that a recovery drives again gives source 3 (command), which is
   our reading of the specification.
-- Tests: `seq_unit_default.test_seq_stall_keeps_banks` forces the
-  scheduler's stall input inside the generate blocks, so it cannot run in
-  the coverage build. The PHY alert cases cannot tell from the ports which
-  alert decides a failure by faulty closes, and they check `INIT_DONE`
-  with reads two cycles apart. The testbench's own Python work was profiled
+- Tests: the PHY alert cases cannot tell from the ports which alert
+  decides a failure by faulty closes, and they check `INIT_DONE` with reads
+  two cycles apart. The testbench's own Python work was profiled
   and found to be about a tenth of a scrub-rate case's CPU time, so making
   it cheaper saved little.
 - Mutants: the table holds 41 rows, drawn in three rounds on lines spread
