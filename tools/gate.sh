@@ -31,7 +31,7 @@ synthesize() {
   gatesyn --top mch_top "${params[@]/#/-G}" "${libs[@]}" \
     --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
     --sdc "$repo/syn/mch_top.sdc" --same-polarity --threads "${NUM_CORES:-3}" \
-    -I "$rtl" -o "$build/mch_top_small.v" "${sources[@]}" > "$build/synth.log" 2>&1 \
+    -I "$rtl" --removed "$build/removed.txt" -o "$build/mch_top_small.v" "${sources[@]}" > "$build/synth.log" 2>&1 \
     || { tail -20 "$build/synth.log"; exit 1; }
   grep -E "FLOW-040" "$build/synth.log" || true
   echo "synthesis: $(( $(date +%s) - start )) s"

@@ -29,7 +29,8 @@ read_slang -top mch_top -I rtl {*}$overrides {*}$sources
 link_design mch_top
 read_sdc syn/mch_top.sdc
 set_thread_count 8
-synthesize
+synthesize -removed $out/removed.txt
 report_checks -path_count 400 -format end > $out/timing.rpt
 report_checks > $out/worst_path.rpt
 report_design_area > $out/area.rpt
+write_register_record $out/registers.txt
