@@ -8,6 +8,11 @@ coverage_off -file "*/rtl/checkers/*_chk.sv"
 // synthesis, so their lines are not part of the design
 coverage_off -file "*/rtl/macros/*"
 
+// sched_cfg_reset in the package runs only at elaboration, as the
+// initialiser of the reset-value localparams of the register file and the
+// subchannel, so no simulation can count its body
+coverage_off -file "*/rtl/mch_pkg.sv" -lines 642-648
+
 // The cover modules (rtl/checkers/*_cov.sv) and the unit testbench tops
 // (dv/unit/) are left out of the line and branch figures by the coverage
 // script and not here, because coverage_off would drop the cover points too.

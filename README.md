@@ -308,8 +308,15 @@ failed in Verilator only.
 | Cover points | 64 of 64 | every one |
 
 The largest line hole is 30 lines of `mch_pkg.sv`, the bodies of its two
-configuration functions (`sched_cfg_reset` and `timing_cfg`), which was not
-analysed further.
+configuration functions. `sched_cfg_reset` (5 lines) is called only in the
+initialisers of the reset-value localparams of the register file and the
+subchannel, so it runs at elaboration alone, and `dv/coverage_exclusions.vlt`
+now leaves it out. The figures above were measured before that exclusion.
+`timing_cfg` (25 lines) also forms the register file's timing output at run
+time, in every top-level case. The simulator inlines that call without a
+line point, so its body gets a point only in the unit testbench builds, which
+compile the package but never call the function. It stays in the figures as
+an unhit hole.
 
 Most of the generated C++
 comes from the scheduler: verilated alone at depth 32 with line coverage it
