@@ -439,9 +439,25 @@ scrub-period targets are missed.
   600) and `mch_fifo.sv` (line 66) can pass the end of their array, where
   the RTL gives X and the netlist any value, and that the 15-deep record
   FIFO of the read aligner can be read past its end, which its wrapping
-  pointer never does. Synthesis also ties 210 register bits of the small top
-  to constants, for bits that no reset sets. None of these was analysed
-  further.
+  pointer never does. These warnings were not analysed further.
+- Constant registers: synthesis ties 2,946 register bits of the default
+  build and 1,301 of the small top to constants (its summary note counts 580
+  and 210 of them, see `tools/README.rst`). We grouped every bit by register
+  and found each one constant by the parameters or by design. No control
+  state is left without a reset. The small top's list leaves out registered
+  outputs that are tied off from outside, so its read queue's lookup is not
+  counted.
+
+| Default build | Small top | Registers | Reason |
+| --- | --- | --- | --- |
+| 1,318 | 659 | Error log's event registers and FIFOs, the scheduler's issued commands and their in-flight copies, the row-hammer event, the response FIFOs, the arbiter's completion, the RFM report to the tracker, the read return's event and the decoder's second stage | Fields that a record never carries at its source. Row-hammer and replay records carry no syndromes or chip, replay records no host and row-hammer records no column. Row-hammer records have one kind, and read events are only corrected or uncorrectable, so the upper bits of their kind are zero. Column commands carry no row or host and only codes below 8, an ACT, PRE or refresh carries no column, queue index or return slot, no command from the scheduler carries mode-register fields, and the rank bit is zero with one rank. Each FIFO's subchannel field is fixed by its place, completions are never POISON and data responses never ERROR, and the RFM report's bank group is always zero. The read return's event and the decoder's second stage store a valid bit of 1, because their outputs take it from a flag of its own |
+| 132 | not listed | Write flags of the read queue's lookup | The read queue's instance of the lookup has its write input tied to zero |
+| 0 | 146 | Queue and row-hammer entry indices, host and port numbers, subchannel bit of the error record | Index fields sized for the largest build. Queue indices carry 5 bits and row-hammer entry indices 4, so at depth 8 and 4 tracker entries their top bits are zero. With one host, one port and one channel the host, port and upper subchannel bits are zero |
+| 592 | 296 | Timing tracker counters, PHY guard distances, recovery ACT wait, in-flight start table | Arithmetic bounds. The counters are two bits wider than the 10-bit timing fields, so that they can hold a sum such as tCWL + BL/2 + tWR, and those that only load single fields never set their top bits. A read never starts in the cycle after a write, because the write-to-read delay holds half a burst, so those entries of the start table are zero |
+| 328 | 164 | Write data tail | Burst offsets of 0 to 6 lanes never reach the top two lanes of the 16-lane tail |
+| 544 | 20 | Row-hammer order matrix | Only the lower triangle is compared, 136 bits a subchannel at 16 entries |
+| 32 | 16 | Write queue's scrub entry | The scrub entry is never a write's successor, so its predecessor is always itself and its tail, predecessor-wait and merge flags stay zero. The predecessor has no reset and is read only while the entry is valid, so synthesis takes its power-up value as that constant |
+
 - CI took 94.6 minutes on two cores, close to its 100-minute limit. The
   two scrub-row cases of the small build scrub a whole row each (about
   111,000 cycles and 220 CPU seconds apiece), and the failed-subchannel
