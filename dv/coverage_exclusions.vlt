@@ -13,6 +13,12 @@ coverage_off -file "*/rtl/macros/*"
 // subchannel, so no simulation can count its body
 coverage_off -file "*/rtl/mch_pkg.sv" -lines 642-648
 
+// timing_cfg only maps the timing registers onto the struct's fields. Its one
+// call is the register file's continuous assignment of its timing output,
+// which the coverage build inlines without line points, although every
+// top-level case runs it
+coverage_off -file "*/rtl/mch_pkg.sv" -lines 651-677
+
 // The cover modules (rtl/checkers/*_cov.sv) and the unit testbench tops
 // (dv/unit/) are left out of the line and branch figures by the coverage
 // script and not here, because coverage_off would drop the cover points too.
