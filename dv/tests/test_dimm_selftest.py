@@ -589,6 +589,37 @@ def test_refresh_check_off_until_armed():
     assert stream.core.errors == []
 
 
+# Rows opened for nothing
+
+UNUSED_ROW_CASES = [
+    ("refab_after_act", [(0, act(3, 1)), (60, pre(3, 1)), (100, cmd(Cmd.REFAB))], True),
+    ("refab_after_read", [(0, act(3, 1)), (30, rd(3, 1)), (60, pre(3, 1)), (100, cmd(Cmd.REFAB))], False),
+    ("refab_after_write", [(0, act(3, 1)), (30, wr(3, 1)), (120, pre(3, 1)), (160, cmd(Cmd.REFAB))], False),
+    ("refsb_of_the_index", [(0, act(6, 2)), (60, cmd(Cmd.PRESB, 2)), (100, cmd(Cmd.REFSB, 2))], True),
+    ("refsb_of_another_index", [(0, act(6, 2)), (100, cmd(Cmd.REFSB, 1))], False),
+    ("rfm_between", [(0, act(3, 1)), (60, pre(3, 1)), (100, cmd(Cmd.RFMAB)), (600, cmd(Cmd.REFAB))], False),
+    ("second_act_unused", [(0, act(3, 1)), (30, rd(3, 1)), (60, pre(3, 1)), (100, act(3, 1, row=0x13)),
+                           (160, pre(3, 1)), (200, cmd(Cmd.REFAB))], True),
+]
+
+
+@pytest.mark.parametrize("commands, flagged", [case[1:] for case in UNUSED_ROW_CASES],
+                         ids=[case[0] for case in UNUSED_ROW_CASES])
+def test_unused_row_closed_by_refresh(commands, flagged):
+    stream = stream_of({}, *commands)
+    stream.core.arm_unused_row_check()
+    stream.run()
+    unused = [error for error in stream.core.errors if "with no RD or WR" in error.message]
+    assert len(unused) == len(stream.core.errors), messages(stream.core)
+    assert len(unused) == int(flagged), messages(stream.core)
+
+
+def test_unused_row_check_off_until_armed():
+    stream = stream_of({}, (0, act(3, 1)), (60, pre(3, 1)), (100, cmd(Cmd.REFAB)))
+    stream.run()
+    assert stream.core.errors == [], messages(stream.core)
+
+
 # Refresh management
 
 # Each case is legal at delta 0 and breaks exactly one rule at delta -1

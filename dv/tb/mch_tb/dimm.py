@@ -150,6 +150,7 @@ class DimmCore:
         self.refresh_commands = {Cmd.REFAB: 0, Cmd.REFSB: 0}
         self.repeated_refreshes = {Cmd.REFAB: 0, Cmd.REFSB: 0}
         self.refresh_log = []
+        self.unused_row_armed = False
         self._init_activation_counts()
         self.alert_width = ALERT_WIDTH
         self.parity_faults = []
@@ -174,6 +175,7 @@ class DimmCore:
             self.open_rows = {}
             self.last = {}
             self.recent_acts = deque(maxlen=4)
+            self.unused_rows = {}
         self.pending_reads = {}
         self.pending_writes = {}
         self.ignored_writes = set()
@@ -239,6 +241,24 @@ class DimmCore:
             self._refresh_gap(clock, index)
             self.last_refresh[index] = clock
             self.refresh_overdue[index] = False
+
+    # Rows opened for nothing
+
+    def arm_unused_row_check(self):
+        """Flag a REFab or REFsb that closes a row whose ACT had no RD or WR
+        after it. Rows opened before the arming are not flagged."""
+        self.unused_row_armed = True
+        self.unused_rows = {}
+
+    def disarm_unused_row_check(self):
+        self.unused_row_armed = False
+
+    def _close_unused_rows(self, clock, command, banks, text):
+        for key in sorted(banks):
+            opened = self.unused_rows.pop(key, None)
+            if opened is not None and command.cmd in (Cmd.REFAB, Cmd.REFSB):
+                self._error(clock, f"{text} closes the row that {opened[1]} opened at DRAM clock "
+                                   f"{opened[0]} with no RD or WR to it")
 
     # Faults, applied to read data only
 
@@ -598,6 +618,8 @@ class DimmCore:
                 self._since(clock, text, ("REFSB", index), t["T_REFSBRD"], "T_REFSBRD")
 
         self.open_rows[key] = command.row
+        if self.unused_row_armed:
+            self.unused_rows[key] = record
         self.last[("ACT", key)] = record
         self.last[("ACT_BG", command.bg)] = record
         self.recent_acts.append(record)
@@ -612,6 +634,7 @@ class DimmCore:
         if row is None:
             self._error(clock, f"{text} to a closed bank")
         self._since(clock, text, ("ACT", key), t["T_RCD"], "T_RCD")
+        self.unused_rows.pop(key, None)
         same_group = {bg: bg == command.bg for bg in range(NUM_BANK_GROUPS)}
 
         if command.cmd == Cmd.RD:
@@ -707,6 +730,7 @@ class DimmCore:
             elif command.cmd in SAME_BANK_REFRESHES:
                 self._since(clock, text, ("REFSB", index), t["T_REFSBRD"], "T_REFSBRD")
 
+        self._close_unused_rows(clock, command, banks, text)
         if command.cmd in ALL_BANK_REFRESHES:
             self.last["REFAB"] = record
         else:
