@@ -1217,6 +1217,20 @@ timing or bank-state error, that ``STATUS.PHY_ERROR`` stays clear, and that
    * - ``sub_failed_default.test_failed_by_stuck_alert``
      - The same with the alert of subchannel 1 held low for good, where F
        must come at least 259 cycles after its first low cycle.
+   * - ``sub_failed_default.test_failed_full_queue_always_ready``
+     - Subchannel 1 first holds 21 reads whose lines fill the return path,
+       with the data channel of its port held. Then its alert is held low
+       for good, and host 0, with half the port's credits and a read cap of
+       ``QUEUE_DEPTH``, sends it reads for the rest of the case. The read
+       queue must be full at F, counted from the grants that
+       ``HOST_PENDING[0]`` shows, with host 0 still waiting at the arbiter,
+       and the held lines must all still be in the path. From F the data
+       channel is ready in every cycle while the other hosts, if any, read
+       from subchannel 0. Every read of subchannel 1 must leave exactly
+       once within ``QUEUE_DEPTH`` + 39 counted cycles of F or of the cycle
+       after its grant, and every read sent after the alert fell must get
+       POISON. The case thus meets the full queue and the lines in the path
+       at once.
    * - ``sub_failed_default.test_alert_count``
      - Before init the DIMM models pulse the alert of subchannel 0 three
        times and of the last subchannel 260 times, one cycle low each.

@@ -119,6 +119,23 @@ class PendingProbe:
                 lower[index] = max(lower[index], done - APB_SAMPLE)
         return lower
 
+    def granted_by(self, requests):
+        """The latest cycle by which each request can have been granted: the
+        access phase of the first sample that no longer counts it, or None.
+        Only requests taken before the sample's oldest possible value are
+        sure to be in it."""
+        accepts = [request.accept for request in requests]
+        upper = [None] * len(requests)
+        for done, waiting in self.samples:
+            taken = bisect_right(accepts, done - APB_SAMPLE - 1)
+            for index in range(max(taken - waiting, 0)):
+                if upper[index] is None:
+                    upper[index] = done
+        return upper
+
+    def waiting_between(self, first, last):
+        return [waiting for done, waiting in self.samples if first <= done <= last]
+
 
 def failure_cycle(env, dimm, stuck, since):
     """Cycle F of the Interface Specification, section Retry limit and failed
@@ -368,6 +385,146 @@ async def test_failed_by_retry_limit(dut):
 async def test_failed_by_stuck_alert(dut):
     """The failure reached through an alert held low for good."""
     await failed_subchannel(dut, stuck=True)
+
+
+async def failed_with_full_queue(dut):
+    """Subchannel 1 holds lines in its return path, then its alert is held
+    low for good while one host keeps sending it reads, so its read queue
+    fills and stays full up to F. From F on the data channel of its port is
+    ready in every cycle and the other hosts read from subchannel 0 beside
+    it. Every read of subchannel 1 leaves once, POISON when it came after
+    the alert fell, within QUEUE_DEPTH + 39 counted cycles of F or of the
+    cycle after its grant."""
+    env = await bring_up(dut, refresh=True)
+    await env.write(REG_IRQ_ENABLE, IRQ_SUBCH_FAILED)
+    hosts = some_hosts(env)
+    sub = FAILED_SUB
+    partner = sub ^ 1
+    depth = env.queue_depth
+    read_bound = depth + READ_BOUND_MARGIN
+
+    stream_host = hosts[0]
+    if env.num_hosts > 1:
+        await env.concentrate_credits({stream_host: INGRESS_SLOTS // 2})
+    await env.write(REG_HOST_CAP + 4 * stream_host, depth | 8 << 8)
+
+    dimm = env.dimms[sub]
+    port = env.model.map.channel(lines_on_sub(env, SHARED_GRANULE, sub, 1)[0])
+    recorder = Recorder(env)
+    probe = PortProbe(env, port)
+
+    # Lines held in the return path
+    held = lines_on_sub(env, SHARED_GRANULE, sub, HELD_LINES, start=20480)
+    for addr in held:
+        env.preload(addr)
+    held_start = env.cycle
+    env.link.hold.add(("data", port))
+    before = [env.request(hosts[index % len(hosts)], Op.READ, addr) for index, addr in enumerate(held)]
+    await env.wait_for(lambda: all(r.accept is not None for r in before), 2000, "held reads accepted")
+    await env.wait_cycles(300)
+    assert all(r.response_cycle is None for r in before), "a held read was answered"
+    waiting = [await env.host_pending(host) for host in hosts]
+    assert not any(waiting), f"held reads still wait for their grant: HOST_PENDING {waiting}"
+
+    # Stuck alert, and a stream that fills the read queue behind it
+    env.model.may_fail(sub, env.cycle)
+    first_low = env.cycle + 1
+    dimm.hold_alert(first_low)
+    expected_failure = first_low + STUCK_CYCLES + 3
+    stream_lines = lines_on_sub(env, SHARED_GRANULE, sub, depth + INGRESS_SLOTS + 2 * read_bound, start=16384)
+    for addr in stream_lines:
+        env.preload(addr)
+    pending_probe = PendingProbe(env, stream_host)
+    stream = [env.request(stream_host, Op.READ, addr, port=port) for addr in stream_lines]
+    env.watchdog_limit = 2 * (STUCK_CYCLES + RESUME_BOUND)
+
+    # Ready in every cycle from F. The link drives ready two cycles after
+    # the hold is dropped.
+    await env.wait_for(lambda: env.cycle >= expected_failure - 2, 2 * STUCK_CYCLES, "the failure")
+    env.link.hold.discard(("data", port))
+    partner_hosts = [host for host in hosts if host != stream_host]
+    partner_lines = {host: lines_on_sub(env, host, partner, 4) for host in partner_hosts}
+    for addr in [a for lines in partner_lines.values() for a in lines]:
+        env.preload(addr)
+    partner_feeder = Feeder(env, partner_hosts,
+                            lambda host: env.request(host, Op.READ, env.rng.choice(partner_lines[host])), depth=2)
+
+    failed_reads = before + stream
+    await env.wait_for(lambda: all(r.response_cycle is not None for r in failed_reads), 20 * read_bound,
+                       "the reads of the failed subchannel")
+    partner_feeder.stop()
+    pending_probe.stop()
+    await env.drain()
+    seen = await wait_failed(env, sub, 100)
+    env.model.failure_read(sub, seen)
+    dimm.disarm_refresh_check()
+    dimm.release_alert(env.cycle)
+    failed_at, decided = failure_cycle(env, dimm, True, first_low)
+    last_response = max(r.response_cycle for r in failed_reads)
+    assert probe.irq_rise >= decided + 3, \
+        f"mc_cpu_irq_o rose in cycle {probe.irq_rise}, the failure was decided in cycle {decided}"
+    not_ready = [edge for edge in range(failed_at, last_response + 1) if not probe.ready.get(edge, 0)]
+    assert not not_ready, f"data channel of port {port} not ready in cycle {not_ready[0]}, F in cycle {failed_at}"
+
+    # Full read queue at F: stream reads granted, with more waiting, and
+    # held reads that never got their RD
+    held_reads_driven = sum(1 for r in dimm.commands if r.command.cmd == Cmd.RD and held_start <= r.cycle < first_low)
+    last_sample = max((s for s in pending_probe.samples if s[0] <= failed_at), key=lambda s: s[0])
+    stream_taken = sum(1 for r in stream if r.accept <= last_sample[0] - APB_SAMPLE - 1)
+    queued_at_failure = stream_taken - last_sample[1] + len(held) - held_reads_driven
+    waiting_before = pending_probe.waiting_between(failed_at - depth, failed_at)
+
+    # Bound, counted from F or from the cycle after the grant, over ready
+    # cycles that hand over no response of subchannel 0
+    busy = {r.response_cycle for r in recorder.done
+            if not r.is_write and r.status != Status.ERROR and env.model.map.sub(r.addr) == partner}
+    lower = pending_probe.granted_from(stream)
+    upper = pending_probe.granted_by(stream)
+    starts = [failed_at] * len(before) + [max(failed_at, cycle + 1) for cycle in lower]
+    latest = [failed_at] * len(before) + [failed_at if cycle is None else max(failed_at, cycle + 1)
+                                          for cycle in upper]
+    problems = []
+    counts = []
+    for first, last, request in zip(starts, latest, failed_reads):
+        count = probe.counted_cycles(first, request.response_cycle, busy)
+        counts.append(count)
+        if count > read_bound:
+            fewest = probe.counted_cycles(last, request.response_cycle, busy)
+            problems.append(f"{request} left in cycle {request.response_cycle}, {count} counted cycles from "
+                            f"cycle {first} ({fewest} from the latest possible grant), F in cycle {failed_at}, "
+                            f"bound {read_bound}")
+    for problem in problems[:8]:
+        env.log.error(problem)
+    wrong = [r for r in stream if r.status != Status.POISON]
+    held_after = [r for r in before if r.response_cycle >= failed_at]
+    stream_after = [count for first, count in zip(starts[len(before):], counts[len(before):]) if first > failed_at]
+    figure(dut, "sub_failed_full_queue", failed_at=failed_at - first_low, queued_at_f=queued_at_failure,
+           waiting_at_f=last_sample[1], held_after_f=len(held_after),
+           held_ok=sum(1 for r in held_after if r.status == Status.OK),
+           queued_worst=max(count for first, count in zip(starts, counts) if first == failed_at),
+           stream_worst=max(stream_after, default=0), stream_after_f=len(stream_after),
+           partner_responses=len(busy), last_response=last_response - failed_at, read_bound=read_bound)
+
+    assert len(held_after) == len(held), \
+        f"{len(held) - len(held_after)} of the {len(held)} held reads left before F in cycle {failed_at}"
+    assert queued_at_failure == depth, \
+        f"{queued_at_failure} reads in the read queue of subchannel {sub} at F, expected it full at {depth}"
+    assert waiting_before and min(waiting_before) > 0, \
+        f"HOST_PENDING[{stream_host}] read {waiting_before} in the {depth} cycles before F"
+    assert stream_after, "no read of the stream was granted after F"
+    assert not wrong, f"{wrong[0]} answered {wrong[0].status}, sent after the alert fell in cycle {first_low}"
+    assert not problems, problems[0]
+
+    check_silent(env, sub, failed_at)
+    await check_failure_report(env, sub)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_failed_full_queue_always_ready(dut):
+    """The failure with the read queue full at F and the data channel ready
+    in every cycle from then on."""
+    await failed_with_full_queue(dut)
 
 
 async def bring_up_without_init(dut):

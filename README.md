@@ -352,11 +352,16 @@ scrub-period targets are missed.
   is skipped, which happens only when the period is shorter than a scrub
   takes.
 - Failed subchannel: the read bound (`QUEUE_DEPTH` + 39 counted cycles) is
-  checked with the queue full at F and reads still arriving, but the cases
-  need the data channel ready only 30% of the time to keep the queue full,
-  so no case reaches the full-queue term and the path terms of the bound at
-  once. Later reads are checked from the ports for one host only, and the
-  checker matches responses by host and tag.
+  checked with the queue full at F and reads still arriving. In
+  `test_failed_full_queue_always_ready` the queue is full and 21 lines wait
+  in the return path at F, the data channel is ready in every cycle from F,
+  and the worst read took 53 counted cycles of 71 (29 of 47 at the small
+  build). One host refills the queue more slowly than a failed subchannel
+  empties it, so with the channel always ready the queue does not stay full
+  after F. Later reads are checked from the ports for one host only. Their
+  grants are dated from below by polling `HOST_PENDING`, so a count can be
+  up to three cycles longer than the specification's, and the checker
+  matches responses by host and tag.
 - Worst read under forced refreshes: the budget in the design document
   closes at 794 of the 800 cycles with `SCHED_AGE_CAP` at its reset of 160,
   and only for a read that is its host's oldest for its subchannel. The
