@@ -982,6 +982,46 @@ after every RFM.
 Every case of these entries passes at both sizes in a full run of ``make
 test`` on this tree. The measured figures are in the README's results table.
 
+Forced refresh tests
+--------------------
+
+A forced refresh closes its banks without waiting for a column command, so
+the ACTs to those banks are held ahead of it. Otherwise a row would be
+opened only to be closed again by the refresh. The tests in
+``dv/tests/test_refresh_hold.py`` run at the default build (entry
+``refresh_hold_default``) with the timing set ``long_rcd``, where ``T_RCD`` is 80 nCK, ``T_RAS`` 106, ``T_RC`` 132 and
+``T_REFI`` 1,600. The DIMM model checks the programmed ``T_RCD``. With
+``REFRESH_DEBT_LIMIT`` at 1 every tick makes the debt reach the limit, so
+every refresh is forced.
+
+The hold predicts each tick from the ones before, so the DIMM model's check
+is armed only after every subchannel has refreshed twice with no traffic.
+From then on it flags every REFab or REFsb that closes a row whose ACT had
+no RD or WR to that bank after it. For each flagged row the test prints the
+cycles from its ACT to the cycle in which the tick's refresh would have
+started in an idle subchannel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``test_forced_refresh_hold_paced_all_bank``
+     - Every host reads 48 lines at random rows of its own granule, so
+       nearly every read opens a row, for four ticks. The hosts keep about
+       four reads of each subchannel in flight between them, so a RD seldom
+       waits for the data bus after its ACT. No row may be closed unused by a REFab,
+       every read returns its line, and every line is read back at the end.
+   * - ``test_forced_refresh_hold_paced_same_bank``
+     - The same with ``CTRL.REFRESH_SAME_BANK`` set, where no REFsb of a
+       forced round may close a row unused.
+   * - ``test_forced_refresh_hold_all_bank``,
+       ``test_forced_refresh_hold_same_bank``
+     - The same in either mode with every host's queue kept full of 80%
+       reads, 10% full and 10% partial writes, so RDs also wait behind
+       other requests.
+
 Builds
 ------
 

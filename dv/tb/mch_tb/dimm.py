@@ -151,6 +151,7 @@ class DimmCore:
         self.repeated_refreshes = {Cmd.REFAB: 0, Cmd.REFSB: 0}
         self.refresh_log = []
         self.unused_row_armed = False
+        self.unused_row_log = []
         self._init_activation_counts()
         self.alert_width = ALERT_WIDTH
         self.parity_faults = []
@@ -249,6 +250,7 @@ class DimmCore:
         after it. Rows opened before the arming are not flagged."""
         self.unused_row_armed = True
         self.unused_rows = {}
+        self.unused_row_log = []
 
     def disarm_unused_row_check(self):
         self.unused_row_armed = False
@@ -257,6 +259,7 @@ class DimmCore:
         for key in sorted(banks):
             opened = self.unused_rows.pop(key, None)
             if opened is not None and command.cmd in (Cmd.REFAB, Cmd.REFSB):
+                self.unused_row_log.append((opened[0], clock))
                 self._error(clock, f"{text} closes the row that {opened[1]} opened at DRAM clock "
                                    f"{opened[0]} with no RD or WR to it")
 
