@@ -370,6 +370,16 @@ scrub-period targets are missed.
   utilization target fell to 74.5% at a cap of 128, which was not analysed
   further. The ACT hold ahead of a forced refresh is timed for a `T_RCD` of
   26 nCK, and with same-bank refresh only the next refresh's banks are held.
+- Forced refresh hold: every case of `refresh_hold_default` fails
+  (listed). At a `T_RCD` of 80 nCK an ACT placed 7 to about 21 cycles before
+  a tick has its first possible RD after the force, so the refresh closes
+  the row unused, because the hold is timed for 26 nCK. With same-bank
+  refresh, ACTs also go after the tick to the bank indices later in the
+  forced round. With full queues, 79 of the 202 rows closed unused by a
+  REFab were opened 24 to 125 cycles before the tick, where the RD waited
+  behind other requests until the force stopped it. A hold sized by
+  `T_RCD` alone does not cover those. The cases arm their check only after
+  two refreshes, because the hold predicts each tick from the ones before.
 - Replay window: at most four entries retire a cycle, one of them a column
   command, as the specification states. The closing PREab of a recovery
   waits for the last replayed RD's burst, where the specification asks only
