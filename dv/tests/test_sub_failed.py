@@ -393,8 +393,8 @@ async def failed_with_full_queue(dut):
     fills and stays full up to F. From F on the data channel of its port is
     ready in every cycle and the other hosts read from subchannel 0 beside
     it. Every read of subchannel 1 leaves once, POISON when it came after
-    the alert fell, within QUEUE_DEPTH + 39 counted cycles of F or of the
-    cycle after its grant."""
+    the alert fell, within QUEUE_DEPTH + READ_BOUND_MARGIN counted cycles of
+    F or of the cycle after its grant."""
     env = await bring_up(dut, refresh=True)
     await env.write(REG_IRQ_ENABLE, IRQ_SUBCH_FAILED)
     hosts = some_hosts(env)
