@@ -91,8 +91,9 @@ gives the fields of its rows.
      - Contents
    * - ``timing.yaml``
      - The timing set above, which the reference model also takes as the
-       registers' reset values, and the short refresh and row cycle settings
-       of the DIMM model's self-test
+       registers' reset values, the short refresh and row cycle settings
+       of the DIMM model's self-test, and the long ``T_RCD`` set of the
+       forced refresh tests
    * - ``init_tables.yaml``
      - The power-up init table of every test and the tables of the
        ``STATUS.INIT_DONE`` cases
