@@ -99,8 +99,9 @@ gives the fields of its rows.
      - Contents
    * - ``timing.yaml``
      - The timing set above, which the reference model also takes as the
-       registers' reset values, and the short refresh and row cycle settings
-       of the DIMM model's self-test
+       registers' reset values, the short refresh and row cycle settings
+       of the DIMM model's self-test, and the long ``T_RCD`` set of the
+       forced refresh tests
    * - ``init_tables.yaml``
      - The power-up init table of every test and the tables of the
        ``STATUS.INIT_DONE`` cases
@@ -990,6 +991,46 @@ after every RFM.
 Every case of these entries passes at both sizes in a full run of ``make
 test`` on this tree. The measured figures are in the README's results table.
 
+Forced refresh tests
+--------------------
+
+A forced refresh closes its banks without waiting for a column command, so
+the ACTs to those banks are held ahead of it. Otherwise a row would be
+opened only to be closed again by the refresh. The tests in
+``dv/tests/test_refresh_hold.py`` run at the default build (entry
+``refresh_hold_default``) with the timing set ``long_rcd``, where ``T_RCD`` is 80 nCK, ``T_RAS`` 106, ``T_RC`` 132 and
+``T_REFI`` 1,600. The DIMM model checks the programmed ``T_RCD``. With
+``REFRESH_DEBT_LIMIT`` at 1 every tick makes the debt reach the limit, so
+every refresh is forced.
+
+The hold predicts each tick from the ones before, so the DIMM model's check
+is armed only after every subchannel has refreshed twice with no traffic.
+From then on it flags every REFab or REFsb that closes a row whose ACT had
+no RD or WR to that bank after it. For each flagged row the test prints the
+cycles from its ACT to the cycle in which the tick's refresh would have
+started in an idle subchannel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``test_forced_refresh_hold_paced_all_bank``
+     - Every host reads 48 lines at random rows of its own granule, so
+       nearly every read opens a row, for four ticks. The hosts keep about
+       four reads of each subchannel in flight between them, so a RD seldom
+       waits for the data bus after its ACT. No row may be closed unused by a REFab,
+       every read returns its line, and every line is read back at the end.
+   * - ``test_forced_refresh_hold_paced_same_bank``
+     - The same with ``CTRL.REFRESH_SAME_BANK`` set, where no REFsb of a
+       forced round may close a row unused.
+   * - ``test_forced_refresh_hold_all_bank``,
+       ``test_forced_refresh_hold_same_bank``
+     - The same in either mode with every host's queue kept full of 80%
+       reads, 10% full and 10% partial writes, so RDs also wait behind
+       other requests.
+
 Builds
 ------
 
@@ -1225,6 +1266,20 @@ timing or bank-state error, that ``STATUS.PHY_ERROR`` stays clear, and that
    * - ``sub_failed_default.test_failed_by_stuck_alert``
      - The same with the alert of subchannel 1 held low for good, where F
        must come at least 259 cycles after its first low cycle.
+   * - ``sub_failed_default.test_failed_full_queue_always_ready``
+     - Subchannel 1 first holds 21 reads whose lines fill the return path,
+       with the data channel of its port held. Then its alert is held low
+       for good, and host 0, with half the port's credits and a read cap of
+       ``QUEUE_DEPTH``, sends it reads for the rest of the case. The read
+       queue must be full at F, counted from the grants that
+       ``HOST_PENDING[0]`` shows, with host 0 still waiting at the arbiter,
+       and the held lines must all still be in the path. From F the data
+       channel is ready in every cycle while the other hosts, if any, read
+       from subchannel 0. Every read of subchannel 1 must leave exactly
+       once within ``QUEUE_DEPTH`` + 39 counted cycles of F or of the cycle
+       after its grant, and every read sent after the alert fell must get
+       POISON. The case thus meets the full queue and the lines in the path
+       at once.
    * - ``sub_failed_default.test_alert_count``
      - Before init the DIMM models pulse the alert of subchannel 0 three
        times and of the last subchannel 260 times, one cycle low each.

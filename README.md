@@ -363,11 +363,16 @@ scrub-period targets are missed.
   is skipped, which happens only when the period is shorter than a scrub
   takes.
 - Failed subchannel: the read bound (`QUEUE_DEPTH` + 39 counted cycles) is
-  checked with the queue full at F and reads still arriving, but the cases
-  need the data channel ready only 30% of the time to keep the queue full,
-  so no case reaches the full-queue term and the path terms of the bound at
-  once. Later reads are checked from the ports for one host only, and the
-  checker matches responses by host and tag.
+  checked with the queue full at F and reads still arriving. In
+  `test_failed_full_queue_always_ready` the queue is full and 21 lines wait
+  in the return path at F, the data channel is ready in every cycle from F,
+  and the worst read took 53 counted cycles of 71 (29 of 47 at the small
+  build). One host refills the queue more slowly than a failed subchannel
+  empties it, so with the channel always ready the queue does not stay full
+  after F. Later reads are checked from the ports for one host only. Their
+  grants are dated from below by polling `HOST_PENDING`, so a count can be
+  up to three cycles longer than the specification's, and the checker
+  matches responses by host and tag.
 - Worst read under forced refreshes: the budget in the design document
   closes at 794 of the 800 cycles with `SCHED_AGE_CAP` at its reset of 160,
   and only for a read that is its host's oldest for its subchannel. The
@@ -376,6 +381,16 @@ scrub-period targets are missed.
   utilization target fell to 74.5% at a cap of 128, which was not analysed
   further. The ACT hold ahead of a forced refresh is timed for a `T_RCD` of
   26 nCK, and with same-bank refresh only the next refresh's banks are held.
+- Forced refresh hold: every case of `refresh_hold_default` fails
+  (listed). At a `T_RCD` of 80 nCK an ACT placed 7 to about 21 cycles before
+  a tick has its first possible RD after the force, so the refresh closes
+  the row unused, because the hold is timed for 26 nCK. With same-bank
+  refresh, ACTs also go after the tick to the bank indices later in the
+  forced round. With full queues, 79 of the 202 rows closed unused by a
+  REFab were opened 24 to 125 cycles before the tick, where the RD waited
+  behind other requests until the force stopped it. A hold sized by
+  `T_RCD` alone does not cover those. The cases arm their check only after
+  two refreshes, because the hold predicts each tick from the ones before.
 - Replay window: at most four entries retire a cycle, one of them a column
   command, as the specification states. The closing PREab of a recovery
   waits for the last replayed RD's burst, where the specification asks only
