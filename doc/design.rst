@@ -291,6 +291,12 @@ port (valid, slot) loaded with the same pick, port ``slot[5]`` and slot
 ``slot[4:0]``, with no encoder after it. One register for both ports failed
 timing on its fanout into the two ingresses.
 
+The header, line and mask come back from the ingress one cycle after the
+grant reaches it and are selected by the grant's registered port. With one
+port that register still has one bit, so we pad the port inputs with zeros
+to two entries. A read of an unpadded array could pass its end there, which
+simulation gives as X and synthesis as any value.
+
 Pipeline
 ^^^^^^^^
 
@@ -410,6 +416,7 @@ Bound checker
 * Subchannel block: no group of a subchannel is picked while its
   ``block_q`` is set, and a block in cycle *t* leaves no insert to the
   subchannel in *t* + ``WR_BLOCK_LEAD``.
+* The header read names one of the channel's ports.
 
 Subchannel
 ----------

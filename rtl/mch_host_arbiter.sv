@@ -531,7 +531,26 @@ module mch_host_arbiter
     end
   end
 
-  assign read_hdr = ingress_arb_hdr_i[read_port_q];
+  // Port inputs padded to every value of read_port_q, so that no read passes
+  // the end of an array at one port
+  localparam int PORT_SLOTS = 1 << PORT_W;
+
+  mch_ingress_hdr_t [PORT_SLOTS-1:0]             port_hdr;
+  logic             [PORT_SLOTS-1:0][LINE_W-1:0] port_data;
+  logic             [PORT_SLOTS-1:0][MASK_W-1:0] port_mask;
+
+  always_comb begin
+    port_hdr  = '0;
+    port_data = '0;
+    port_mask = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_hdr[p]  = ingress_arb_hdr_i[p];
+      port_data[p] = ingress_arb_data_i[p];
+      port_mask[p] = ingress_arb_mask_i[p];
+    end
+  end
+
+  assign read_hdr = port_hdr[read_port_q];
 
   // Insert, three cycles after the pick
   logic                        insert_valid_q;
@@ -576,8 +595,8 @@ module mch_host_arbiter
   // Line and mask are only loaded for writes
   always_ff @(posedge clk) begin
     if (read_valid_q && read_write_q) begin
-      insert_data_q <= ingress_arb_data_i[read_port_q];
-      insert_mask_q <= ingress_arb_mask_i[read_port_q];
+      insert_data_q <= port_data[read_port_q];
+      insert_mask_q <= port_mask[read_port_q];
     end
   end
 

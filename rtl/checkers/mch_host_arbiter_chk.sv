@@ -14,7 +14,8 @@ module mch_host_arbiter_chk
     localparam int COUNT_W = $clog2(NUM_ENTRIES + 1),
     localparam int QUEUES = 2 * SUBCH_PER_CHANNEL,
     localparam int FREE_W = QIDX_W + 1,
-    localparam int POOL_W = $clog2(NODATA_POOL + 1)
+    localparam int POOL_W = $clog2(NODATA_POOL + 1),
+    localparam int PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -52,10 +53,22 @@ module mch_host_arbiter_chk
     input logic [           QUEUES-1:0][2:0] queue_room_q,
     input logic [                  2:0]      pool_room_q,
     input logic [SUBCH_PER_CHANNEL-1:0]      write_block_q,
-    input logic [SUBCH_PER_CHANNEL-1:0]      block_q
+    input logic [SUBCH_PER_CHANNEL-1:0]      block_q,
+
+    input logic              read_valid_q,
+    input logic [PORT_W-1:0] read_port_q
 );
 
   localparam int RUN_W = $clog2(GROUPS + 1);
+
+  // The slot lists index arrays of NUM_ENTRIES with ENTRY_W bits
+  if (NUM_ENTRIES != (1 << ENTRY_W)) begin : g_entries_check
+    $error("NUM_PORTS * SLOTS must be a power of two");
+  end
+
+  // Header and line read of a port that exists
+  read_port_in_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid_q |-> int'(read_port_q) < NUM_PORTS);
 
   // Requests waiting in the checker's own view, with their arrival order
   logic            [NUM_ENTRIES-1:0]              waiting_q;
