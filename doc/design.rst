@@ -227,8 +227,9 @@ registers per queue whether at least one and two entries are free after the
 grant in ``grant_q``, the same two flags of the completion pool, and per group
 whether the host cap of the head's kind has room for one more entry after
 that grant (it counts only when ``grant_q`` names the group and the head's
-kind). A cap of 0 counts as 1, as the quantum does, so that an accepted
-request is never held forever by its own host's setting. For the bound
+kind). The register file stores no cap below 2, so the bound's condition
+of at most ``HOST_CAP`` - 2 held entries can be met at every setting and a
+host that holds nothing always has room. For the bound
 checker it also registers the plain flags of one, two and three free
 entries or places and of room for two under the cap.
 
@@ -416,7 +417,8 @@ Bound checker
 * Subchannel block: no group of a subchannel is picked while its
   ``block_q`` is set, and a block in cycle *t* leaves no insert to the
   subchannel in *t* + ``WR_BLOCK_LEAD``.
-* The header read names one of the channel's ports.
+* Every cap from the register file is at least 2, and the header read names
+  one of the channel's ports.
 
 Subchannel
 ----------

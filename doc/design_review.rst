@@ -11,7 +11,9 @@ refresh management (H-cases). The C-cases come from the review of the host
 arbiter over per-group request lists together with the replay-window stall,
 lost read beats and the scrub status (C-1 to C-5), and from a second review of
 the arbiter's design before its RTL, with only the Interface Specification and
-the design section in hand (C-6 to C-8, which also found C-1 fixed). The
+the design section in hand (C-6 to C-8, which also found C-1 fixed). C-9
+comes from a check of every value the registers accept against the
+specification before release. The
 D-cases come from a review of the planned closure fixes (the placement of a
 late scrub, forced refreshes against an aged read, and the layout
 constraints). The E-cases come from a reading of the landed closure work as a
@@ -580,6 +582,21 @@ the test or run that covers it, or says that none does yet.
      - A cap of 0 counts as 1, and the cap condition is ``HOST_CAP`` - 2,
        since only the pick of two cycles before can use the group's cap.
      - None for a cap of 0. The proof's caps are 0 to 3
+   * - C-9
+     - medium
+     - ``HOST_CAP`` accepted 0 and 1, but the age bound holds only while the
+       host holds at most ``HOST_CAP`` - 2 entries of the kind in the
+       subchannel, which a cap of 0 or 1 never allows. Such a host's
+       requests had no stated bound, and under random traffic from every
+       host the worst read of the hosts at those caps took 1,747 cycles.
+     - A field written 0 or 1 stores 2 and reads back as 2, so the bound
+       covers every stored cap. The arbiter no longer counts a cap of 0 as 1,
+       and its checker asserts that every cap it receives is at least 2.
+     - ``arbiter_default`` and ``arbiter_d8``: ``test_arb_cap_ends``,
+       ``test_arb_age_bound_smallest_cap`` and
+       ``test_arb_age_bound_largest_cap``. ``top_default`` and
+       ``top_small``: ``test_host_cap_zero`` and ``test_registers``.
+       ``arbiter_age_prove`` with the caps as the register file stores them
    * - D-1
      - high
      - A forced refresh that waits for the column command of a row opened

@@ -1594,7 +1594,8 @@ nothing. The software header ``sw/mch_regs.h`` gives the same map.
      - ``HOST_CAP[h]``
      - RW
      - bits 5:0 ``READ`` (8), bits 13:8 ``WRITE`` (8), entries per
-       subchannel. A value of 0 counts as 1
+       subchannel. A field written 0 or 1 stores 2, the smallest cap under
+       which the age bound of Arbitration holds
    * - 0x0380 + 4h
      - ``HOST_CREDITS[h]``
      - RW

@@ -380,9 +380,9 @@ module mch_arbiter_age_props
   end
 
   // Conditions of the bound for one waiting request, on the counts of this
-  // cycle: three free queue entries, the host at most at its cap less two
-  // (a cap of 0 counts as 1), no registered block of the subchannel, and for
-  // a write three free completion places and no registered write block
+  // cycle: three free queue entries, the host at most at its cap less two,
+  // no registered block of the subchannel, and for a write three free
+  // completion places and no registered write block
   logic [SLOTS-1:0] room;
 
   for (genvar e = 0; e < SLOTS; e++) begin : g_room
@@ -399,7 +399,7 @@ module mch_arbiter_age_props
     assign cap = write ? int'(cap_wr_i[host]) : int'(cap_rd_i[host]);
 
     assign room[e] = (entries - int'(queue_used[{subch, write}]) >= 3)
-                     && (int'(ref_held_q[host][subch][write]) + 2 <= ((cap == 0) ? 1 : cap))
+                     && (int'(ref_held_q[host][subch][write]) + 2 <= cap)
                      && !block_d_q[subch]
                      && (!write || ((NODATA_POOL - int'(ref_pool_q) >= 3)
                                     && !write_block_d_q[subch]));

@@ -32,8 +32,10 @@ module mch_host_arbiter_formal
 );
 
   localparam int NUM_PORTS = 1;
+  localparam logic [SETTING_W-1:0] CAP_MIN = SETTING_W'(2);
 
-  // Settings hold still between resets
+  // Settings hold still between resets. The caps arrive as the register file
+  // stores them, where a written 0 or 1 becomes 2.
   logic [NUM_HOSTS-1:0][SETTING_W-1:0] quantum_q;
   logic [NUM_HOSTS-1:0][SETTING_W-1:0] cap_rd_q;
   logic [NUM_HOSTS-1:0][SETTING_W-1:0] cap_wr_q;
@@ -42,9 +44,11 @@ module mch_host_arbiter_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       quantum_q   <= regs_quantum_i;
-      cap_rd_q    <= regs_cap_rd_i;
-      cap_wr_q    <= regs_cap_wr_i;
       age_limit_q <= regs_age_limit_i;
+      for (int h = 0; h < NUM_HOSTS; h++) begin
+        cap_rd_q[h] <= (regs_cap_rd_i[h] < CAP_MIN) ? CAP_MIN : regs_cap_rd_i[h];
+        cap_wr_q[h] <= (regs_cap_wr_i[h] < CAP_MIN) ? CAP_MIN : regs_cap_wr_i[h];
+      end
     end
   end
 

@@ -375,14 +375,14 @@ module mch_host_arbiter
     // and it is the only one that can use this group's cap there
     assign cap_used = grant_hit[g] && (grant_write_q == write);
 
-    // A cap of 0 counts as 1, or the host's accepted requests would never go
+    // The register file stores a cap of at least 2
     for (genvar k = 0; k < KINDS; k++) begin : g_kind
       logic [CREDIT_W:0] cap;
       logic [CREDIT_W:0] held;
 
       assign cap = (k == 0) ? {1'b0, regs_arb_cfg_i.cap_rd[HOST]} : {1'b0, regs_arb_cfg_i.cap_wr[HOST]};
       assign held = {1'b0, held_q[HOST][SUBCH][k]};
-      assign cap_one[k] = (held < cap) || (held == '0);
+      assign cap_one[k] = (held < cap);
       assign cap_two[k] = (held + (CREDIT_W + 1)'(1) < cap);
     end
 

@@ -45,6 +45,7 @@ module mch_regs_host
   localparam logic [AGE_W-1:0] ARB_AGE_LIMIT_RESET = 16'd1024;
   localparam logic [7:0] QUANTUM_RESET = 8'd4;
   localparam logic [CREDIT_W-1:0] CAP_RESET = 6'd8;
+  localparam logic [CREDIT_W-1:0] CAP_MIN = 6'd2;
   localparam logic [CREDIT_W-1:0] CREDITS_RESET = CREDIT_W'(INGRESS_SLOTS / NUM_HOSTS);
 
   // Address decode
@@ -100,8 +101,9 @@ module mch_regs_host
         cap_read_q[host]  <= CAP_RESET;
         cap_write_q[host] <= CAP_RESET;
       end else if (apb_write_i && hit_cap && int'(host_index) == host) begin
-        cap_read_q[host]  <= apb_wdata_i[CREDIT_W-1:0];
-        cap_write_q[host] <= apb_wdata_i[8+:CREDIT_W];
+        // A write of 0 or 1 stores 2, the smallest cap under which the age bound holds
+        cap_read_q[host]  <= (apb_wdata_i[CREDIT_W-1:0] < CAP_MIN) ? CAP_MIN : apb_wdata_i[CREDIT_W-1:0];
+        cap_write_q[host] <= (apb_wdata_i[8+:CREDIT_W] < CAP_MIN) ? CAP_MIN : apb_wdata_i[8+:CREDIT_W];
       end
     end
 

@@ -13,6 +13,7 @@ from mch_tb.model import (
     CTRL_REFRESH_EN,
     CTRL_REFRESH_SAME_BANK,
     ID_VALUE,
+    HOST_CAP_MIN,
     IRQ_REFRESH_LOST,
     MAX_REFRESH_DEBT,
     REG_ALERT_COUNT,
@@ -170,7 +171,7 @@ async def test_registers(dut):
         accesses.append(await env.apb.write(offset, value))
         readback = await env.apb.read(offset)
         accesses.append(readback)
-        expected = value & registers.writable(offset)
+        expected = registers.stored(offset, value)
         assert readback.rdata == expected, \
             f"0x{offset:04x}: wrote 0x{value:08x}, read 0x{readback.rdata:08x}, expected 0x{expected:08x}"
     # Refresh stays off, since the DIMMs have not been through the init table
@@ -1482,12 +1483,13 @@ async def test_host_cap_at_stalled_subchannel(dut):
 
 @cocotb.test()
 async def test_host_cap_zero(dut):
-    """HOST_CAP is 0 for host 0 and 1 for host 1, both fields, and the other
-    hosts keep the reset cap. With subchannels 0 and 1 held uninitialized,
-    each capped host sends reads for subchannel 0 and writes for subchannel 1
-    in turn. A cap of 0 counts as 1, so both capped hosts must get exactly
-    one read and one write granted, a host at the reset cap its eight reads,
-    and the hosts streaming to the other channel must be served meanwhile.
+    """HOST_CAP is written 0 for host 0 and 1 for host 1, both fields, and
+    the other hosts keep the reset cap. Both writes store 2. With subchannels
+    0 and 1 held uninitialized, each capped host sends reads for subchannel 0
+    and writes for subchannel 1 in turn. Both capped hosts must get exactly
+    two reads and two writes granted, a host at the reset cap its eight
+    reads, and the hosts streaming to the other channel must be served
+    meanwhile.
     Once the subchannels are up, the capped hosts stream beside the others
     and every request is answered."""
     env = MchEnv(dut)
@@ -1502,8 +1504,12 @@ async def test_host_cap_zero(dut):
     reset_cap = env.model.registers.reset_value(REG_HOST_CAP) & 0x3F
     full_cap = hosts[2] if len(hosts) > 2 else None
     streaming = hosts[3:] if live else []
+    stored = {host: max(cap, HOST_CAP_MIN) for host, cap in caps.items()}
     for host, cap in caps.items():
         await env.write(REG_HOST_CAP + 4 * host, cap | cap << 8)
+        readback = await env.read(REG_HOST_CAP + 4 * host)
+        assert readback == stored[host] | stored[host] << 8, \
+            f"HOST_CAP[{host}] reads 0x{readback:04x} after a write of {cap} to both fields"
     await env.write(REG_ARB_AGE_LIMIT, 64)
     credits = env.model.registers.reset_value(REG_HOST_CREDITS)
 
@@ -1532,7 +1538,7 @@ async def test_host_cap_zero(dut):
     start = env.cycle
     await env.wait_cycles(400)
 
-    granted = {host: (2 if host in caps else reset_cap) for host in held}
+    granted = {host: (2 * stored[host] if host in caps else reset_cap) for host in held}
     for host, requests in held.items():
         accepted = sum(1 for r in requests if r.accept is not None)
         pending = await env.host_pending(host)

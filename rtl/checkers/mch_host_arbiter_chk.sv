@@ -60,6 +60,7 @@ module mch_host_arbiter_chk
 );
 
   localparam int RUN_W = $clog2(GROUPS + 1);
+  localparam int CAP_MIN = 2;
 
   // The slot lists index arrays of NUM_ENTRIES with ENTRY_W bits
   if (NUM_ENTRIES != (1 << ENTRY_W)) begin : g_entries_check
@@ -240,11 +241,16 @@ module mch_host_arbiter_chk
         assert property (@(posedge clk) disable iff (!rst_n)
           int'(held_q[h][s][k]) == held_count_q[h][s][k]);
 
-        // Counted against a cap of at least one
         cap_not_exceeded_a :
         assert property (@(posedge clk) disable iff (!rst_n)
           grant_valid_q && (grant_group_q == GROUP_W'(2 * h + s)) && (grant_write_q == 1'(k))
-            |-> (held_q[h][s][k] < cap) || (held_q[h][s][k] == '0));
+            |-> held_q[h][s][k] < cap);
+
+        // The register file never delivers a cap below 2
+        if (s == 0) begin : g_cap
+          cap_in_range_a :
+          assert property (@(posedge clk) disable iff (!rst_n) int'(cap) >= CAP_MIN);
+        end
       end
     end
   end

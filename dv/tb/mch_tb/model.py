@@ -47,6 +47,8 @@ STATUS_PHY_ERROR_SHIFT = 12
 STATUS_SUBCH_FAILED_SHIFT = 16
 IRQ_SUBCH_FAILED = 1 << 3
 RETRY_LIMIT_RESET = 4
+# A HOST_CAP field written below this stores it
+HOST_CAP_MIN = 2
 ALERT_COUNT_MAX = 255
 
 TIMING_NAMES = (
@@ -164,6 +166,14 @@ class RegisterModel:
 
     def writable(self, offset):
         return self._entry(offset)[1]
+
+    def stored(self, offset, value):
+        """What a write of value leaves in the register, as read back."""
+        word = value & self.writable(offset)
+        if REG_HOST_CAP <= offset & ~3 < REG_HOST_CAP + 4 * self.num_hosts:
+            fields = (max(word >> shift & 0x3F, HOST_CAP_MIN) << shift for shift in (0, 8))
+            word = sum(fields)
+        return word
 
     def access(self, offset):
         return self._entry(offset)[2]
