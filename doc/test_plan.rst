@@ -337,17 +337,18 @@ while work is outstanding.
        up.
    * - ``test_host_cap_zero``
      - Subchannels 0 and 1 are held uninitialized, both fields of
-       ``HOST_CAP`` are 0 for host 0 and 1 for host 1, and ``ARB_AGE_LIMIT``
-       is 64. Each of the two hosts sends reads for subchannel 0 and writes
-       for subchannel 1 in turn on port 0, and host 2 sends reads for
-       subchannel 0 at the reset cap. After 400 cycles host 0 and host 1
-       must each have exactly 2 + ``HOST_CREDITS`` accepted (a cap of 0 counts
-       as 1), host 2 8 + ``HOST_CREDITS``, and each ``HOST_PENDING`` must equal
+       ``HOST_CAP`` are written 0 for host 0 and 1 for host 1 and must read
+       back as 2, and ``ARB_AGE_LIMIT`` is 64. Each of the two hosts sends
+       reads for subchannel 0 and writes for subchannel 1 in turn on port 0,
+       and host 2 sends reads for subchannel 0 at the reset cap. After 400
+       cycles host 0 and host 1 must each have exactly 4 + ``HOST_CREDITS``
+       accepted (two reads and two writes granted), host 2 8 +
+       ``HOST_CREDITS``, and each ``HOST_PENDING`` must equal
        ``HOST_CREDITS``. The other hosts stream to the other channel
        meanwhile and each must get responses. Once the subchannels are up,
        every host streams random traffic for 1,500 cycles and every request
-       must be answered. The specification gives no latency bound for a host
-       at a cap of 0 or 1, so the worst reads are printed only.
+       must be answered. Random traffic from every host does not keep the
+       conditions of the age bound, so the worst reads are printed only.
    * - ``test_phy_unexpected_read_beats``
      - The DIMM model of the last subchannel drives a burst of read beats
        with no RD behind it. ``STATUS.PHY_ERROR`` of that subchannel alone,
@@ -856,12 +857,32 @@ are accepted and not yet granted.
        writes to subchannel 0 under the utilization map with
        ``HOST_QUANTUM`` 255, and their read caps add up to ``QUEUE_DEPTH`` -
        3, so the read queue always keeps the three free entries under which
-       the age bound holds. The last host, with quantum 1, sends eight reads
+       the age bound holds. Every cap is at least 2, so only as many hosts
+       stream as the room allows two entries each (14 at the default build,
+       two with four hosts) and the rest stay idle. The last host, with quantum 1, sends eight reads
        to subchannel 0 one at a time. Each must be granted within ``ARB_AGE_LIMIT`` + 4 + 2 x
        ``NUM_HOSTS`` cycles of its accept (44 at the default build, 20 with
        four hosts). The last ``HOST_PENDING`` read that still shows the
        request waiting is judged, less two cycles for the read's own lag,
        so polling never makes a late grant look early.
+   * - ``test_arb_age_bound_smallest_cap``
+     - As ``test_arb_age_bound``, with both ``HOST_CAP`` fields of the last
+       host written 0, which must read back as 2. The last host sends each
+       read once the previous one is answered, so it holds no entry and
+       meets the cap condition of the bound, and each read must be granted
+       within the same bound.
+   * - ``test_arb_age_bound_largest_cap``
+     - The same with both fields written 63.
+   * - ``test_arb_cap_ends``
+     - Writes of 0, 1, 2 and 63 to each ``HOST_CAP`` field must read back as
+       2, 2, 2 and 63, with the other field unchanged. Subchannel 0 is then
+       held uninitialized. The first host, with both fields written 0, sends
+       reads for it on port 0, and 300 cycles later the last host, with both
+       fields at 63, does the same. After another 300 cycles the first host
+       must have exactly 2 + ``HOST_CREDITS`` reads accepted and the last
+       host ``QUEUE_DEPTH`` - 2 + ``HOST_CREDITS``, and each
+       ``HOST_PENDING`` must equal ``HOST_CREDITS``. Every read is answered
+       once the subchannel comes up.
    * - ``test_arb_age_behind_heavy_traffic``
      - The same traffic with ``ARB_AGE_LIMIT`` 16 and the reset caps, so
        the queues fill and the round robin holds the last host back. Queue

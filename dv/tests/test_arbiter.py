@@ -4,10 +4,18 @@ import cocotb
 
 from mch_tb.env import MchEnv
 from mch_tb.host_fields import LINE_BYTES, Op
-from mch_tb.model import REG_ARB_AGE_LIMIT, REG_HOST_CAP, REG_HOST_PENDING, REG_HOST_QUANTUM
+from mch_tb.model import (
+    HOST_CAP_MIN,
+    REG_ARB_AGE_LIMIT,
+    REG_HOST_CAP,
+    REG_HOST_CREDITS,
+    REG_HOST_PENDING,
+    REG_HOST_QUANTUM,
+)
 from test_top import Feeder, figure, lines_on_sub, streaming_map
 
 PENDING_MASK = 0x7F
+CAP_FIELD_MAX = 0x3F
 # Grants settle well within this after the last request is taken
 SETTLE = 40
 # T_RCD at its largest keeps every RD of a closed bank about 250 cycles behind
@@ -193,21 +201,36 @@ def start_others(env, others, sub):
     return Feeder(env, others, make, depth=6)
 
 
-async def age_run(env, limit, others_cap=None):
+def room_caps(env):
+    """Read caps for the other hosts that add up to three entries less than
+    the queue, each at least the smallest cap the register stores. Hosts
+    left without one stay idle."""
+    room = env.queue_depth - 3
+    count = min(env.num_hosts - 1, room // HOST_CAP_MIN)
+    assert count >= 1, f"{room} read entries leave no cap of {HOST_CAP_MIN} for another host"
+    return {host: min(room // count + (host < room % count), read_cap(env)) for host in range(count)}
+
+
+async def age_run(env, limit, others_cap=None, victim_cap=None, answered=False):
     """The last host, with quantum 1, sends reads to subchannel 0 one at a
-    time while the others stream to subchannel 0 with quantum 255. Returns
-    the cycles each read was last seen waiting after its accept."""
+    time while the others stream to subchannel 0 with quantum 255, all of
+    them or those with a read cap in others_cap. With answered set, each
+    read waits for the previous one's response, so the last host holds no
+    read entry when it sends. Returns the cycles each read was last seen
+    waiting after its accept."""
     hosts = list(range(env.num_hosts))
     victim = hosts[-1]
-    others = hosts[:-1]
+    others = hosts[:-1] if others_cap is None else sorted(others_cap)
     await env.program_map(streaming_map(env.num_channels))
     await env.write(REG_ARB_AGE_LIMIT, limit)
     cap_word = env.model.registers.reset_value(REG_HOST_CAP)
-    for index, host in enumerate(others):
+    for host in others:
         await env.write(REG_HOST_QUANTUM + 4 * host, 0xFF)
         if others_cap is not None:
-            await env.write(REG_HOST_CAP + 4 * host, cap_word & 0x3F00 | others_cap[index])
+            await env.write(REG_HOST_CAP + 4 * host, cap_word & 0x3F00 | others_cap[host])
     await env.write(REG_HOST_QUANTUM + 4 * victim, 1)
+    if victim_cap is not None:
+        await env.write(REG_HOST_CAP + 4 * victim, victim_cap | victim_cap << 8)
 
     feeder = start_others(env, others, 0)
     await env.wait_cycles(600)
@@ -216,6 +239,8 @@ async def age_run(env, limit, others_cap=None):
         request = env.request(victim, Op.READ, addr)
         last_waiting = await watch_grant(env, victim, request, 20 * limit)
         waited.append(last_waiting - APB_SAMPLE - request.accept)
+        if answered:
+            await env.wait_for(lambda: request.response_cycle is not None, 4000, "the read answered")
         await env.wait_cycles(16)
     feeder.stop()
     await env.drain()
@@ -231,11 +256,7 @@ async def test_arb_age_bound(dut):
     env = await bring_up(dut, refresh=False)
     assert env.num_hosts >= 2, "the age limit needs a second host to hold the first back"
     limit = 8
-    others = env.num_hosts - 1
-    room = env.queue_depth - 3
-    caps = [min(room // others + (index < room % others), read_cap(env)) for index in range(others)]
-    assert min(caps) >= 1, f"{others} hosts cannot share {room} read entries"
-    victim, waited = await age_run(env, limit, caps)
+    victim, waited = await age_run(env, limit, room_caps(env))
     bound = age_bound(env, limit)
     figure(dut, "arb_age_bound", limit=limit, bound=bound, waited=waited)
     late = [delay for delay in waited if delay > bound]
@@ -258,3 +279,87 @@ async def test_arb_age_behind_heavy_traffic(dut):
     assert max(waited) >= limit, \
         f"host {victim} waited at most {max(waited)} cycles, so the round robin never held it to the age limit"
     await env.finish()
+
+
+async def age_at_cap(dut, written):
+    """The last host's HOST_CAP is written to both fields, and it sends each
+    read once the previous one is answered, so it holds no entry and meets
+    the bound's cap condition at any stored cap. The others keep three read
+    entries free as in test_arb_age_bound."""
+    env = await bring_up(dut, refresh=False)
+    assert env.num_hosts >= 2, "the age limit needs a second host to hold the first back"
+    limit = 8
+    victim, waited = await age_run(env, limit, room_caps(env), victim_cap=written, answered=True)
+    stored = await env.read(REG_HOST_CAP + 4 * victim)
+    bound = age_bound(env, limit)
+    figure(dut, "arb_age_at_cap", written=written, stored=f"0x{stored:04x}", bound=bound, waited=waited)
+    expected = max(written, HOST_CAP_MIN)
+    assert stored == expected | expected << 8, \
+        f"HOST_CAP[{victim}] reads 0x{stored:04x} after a write of {written} to both fields"
+    late = [delay for delay in waited if delay > bound]
+    assert not late, f"host {victim} at HOST_CAP {written} seen waiting {late} cycles, bound {bound}"
+    await env.finish()
+
+
+@cocotb.test()
+async def test_arb_age_bound_smallest_cap(dut):
+    """The age bound for a host whose HOST_CAP fields are written 0, which
+    stores 2."""
+    await age_at_cap(dut, 0)
+
+
+@cocotb.test()
+async def test_arb_age_bound_largest_cap(dut):
+    """The age bound for a host whose HOST_CAP fields are written 63."""
+    await age_at_cap(dut, CAP_FIELD_MAX)
+
+
+@cocotb.test()
+async def test_arb_cap_ends(dut):
+    """Writes of 0, 1, 2 and 63 to each HOST_CAP field read back as 2, 2, 2
+    and 63. Then subchannel 0 stays uninitialized, the first host, with both
+    fields written 0, sends reads for it, and once those settle the last
+    host, with both fields at 63, does the same. The first host must get
+    exactly two reads granted and the last host the rest of the read queue,
+    the credits of each hold the next ones at ingress, and every read is
+    answered once the subchannel comes up."""
+    env = MchEnv(dut)
+    await env.start()
+    assert env.num_hosts >= 2, "the case needs two hosts"
+    env.dimms[0].set_init_delay(10 ** 9)
+    await env.setup(refresh=False, subchannels=list(range(1, env.num_subch)))
+    low, high = 0, env.num_hosts - 1
+
+    for shift in (0, 8):
+        for written in (0, 1, 2, CAP_FIELD_MAX):
+            other = 8 << (8 - shift)
+            await env.write(REG_HOST_CAP + 4 * low, written << shift | other)
+            stored = await env.read(REG_HOST_CAP + 4 * low)
+            expected = max(written, HOST_CAP_MIN) << shift | other
+            assert stored == expected, \
+                f"HOST_CAP reads 0x{stored:04x} after writing {written} at bit {shift}, expected 0x{expected:04x}"
+    await env.write(REG_HOST_CAP + 4 * low, 0)
+    await env.write(REG_HOST_CAP + 4 * high, CAP_FIELD_MAX | CAP_FIELD_MAX << 8)
+
+    credits = env.model.registers.reset_value(REG_HOST_CREDITS)
+    granted = {low: HOST_CAP_MIN, high: env.queue_depth - HOST_CAP_MIN}
+    reads = {}
+    for host in (low, high):
+        lines = lines_on_sub(env, host, 0, granted[host] + credits + 4, start=4096)
+        for addr in lines:
+            env.preload(addr)
+        reads[host] = [env.request(host, Op.READ, addr, port=0) for addr in lines]
+        await env.wait_cycles(300)
+
+    for host in (low, high):
+        accepted = sum(1 for r in reads[host] if r.accept is not None)
+        waiting = await env.host_pending(host)
+        figure(dut, "arb_cap_ends", host=host, granted=granted[host], accepted=accepted, pending=waiting)
+        assert accepted == granted[host] + credits, \
+            f"host {host}: {accepted} reads accepted for the stalled subchannel, " \
+            f"expected {granted[host]} granted + credits {credits}"
+        assert waiting == credits, f"HOST_PENDING[{host}] reads {waiting}, expected {credits}"
+
+    env.dimms[0].set_init_delay(0)
+    await env.run_init(start=False)
+    await check_answered(env, reads[low] + reads[high])

@@ -376,12 +376,9 @@ scrub-period targets are missed.
 - Host arbiter: the age bound is proved by induction at two hosts, one port,
   four slots and `QUEUE_DEPTH` 4 (`make formal`, `arbiter_age_prove`), and
   counted from the arbiter's new-request event, so the ingress latency is
-  not covered. A `HOST_CAP` of 0 or 1 never meets the condition of at most
-  `HOST_CAP` - 2 held entries, so such a host's requests have no stated
-  bound. `test_host_cap_zero` checks that a cap of 0 counts as 1 and that
-  the other hosts keep their entries, and does not judge latency. Under
-  random traffic from every host the capped hosts' worst read was 1,747
-  cycles.
+  not covered. The bound at the smallest and largest `HOST_CAP` is tested
+  only for reads, and the largest cap's grants at a stalled subchannel only
+  for the read field.
 - Formal: the timed refresh properties are checked in simulation only while
   no tick has overrun, as `formal/README.rst` explains. `make formal` took
   365 s on two cores in the CI run. The debt proofs assume the debt limit's
