@@ -227,8 +227,9 @@ registers per queue whether at least one and two entries are free after the
 grant in ``grant_q``, the same two flags of the completion pool, and per group
 whether the host cap of the head's kind has room for one more entry after
 that grant (it counts only when ``grant_q`` names the group and the head's
-kind). A cap of 0 counts as 1, as the quantum does, so that an accepted
-request is never held forever by its own host's setting. For the bound
+kind). The register file stores no cap below 2, so the bound's condition
+of at most ``HOST_CAP`` - 2 held entries can be met at every setting and a
+host that holds nothing always has room. For the bound
 checker it also registers the plain flags of one, two and three free
 entries or places and of room for two under the cap.
 
@@ -290,6 +291,12 @@ from stage 1 and the kind. The grant to the ingress has a register pair per
 port (valid, slot) loaded with the same pick, port ``slot[5]`` and slot
 ``slot[4:0]``, with no encoder after it. One register for both ports failed
 timing on its fanout into the two ingresses.
+
+The header, line and mask come back from the ingress one cycle after the
+grant reaches it and are selected by the grant's registered port. With one
+port that register still has one bit, so we pad the port inputs with zeros
+to two entries. A read of an unpadded array could pass its end there, which
+simulation gives as X and synthesis as any value.
 
 Pipeline
 ^^^^^^^^
@@ -410,6 +417,8 @@ Bound checker
 * Subchannel block: no group of a subchannel is picked while its
   ``block_q`` is set, and a block in cycle *t* leaves no insert to the
   subchannel in *t* + ``WR_BLOCK_LEAD``.
+* Every cap from the register file is at least 2, and the header read names
+  one of the channel's ports.
 
 Subchannel
 ----------

@@ -375,14 +375,14 @@ module mch_host_arbiter
     // and it is the only one that can use this group's cap there
     assign cap_used = grant_hit[g] && (grant_write_q == write);
 
-    // A cap of 0 counts as 1, or the host's accepted requests would never go
+    // The register file stores a cap of at least 2
     for (genvar k = 0; k < KINDS; k++) begin : g_kind
       logic [CREDIT_W:0] cap;
       logic [CREDIT_W:0] held;
 
       assign cap = (k == 0) ? {1'b0, regs_arb_cfg_i.cap_rd[HOST]} : {1'b0, regs_arb_cfg_i.cap_wr[HOST]};
       assign held = {1'b0, held_q[HOST][SUBCH][k]};
-      assign cap_one[k] = (held < cap) || (held == '0);
+      assign cap_one[k] = (held < cap);
       assign cap_two[k] = (held + (CREDIT_W + 1)'(1) < cap);
     end
 
@@ -531,7 +531,26 @@ module mch_host_arbiter
     end
   end
 
-  assign read_hdr = ingress_arb_hdr_i[read_port_q];
+  // Port inputs padded to every value of read_port_q, so that no read passes
+  // the end of an array at one port
+  localparam int PORT_SLOTS = 1 << PORT_W;
+
+  mch_ingress_hdr_t [PORT_SLOTS-1:0]             port_hdr;
+  logic             [PORT_SLOTS-1:0][LINE_W-1:0] port_data;
+  logic             [PORT_SLOTS-1:0][MASK_W-1:0] port_mask;
+
+  always_comb begin
+    port_hdr  = '0;
+    port_data = '0;
+    port_mask = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_hdr[p]  = ingress_arb_hdr_i[p];
+      port_data[p] = ingress_arb_data_i[p];
+      port_mask[p] = ingress_arb_mask_i[p];
+    end
+  end
+
+  assign read_hdr = port_hdr[read_port_q];
 
   // Insert, three cycles after the pick
   logic                        insert_valid_q;
@@ -576,8 +595,8 @@ module mch_host_arbiter
   // Line and mask are only loaded for writes
   always_ff @(posedge clk) begin
     if (read_valid_q && read_write_q) begin
-      insert_data_q <= ingress_arb_data_i[read_port_q];
-      insert_mask_q <= ingress_arb_mask_i[read_port_q];
+      insert_data_q <= port_data[read_port_q];
+      insert_mask_q <= port_mask[read_port_q];
     end
   end
 
