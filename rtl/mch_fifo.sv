@@ -63,7 +63,15 @@ module mch_fifo #(
   end
 
   assign pop_valid_o = (count_q != '0);
-  assign pop_data_o  = entry_q[read_pointer_q];
+
+  // A depth that is not a power of two leaves pointer codes past the last
+  // entry. The pointers never take them, but the read is guarded so that
+  // simulation and the netlist agree on them.
+  if (DEPTH == (1 << ADDR_W)) begin : g_read_whole
+    assign pop_data_o = entry_q[read_pointer_q];
+  end else begin : g_read_guarded
+    assign pop_data_o = (read_pointer_q <= LAST_ADDR) ? entry_q[read_pointer_q] : '0;
+  end
 
   always_ff @(posedge clk) begin
     for (int port = 0; port < PUSH_PORTS; port++) begin

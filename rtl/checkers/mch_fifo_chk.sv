@@ -3,7 +3,8 @@ module mch_fifo_chk #(
     parameter  int WIDTH      = 32,
     parameter  int DEPTH      = 4,
     parameter  int PUSH_PORTS = 1,
-    localparam int COUNT_W    = $clog2(DEPTH + 1)
+    localparam int COUNT_W    = $clog2(DEPTH + 1),
+    localparam int ADDR_W     = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -13,7 +14,9 @@ module mch_fifo_chk #(
     input logic                             pop_valid_o,
     input logic [     WIDTH-1:0]            pop_data_o,
     input logic                             pop_ready_i,
-    input logic [   COUNT_W-1:0]            count_o
+    input logic [   COUNT_W-1:0]            count_o,
+    input logic [    ADDR_W-1:0]            write_pointer_q,
+    input logic [    ADDR_W-1:0]            read_pointer_q
 );
 
   logic [PUSH_PORTS-1:0] push_fire;
@@ -44,6 +47,15 @@ module mch_fifo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> int'(count_o) == $past(
       int'(count_o) + pushes - int'(pop_fire)
   ));
+
+  // Pointers stay on the entries, which the guarded read relies on
+  if (DEPTH != (1 << ADDR_W)) begin : g_pointer_range
+    write_pointer_in_range_a :
+    assert property (@(posedge clk) disable iff (!rst_n) write_pointer_q <= ADDR_W'(DEPTH - 1));
+
+    read_pointer_in_range_a :
+    assert property (@(posedge clk) disable iff (!rst_n) read_pointer_q <= ADDR_W'(DEPTH - 1));
+  end
 
   head_holds_a :
   assert property (@(posedge clk) disable iff (!rst_n)
