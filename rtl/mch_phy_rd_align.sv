@@ -8,7 +8,9 @@
 // decoder always sees pairs, and its RD is replayed before the line is used.
 // The oldest record sits in a register ahead of the record FIFO, with its
 // assembly compare made a cycle early, so that the whole and unexpected flags
-// start from flops and the beat inputs.
+// start from flops and the beat inputs. A RD's fields are registered before
+// its record is made, which keeps the sequencer's lane choice and the record
+// arithmetic out of one path.
 module mch_phy_rd_align
   import mch_pkg::*;
 #(
@@ -48,6 +50,10 @@ module mch_phy_rd_align
   localparam int RECORDS = RET_SLOTS;
   localparam int QUEUED_RECORDS = RECORDS - 1;
 
+  logic                                                      issue_q;
+  logic           [              SLOT_IDX_W-1:0]             issue_slot_q;
+  logic           [               RET_IDX_W-1:0]             issue_ret_slot_q;
+  mch_dram_addr_t                                            issue_dram_q;
   logic           [                     NCK_W:0]             data_clock;
   read_record_t                                              record_in;
   read_record_t                                              queued;
@@ -78,14 +84,33 @@ module mch_phy_rd_align
   logic                                                      drop;
   logic                                                      drop_half;
 
-  // Record per RD. A burst that starts mid-cycle has its first half complete
-  // one cycle after its first beat, so the assembly cycle rounds up.
-  assign data_clock = (NCK_W + 1)'(seq_align_slot_i) + (NCK_W + 1)'(regs_align_t_cl_i);
+  // Issue stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_q <= 1'b0;
+    end else begin
+      issue_q <= seq_align_issue_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seq_align_issue_i) begin
+      issue_slot_q     <= seq_align_slot_i;
+      issue_ret_slot_q <= seq_align_ret_slot_i;
+      issue_dram_q     <= seq_align_dram_i;
+    end
+  end
+
+  // Record per RD, a cycle after its issue, so the current cycle already is
+  // the one in which the RD is driven. A burst that starts mid-cycle has its
+  // first half complete one cycle after its first beat, so the assembly cycle
+  // rounds up.
+  assign data_clock = (NCK_W + 1)'(issue_slot_q) + (NCK_W + 1)'(regs_align_t_cl_i);
 
   always_comb begin
-    record_in.dram = seq_align_dram_i;
-    record_in.ret_slot = seq_align_ret_slot_i;
-    record_in.assemble_cycle = seq_align_now_i + TIME_W'(1) + TIME_W'(data_clock[NCK_W:2])
+    record_in.dram = issue_dram_q;
+    record_in.ret_slot = issue_ret_slot_q;
+    record_in.assemble_cycle = seq_align_now_i + TIME_W'(data_clock[NCK_W:2])
                                + TIME_W'(data_clock[1:0] != 2'd0);
     record_in.offset = data_clock[1:0];
   end
@@ -98,7 +123,7 @@ module mch_phy_rd_align
   ) u_records (
       .clk         (clk),
       .rst_n       (rst_n),
-      .push_valid_i(seq_align_issue_i),
+      .push_valid_i(issue_q),
       .push_data_i (record_in),
       .push_ready_o(push_ready),
       .pop_valid_o (queued_valid),
@@ -108,8 +133,8 @@ module mch_phy_rd_align
   );
 
   // Head record. A record waits at least a cycle in the FIFO, which its
-  // t_cl of 16 or more leaves time for, so the early compare never misses
-  // its assembly cycle.
+  // t_cl of 16 or more leaves time for even after the issue stage, so the
+  // early compare never misses its assembly cycle.
   logic              head_valid_next;
   logic [TIME_W-1:0] head_next_cycle;
 
@@ -233,13 +258,24 @@ module mch_phy_rd_align
 
   // A lane is unexpected once it has been in the window for both of its
   // cycles without being taken
-  assign align_seq_overflow_o = seq_align_issue_i && !push_ready;
+  assign align_seq_overflow_o = issue_q && !push_ready;
   assign align_seq_unexpected_o = |(previous_valid_q & ~previous_taken_q
                                     & ~(assemble ? previous_used : '0));
   assign align_seq_drop_o = drop;
   assign align_seq_drop_slot_o = head.ret_slot;
   assign align_seq_whole_o = assemble && second_half_q && !drop && !align_seq_unexpected_o;
-  assign align_seq_head_dram_o = head_valid ? head.dram : (queued_valid ? queued.dram : '0);
-  assign align_seq_idle_o = !head_valid && !queued_valid;
+  always_comb begin
+    if (head_valid) begin
+      align_seq_head_dram_o = head.dram;
+    end else if (queued_valid) begin
+      align_seq_head_dram_o = queued.dram;
+    end else if (issue_q) begin
+      align_seq_head_dram_o = issue_dram_q;
+    end else begin
+      align_seq_head_dram_o = '0;
+    end
+  end
+
+  assign align_seq_idle_o = !head_valid && !queued_valid && !issue_q;
 
 endmodule
