@@ -83,7 +83,6 @@ module mch_phy_guard
       largest(
         nck(regs_guard_timing_i.t_ccd_s), nck(regs_guard_timing_i.t_ccd_l))
     );
-    read_q_next = largest(read_q_next, nck(regs_guard_timing_i.t_cl) + Q_W'(BEATS_PER_CYCLE));
 
     write_after_next = largest(
       largest(
