@@ -161,8 +161,14 @@ module mch_phy_seq
   // unexpected beat may have landed in any RD's half, so it stops retirement
   // until the recovery has precharged. The aligner flags it in cycle E, and
   // the unregistered flag stops the pops of E, which would retire in E + 1.
+  // Beats count only from init done until the subchannel fails.
+  logic beats_checked;
+  logic unexpected_beat;
   logic window_stop;
-  assign window_stop = recovery_window_stop || !dfi_seq_alert_n_i || align_seq_unexpected
+
+  assign beats_checked = init_seq_done && !recovery_seq_failed;
+  assign unexpected_beat = align_seq_unexpected && beats_checked;
+  assign window_stop = recovery_window_stop || !dfi_seq_alert_n_i || unexpected_beat
                        || beat_unexpected_q || unexpected_stop_q;
 
   // Scheduler commands count only after init, recovery commands replace them
@@ -301,7 +307,7 @@ module mch_phy_seq
       beat_unexpected_q <= 1'b0;
     end else begin
       beat_error_q      <= align_seq_drop || align_seq_unexpected;
-      beat_unexpected_q <= align_seq_unexpected;
+      beat_unexpected_q <= unexpected_beat;
     end
   end
 
@@ -310,7 +316,7 @@ module mch_phy_seq
       unexpected_stop_q <= 1'b0;
     end else if (recovery_window_rewind || recovery_seq_failed) begin
       unexpected_stop_q <= 1'b0;
-    end else if (beat_unexpected_q && init_seq_done) begin
+    end else if (beat_unexpected_q) begin
       unexpected_stop_q <= 1'b1;
     end
   end
