@@ -58,7 +58,6 @@ module mch_phy_seq
   logic            [      NUM_BANKS-1:0][ ROW_W-1:0] open_row_q;
   logic                                              beat_error_q;
   mch_dram_addr_t                                    beat_dram_q;
-  logic            [SLOTS_PER_CYCLE-1:0][TIME_W-1:0] read_wait_q;
   mch_act_report_t                                   act_q;
 
   mch_dfi_cmd_t                                      init_seq_cmd;
@@ -369,30 +368,10 @@ module mch_phy_seq
     end
   end
 
-  // Window age at which a RD in each slot may retire without a whole burst.
-  // Its last half is cut ceil((slot + t_cl)/4) + 1 cycles after it is driven,
-  // the beat error register adds one and the stop reaches the window a
-  // cycle after that.
-  localparam int READ_WAIT_MAX = (1 << TIME_W) - 1;
+  // A RD retires only once its burst is whole, so the read margin is not used
+  logic unused_read_margin;
 
-  logic [SLOTS_PER_CYCLE-1:0][TIME_W-1:0] read_wait_next;
-
-  always_comb begin
-    for (int k = 0; k < SLOTS_PER_CYCLE; k++) begin
-      int wait_cycles;
-      wait_cycles = (k + int'(regs_phy_timing_i.t_cl) + 3) / 4 + 3 + int'(regs_phy_read_margin_i);
-      read_wait_next[k] = (wait_cycles > READ_WAIT_MAX) ? TIME_W'(READ_WAIT_MAX) :
-          TIME_W'(wait_cycles);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_wait_q <= '1;
-    end else if (read_wait_q != read_wait_next) begin
-      read_wait_q <= read_wait_next;
-    end
-  end
+  assign unused_read_margin = ^regs_phy_read_margin_i;
 
   // Replay window, head state and guard
   mch_phy_window #(
@@ -413,7 +392,6 @@ module mch_phy_seq
       .seq_window_finish_i     (align_seq_whole),
       .seq_window_finish_slot_i(align_seq_drop_slot),
       .seq_window_lost_i       (lost_q),
-      .seq_window_read_wait_i  (read_wait_q),
       .window_replay_cmd_o     (window_replay_cmd),
       .window_replay_host_o    (window_replay_host),
       .window_replay_due_o     (window_replay_due),

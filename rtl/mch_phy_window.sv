@@ -3,8 +3,8 @@
 // entry before it and the cycle in which it was last placed. Up to
 // RETIRE_LANES entries retire in order each cycle once they have been on the
 // DFI for the window, at most one of them a column command, and a RD also
-// waits until its burst is whole or overdue. A recovery walks the unretired
-// entries from the head with a replay pointer.
+// waits until its burst is whole. A recovery walks the unretired entries
+// from the head with a replay pointer.
 module mch_phy_window
   import mch_pkg::*;
 #(
@@ -12,21 +12,20 @@ module mch_phy_window
     parameter int GAP_W        = 9,
     parameter int RETIRE_LANES = 4
 ) (
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic           [                7:0]             regs_window_cycles_i,
-    input mch_sched_cmd_t [                1:0]             seq_window_cmd_i,
-    input logic           [                1:0]             seq_window_push_i,
-    input logic           [                1:0][HOST_W-1:0] seq_window_host_i,
-    input logic                                             seq_window_stop_i,
-    input logic                                             seq_window_rewind_i,
-    input logic           [                1:0]             seq_window_take_i,
-    input logic                                             seq_window_close_i,
-    input logic           [      RET_SLOTS-1:0]             seq_window_whole_i,
-    input logic                                             seq_window_finish_i,
-    input logic           [      RET_IDX_W-1:0]             seq_window_finish_slot_i,
-    input logic           [      RET_SLOTS-1:0]             seq_window_lost_i,
-    input logic           [SLOTS_PER_CYCLE-1:0][TIME_W-1:0] seq_window_read_wait_i,
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic           [          7:0]             regs_window_cycles_i,
+    input mch_sched_cmd_t [          1:0]             seq_window_cmd_i,
+    input logic           [          1:0]             seq_window_push_i,
+    input logic           [          1:0][HOST_W-1:0] seq_window_host_i,
+    input logic                                       seq_window_stop_i,
+    input logic                                       seq_window_rewind_i,
+    input logic           [          1:0]             seq_window_take_i,
+    input logic                                       seq_window_close_i,
+    input logic           [RET_SLOTS-1:0]             seq_window_whole_i,
+    input logic                                       seq_window_finish_i,
+    input logic           [RET_IDX_W-1:0]             seq_window_finish_slot_i,
+    input logic           [RET_SLOTS-1:0]             seq_window_lost_i,
 
     output mch_sched_cmd_t [1:0]             window_replay_cmd_o,
     output logic           [1:0][HOST_W-1:0] window_replay_host_o,
@@ -222,7 +221,6 @@ module mch_phy_window
   // is whole comes late from the beat inputs, so the run is made both ways
   // and that flag only picks one at the end.
   logic          [     ENTRIES-1:0] entry_due;
-  logic          [     ENTRIES-1:0] entry_overdue;
   logic          [     ENTRIES-1:0] entry_ready;
   logic          [     ENTRIES-1:0] entry_finishing;
   logic          [     ENTRIES-1:0] entry_column;
@@ -237,11 +235,10 @@ module mch_phy_window
 
   for (genvar k = 0; k < ENTRIES; k++) begin : g_age
     assign entry_due[k] = age_q[k] >= TIME_W'(regs_window_cycles_i);
-    assign entry_overdue[k] = age_q[k] >= seq_window_read_wait_i[entry_q[k].slot];
   end
 
-  // A RD also needs its whole burst or its read margin behind it, and one
-  // that lost beats stays until its replay, holding up everything behind it
+  // A RD also needs its whole burst, and one that lost beats stays until its
+  // replay, holding up everything behind it
   for (genvar k = 0; k < ENTRIES; k++) begin : g_entry_ready
     logic read;
     logic intact;
@@ -249,8 +246,7 @@ module mch_phy_window
 
     assign read = (entry_q[k].command.cmd == CMD_RD);
     assign intact = !seq_window_lost_i[entry_q[k].ret_slot];
-    assign burst_done = !read || (intact && (seq_window_whole_i[entry_q[k].ret_slot]
-        || entry_overdue[k]));
+    assign burst_done = !read || (intact && seq_window_whole_i[entry_q[k].ret_slot]);
     assign entry_ready[k] = entry_due[k] && burst_done;
     assign entry_finishing[k] = entry_due[k] && read && intact
                                 && (entry_q[k].ret_slot == seq_window_finish_slot_i);

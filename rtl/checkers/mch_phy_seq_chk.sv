@@ -4,42 +4,41 @@ module mch_phy_seq_chk
 #(
     parameter int RETIRE_LANES = 4
 ) (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input mch_timing_cfg_t                            regs_phy_timing_i,
-    input logic            [                7:0]      regs_phy_replay_window_i,
-    input mch_sched_cmd_t  [                1:0]      sched_phy_cmd_i,
-    input logic                                       sched_phy_act_scrub_i,
-    input mch_act_report_t                            phy_act_o,
-    input mch_wr_burst_t                              wrp_phy_burst_i,
-    input mch_rd_half_t                               phy_rdp_half_o,
-    input mch_retire_t                                phy_retire_o,
-    input logic                                       phy_init_done_o,
-    input logic                                       phy_error_o,
-    input logic                                       phy_sched_hold_o,
-    input logic                                       phy_sub_failed_o,
-    input mch_dfi_slots_t                             seq_dfi_cmd_o,
-    input logic            [BEATS_PER_CYCLE-1:0]      seq_dfi_wrdata_en_o,
-    input logic            [                8:0]      now_q,
-    input mch_sched_cmd_t  [                1:0]      placed,
-    input mch_sched_cmd_t  [                1:0]      lanes,
-    input logic                                       write_issue,
-    input logic                                       launch_seq_overflow,
-    input logic                                       launch_seq_orphan,
-    input logic                                       launch_seq_late,
-    input logic                                       launch_seq_collision,
-    input logic                                       align_seq_overflow,
-    input logic                                       align_seq_unexpected,
-    input logic                                       recovery_seq_failed,
-    input logic                                       beat_error_q,
-    input logic                                       init_seq_done,
-    input logic            [      RET_SLOTS-1:0]      lost_q,
-    input logic            [                3:0][8:0] read_wait_q,
-    input logic                                       window_seq_overflow,
-    input logic                                       alert_n_q,
-    input logic                                       init_seq_reset_guard,
-    input logic                                       recovery_window_rewind,
-    input logic            [   RETIRE_LANES-1:0]      window_head_valid
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input mch_timing_cfg_t                       regs_phy_timing_i,
+    input logic            [                7:0] regs_phy_replay_window_i,
+    input mch_sched_cmd_t  [                1:0] sched_phy_cmd_i,
+    input logic                                  sched_phy_act_scrub_i,
+    input mch_act_report_t                       phy_act_o,
+    input mch_wr_burst_t                         wrp_phy_burst_i,
+    input mch_rd_half_t                          phy_rdp_half_o,
+    input mch_retire_t                           phy_retire_o,
+    input logic                                  phy_init_done_o,
+    input logic                                  phy_error_o,
+    input logic                                  phy_sched_hold_o,
+    input logic                                  phy_sub_failed_o,
+    input mch_dfi_slots_t                        seq_dfi_cmd_o,
+    input logic            [BEATS_PER_CYCLE-1:0] seq_dfi_wrdata_en_o,
+    input logic            [                8:0] now_q,
+    input mch_sched_cmd_t  [                1:0] placed,
+    input mch_sched_cmd_t  [                1:0] lanes,
+    input logic                                  write_issue,
+    input logic                                  launch_seq_overflow,
+    input logic                                  launch_seq_orphan,
+    input logic                                  launch_seq_late,
+    input logic                                  launch_seq_collision,
+    input logic                                  align_seq_overflow,
+    input logic                                  align_seq_unexpected,
+    input logic                                  recovery_seq_failed,
+    input logic                                  beat_error_q,
+    input logic                                  init_seq_done,
+    input logic            [      RET_SLOTS-1:0] lost_q,
+    input logic                                  window_seq_overflow,
+    input logic                                  alert_n_q,
+    input logic                                  init_seq_reset_guard,
+    input logic                                  recovery_window_rewind,
+    input logic            [   RETIRE_LANES-1:0] window_head_valid
 );
 
   localparam int CWL_MIN = 16;
@@ -347,13 +346,16 @@ module mch_phy_seq_chk
     phy_retire_o.valid |-> (column_age >= window_cycles + 9'd1))
   else $error("retirement %0d cycles after issue, window %0d", column_age, window_cycles);
 
-  // A RD may also wait for its burst, whose limit is largest in slot 3
+  // A RD may also wait for its burst, whose last half is cut latest from
+  // slot 3, ceil((3 + t_cl)/4) + 1 cycles after it is driven
+  logic [8:0] read_limit;
   logic [8:0] retire_limit;
   logic       expected_read;
 
+  assign read_limit = 9'((int'(regs_phy_timing_i.t_cl) + 6) / 4 + 3);
   assign expected_read = column_expected.src inside {SRC_RQ, SRC_WQ_MRD};
-  assign retire_limit = (expected_read && (read_wait_q[3] > window_cycles)) ? read_wait_q[3]
-                                                                            : window_cycles;
+  assign retire_limit = (expected_read && (read_limit > window_cycles)) ? read_limit
+                                                                        : window_cycles;
 
   retire_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
