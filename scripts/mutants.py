@@ -248,7 +248,6 @@ depth 2
 EQY_SETUPS = {
     "M17": {"cut": (["tail_hit"], ["hit_index"])},
     "M38": {"cut": (["release_valid", "release_host"], ["grant_lag_host_q"])},
-    "M48": {"cut": ([], ["read_wait_next"])},
     "M57": {"cut": (["turn_valid_q", "turn_host_q", "host_candidate", "deficit_q"], ["stay"])},
 }
 
