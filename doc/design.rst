@@ -1241,8 +1241,8 @@ them may be a column command, because ``phy_retire_o`` carries one. Each
 entry's age is a counter that is set to 1 in the cycle after the entry is
 placed and counts up from there, wrapping at 512 as a difference of cycle
 counts would. Every entry works out in every cycle whether it could retire
-(its age has reached ``REPLAY_WINDOW``, and for a RD its burst is whole or
-overdue and has lost no beats). Each of the four lanes at the head selects
+(its age has reached ``REPLAY_WINDOW``, and for a RD its burst is whole and
+has lost no beats). Each of the four lanes at the head selects
 that flag through a pointer of its own, the head plus the lane number, kept
 in a register. The next pointers and fill level are prepared for every number
 of retiring entries, so the retirement only chooses one of them, and the stop
@@ -1366,9 +1366,8 @@ column.
        ``T_FAW``
      - 78
    * - RD
-     - largest of ``T_RTP``, ``T_RTW``, ``T_CCD_S``, ``T_CCD_L``,
-       ``T_CL`` + 8
-     - 34
+     - largest of ``T_RTP``, ``T_RTW``, ``T_CCD_S``, ``T_CCD_L``
+     - 12
    * - WR
      - largest of ``T_CWL`` + 8 + ``T_WR``, ``T_CWL`` + 8 + ``T_WTR_L``,
        ``T_CWL`` + 8 + ``T_WTR_S``, ``T_CCD_S``, ``T_CCD_L_WR``
@@ -1387,7 +1386,12 @@ column.
      - 23
 
 The guard is conservative across banks, which costs a few cycles per
-recovery and nothing in normal traffic.
+recovery and nothing in normal traffic. A RD's burst is not part of its
+distance. Settle and the failure wait for the read aligner to hold no
+record, which covers the beats, and the closing PREab may go out while the
+last replayed RD's beats are still coming, since the DRAM takes a PRE
+``T_RTP`` after a RD. At the reset timing set the close can thus come
+12 nCK after a RD replayed last, whose beats arrive 26 to 33 nCK after it.
 
 The lanes driven in a cycle are registered in the guard before any
 arithmetic: each lane's distance, its slot, and a flag that says whether the
@@ -1399,7 +1403,7 @@ This gives the same clear cycle as adding the reach at once, and it keeps the
 recovery's lane choice and the additions out of one path.
 
 **Lost beats.** A RD at the head of the window retires only when it is due and
-its burst is whole or overdue, and never while its slot is marked lost. The
+its burst is whole, and never while its slot is marked lost. The
 sequencer keeps a whole flag and a lost flag per return slot. Both are
 cleared when a RD with that slot is driven (placed or replayed). The aligner
 reports a second half that it cuts with every beat valid and no unexpected
@@ -1407,26 +1411,43 @@ beat beside it, and the window takes the burst as whole in that cycle, so a
 RD can retire in the cycle after its last beat. To keep that flag short, the
 aligner holds its oldest record in a register in front of its record FIFO and
 compares the record's assembly cycle one cycle early. The flag then starts
-from that register, the half-burst state and the valid bits at the port. A
-record spends at least a cycle in the FIFO, which a ``T_CL`` of 16 nCK or
-more always leaves time for. The whole flag holds this
+from that register, the half-burst state and the valid bits at the port.
+The RD's slot, return slot and address are registered in the aligner before
+the record is made, in the cycle in which the RD is driven, so the
+recovery's choice of lanes and the two additions of the assembly cycle are
+not in one path. A record thus reaches the FIFO two cycles after its lane
+was chosen and spends at least a cycle there, which a ``T_CL`` of 16 nCK or
+more always leaves time for, since its first half is cut at least five
+cycles after the lane choice. The aligner counts the staged record as held,
+so settle sees it. The whole flag holds this
 from the next cycle on, and the lost flag is set when either half misses
 beats. The aligner drops a burst whose first half
 misses beats, but a second half with missing beats still follows its first
 half to the decoder, which expects pairs. The lost flag keeps that line from
-being used. Overdue is a compare of each
-entry's age with a per-slot limit, ceil((*k* + ``t_cl``)/4) + 3 +
-``READ_MARGIN``, registered from the timing registers. Because the window
+being used. Because the window
 retires in order, a lost RD holds back everything driven after it, so no
 later read can be consumed with beats that slipped into its place.
+
+There is no time-out for a RD that is neither whole nor lost, because no
+such RD could use it. Every RD leaves a record, and the aligner cuts both
+halves of every record in their cycles, because two RDs are at least one
+burst (8 nCK) apart on the data bus, as DDR5 asks of ``T_CCD_S`` and
+``T_CCD_L``. Each of the 16 beats is then valid or not. A beat that is not
+valid marks the slot lost until the RD is driven again. With every beat
+valid, the burst is whole unless an unexpected beat is flagged in the cycle
+of its second half, and that beat stops retirement until the recovery's
+precharge, after which the RD is replayed and its flags are cleared. So
+``READ_MARGIN`` has no effect, and the register is kept only so that
+firmware that writes it still runs.
 
 A missing half (``align_seq_drop``) or a lane that no half took
 (``align_seq_unexpected``) is registered as a beat error, together with the
 address of the aligner's oldest record. Each record carries the RD's DRAM
 address, with the row taken from a table of the rows opened by every ACT
 driven. An unexpected beat also stops retirement, until the next precharge,
-because it may sit in any RD's half. The aligner flags it in cycle E, the
-cycle after the beat, and that unregistered flag already holds back the
+because it may sit in any RD's half. Like every beat error, it counts only
+from init done until the subchannel fails. The aligner flags it in cycle E,
+the cycle after the beat, and that unregistered flag already holds back the
 entries that would pop in E. They would otherwise retire in E + 1, from
 which the Interface Specification (section Lost read beats) allows no
 retirement. From E + 1 on, the registered beat error and a flag that holds

@@ -20,7 +20,9 @@ reasoning of the fixes that followed. The F-cases come from the review of
 three changes before their RTL (a register stage on the subchannel's
 configuration inputs, one read bound for a failed subchannel, and registers
 on the paths that ran from a unit's input straight to its output), and from
-the tests, traces and timing runs of the work beside them. Each
+the tests, traces and timing runs of the work beside them. The G-cases come
+from the timing closure before the release and from the places where the
+RTL and the Interface Specification still differed. Each
 finding below held for the plan or change, and its fix
 is in the design or, for a part not built yet, in the Interface
 Specification, except where the row says it is open. The last column names
@@ -1022,3 +1024,64 @@ the test or run that covers it, or says that none does yet.
      - Open. The register file would have to send the settings' next value
        from its own flops.
      - ``make pnr``
+   * - G-1
+     - medium
+     - ``make synth``: the read aligner's record FIFO missed by 39.9 ps. The
+       recovery's ACT wait chose the sequencer's lanes, the lanes chose the
+       RD's slot, and two additions of the assembly cycle followed before
+       the FIFO's entries.
+     - The aligner registers the RD's slot, return slot and address and
+       makes the record a cycle later. It counts the staged record as held,
+       so settle and the failure still wait for it, and the first half of a
+       burst still comes at least two cycles after the record reaches the
+       FIFO.
+     - ``make synth``. ``lost_beats_*``, ``seq_unit_default``, ``alert_*``
+   * - G-2
+     - low
+     - The 15-deep record FIFO of the read aligner and the 3-deep output
+       FIFOs of the read return read an entry at the read pointer, whose
+       codes 15 and 3 lie past the last entry. The pointers wrap before
+       them, but simulation would give X there and the netlist any value.
+     - The FIFO guards its read when the depth is not a power of two.
+     - FIFO checker's ``write_pointer_in_range_a`` and
+       ``read_pointer_in_range_a`` in every run. ``make synth`` gives no
+       warning for the FIFO
+   * - G-3
+     - low
+     - The closing PREab of a recovery waited for the last replayed RD's
+       burst, because the guard counted ``T_CL`` + 8 for a RD. At the reset
+       timing set a RD replayed last let the close come 34 nCK after it,
+       where the Interface Specification (section Recovery, step 6) asks
+       only for the Timing table's 12 nCK.
+     - A RD's guard distance is the largest of ``T_RTP``, ``T_RTW``,
+       ``T_CCD_S`` and ``T_CCD_L``. Settle and the failure wait for the
+       read aligner to hold no record, which covers the beats.
+     - Recovery checker's ``precharge_after_settle`` in every run.
+       ``alert_*`` check the order of every recovery's commands and that
+       its first PREab follows the last beat. No case checks the cycle of
+       the close
+   * - G-4
+     - low
+     - An unexpected beat stopped retirement in the cycle of its flag and
+       the next also before init done and after the failure, where beat
+       errors are ignored. It could not be seen at the ports, because the
+       window is empty before init done and a failure stops retirement for
+       good.
+     - An unexpected beat counts only from init done until the failure.
+     - Sequencer checker's ``no_retire_after_unexpected_beat`` in every
+       run. ``seq_unit_default``: ``test_seq_unexpected_beat_at_retirement``,
+       ``test_seq_unexpected_beat_before_retirement``
+   * - G-5
+     - low
+     - No case could reach the retirement of a RD that was not whole once
+       ``READ_MARGIN`` cycles had passed after its last expected beat. A RD
+       that is not whole has a missing beat and waits until it is driven
+       again, and one whose beats all came but met an unexpected beat waits
+       behind the stop until the recovery replays it. The register thus
+       promised firmware a setting that changed nothing.
+     - The Interface Specification retires a RD only once it is due and
+       whole (section Lost read beats), and ``READ_MARGIN`` is kept with no
+       effect. The window has no read time-out.
+     - Sequencer checker's ``read_retires_whole`` and
+       ``lost_read_never_retires`` in every run. ``lost_beats_*``,
+       ``seq_unit_default``, ``replay_hold_*``

@@ -1188,12 +1188,12 @@ subchannel therefore treats a burst that breaks the timing of Data beats like
 a parity alert.
 
 A RD is *whole* once all 16 beats of its burst have arrived valid in the
-cycles that Data beats gives. A RD retires only once it has fallen due and,
-in addition, is whole or ``READ_MARGIN`` cycles have passed after the cycle
-that holds its last expected beat. Retirement is thus never the sign that a
-line is lost. With ``REPLAY_WINDOW`` at 12 and a read latency of 18 cycles,
-for example, every RD falls due before its beats arrive and retires once it
-is whole.
+cycles that Data beats gives. A RD retires only once it has fallen due and
+is whole. Retirement is thus never the sign that a line is lost. With
+``REPLAY_WINDOW`` at 12 and a read latency of 18 cycles, for example, every
+RD falls due before its beats arrive and retires once it is whole. A RD that
+is not whole has a missing beat, and it waits until it is driven again
+(below).
 
 A *beat error* is either of these, dated by its cycle E:
 
@@ -1540,8 +1540,8 @@ nothing. The software header ``sw/mch_regs.h`` gives the same map.
    * - 0x00C8
      - ``READ_MARGIN``
      - RW
-     - bits 7:0, cycles after the expected last beat of a RD after which it
-       retires without its line, see Lost read beats (4)
+     - bits 7:0, read and written with no effect on the controller, kept
+       for firmware that writes it (4)
    * - 0x00D0
      - ``RH_CTRL``
      - RW

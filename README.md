@@ -365,14 +365,6 @@ scrub-period targets are missed.
   utilization target fell to 74.5% at a cap of 128, which was not analysed
   further. The ACT hold ahead of a forced refresh is timed for a `T_RCD` of
   26 nCK, and with same-bank refresh only the next refresh's banks are held.
-- Replay window: at most four entries retire a cycle, one of them a column
-  command, as the specification states. The closing PREab of a recovery
-  waits for the last replayed RD's burst, where the specification asks only
-  for the timing distances. After a failure an unexpected beat holds
-  retirement for two cycles, where the specification ignores such beats.
-  No test reaches the `READ_MARGIN` retirement, since
-  by the specification a RD that is not whole has a missing beat and does
-  not retire until it is driven again.
 - Host arbiter: the age bound is proved by induction at two hosts, one port,
   four slots and `QUEUE_DEPTH` 4 (`make formal`, `arbiter_age_prove`), and
   counted from the arbiter's new-request event, so the ingress latency is
@@ -417,11 +409,11 @@ scrub-period targets are missed.
   with reads two cycles apart. The testbench's own Python work was profiled
   and found to be about a tenth of a scrub-rate case's CPU time, so making
   it cheaper saved little.
-- Mutants: the table holds 41 rows, drawn in three rounds on lines spread
+- Mutants: the table holds 40 rows, drawn in three rounds on lines spread
   over the units, and `make mutants` runs every row but M03 and M41, which
-  are waived with their reasons, the limit of two. No test catches M17, M19,
-  M21, M35, M38, M48 or M57, and eqy proves each equal, M17, M38, M48 and
-  M57 on a cut that keeps only the signal their line assigns (M57's cut also
+  are waived with their reasons, the limit of two. No test catches M17,
+  M19, M21, M35, M38 or M57, and eqy proves each equal, M17, M38 and M57 on
+  a cut that keeps only the signal their line assigns (M57's cut also
   takes the registers and candidates that feed it as inputs, since the
   arbiter's picks were rewritten). M17 is proved
   at a `QUEUE_DEPTH` of 32 only, where the extra pass can only add a zero
@@ -429,10 +421,8 @@ scrub-period targets are missed.
   write (M57's extra loop pass) onto bit 0, so a top-level case fails on
   that mutant for a reason that is not in the design.
 - Synthesis warns that reads in `mch_host_arbiter.sv` (lines 554, 599 and
-  600) and `mch_fifo.sv` (line 66) can pass the end of their array, where
-  the RTL gives X and the netlist any value, and that the 15-deep record
-  FIFO of the read aligner can be read past its end, which its wrapping
-  pointer never does. Synthesis also ties 210 register bits of the small top
+  600) can pass the end of their array, where the RTL gives X and the
+  netlist any value. Synthesis also ties 210 register bits of the small top
   to constants, for bits that no reset sets. None of these was analysed
   further.
 - CI took 94.6 minutes on two cores, close to its 100-minute limit. The
