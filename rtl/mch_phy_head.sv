@@ -37,11 +37,12 @@ module mch_phy_head
     end
   end
 
+  // The fields load in every cycle, because only the valid flags above say
+  // which of them retired. An enable from the retirement, which comes late
+  // from the read beats, would reach every field bit.
   always_ff @(posedge clk) begin
-    if (|window_head_valid_i) begin
-      retired_cmd_q  <= window_head_cmd_i;
-      retired_host_q <= window_head_host_i;
-    end
+    retired_cmd_q  <= window_head_cmd_i;
+    retired_host_q <= window_head_host_i;
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
