@@ -264,6 +264,8 @@ module mch_phy_rd_align
   assign align_seq_drop_o = drop;
   assign align_seq_drop_slot_o = head.ret_slot;
   assign align_seq_whole_o = assemble && second_half_q && !drop && !align_seq_unexpected_o;
+
+  // Address of the oldest RD whose burst has not been cut whole
   always_comb begin
     if (head_valid) begin
       align_seq_head_dram_o = head.dram;
