@@ -391,14 +391,6 @@ scrub-period targets are missed.
   behind other requests until the force stopped it. A hold sized by
   `T_RCD` alone does not cover those. The cases arm their check only after
   two refreshes, because the hold predicts each tick from the ones before.
-- Replay window: at most four entries retire a cycle, one of them a column
-  command, as the specification states. The closing PREab of a recovery
-  waits for the last replayed RD's burst, where the specification asks only
-  for the timing distances. After a failure an unexpected beat holds
-  retirement for two cycles, where the specification ignores such beats.
-  No test reaches the `READ_MARGIN` retirement, since
-  by the specification a RD that is not whole has a missing beat and does
-  not retire until it is driven again.
 - Host arbiter: the age bound is proved by induction at two hosts, one port,
   four slots and `QUEUE_DEPTH` 4 (`make formal`, `arbiter_age_prove`), and
   counted from the arbiter's new-request event, so the ingress latency is
@@ -438,22 +430,17 @@ scrub-period targets are missed.
   two cycles apart. The testbench's own Python work was profiled
   and found to be about a tenth of a scrub-rate case's CPU time, so making
   it cheaper saved little.
-- Mutants: the table holds 41 rows, drawn in three rounds on lines spread
+- Mutants: the table holds 40 rows, drawn in three rounds on lines spread
   over the units, and `make mutants` runs every row but M03 and M41, which
-  are waived with their reasons, the limit of two. No test catches M17, M19,
-  M21, M35, M38, M48 or M57, and eqy proves each equal, M17, M38, M48 and
-  M57 on a cut that keeps only the signal their line assigns (M57's cut also
+  are waived with their reasons, the limit of two. No test catches M17,
+  M19, M21, M35, M38 or M57, and eqy proves each equal, M17, M38 and M57 on
+  a cut that keeps only the signal their line assigns (M57's cut also
   takes the registers and candidates that feed it as inputs, since the
   arbiter's picks were rewritten). M17 is proved
   at a `QUEUE_DEPTH` of 32 only, where the extra pass can only add a zero
   index to the result. The simulator's two-state start puts an out-of-range
   write (M57's extra loop pass) onto bit 0, so a top-level case fails on
   that mutant for a reason that is not in the design.
-- Synthesis warns that reads in `mch_host_arbiter.sv` (lines 554, 599 and
-  600) and `mch_fifo.sv` (line 66) can pass the end of their array, where
-  the RTL gives X and the netlist any value, and that the 15-deep record
-  FIFO of the read aligner can be read past its end, which its wrapping
-  pointer never does. These warnings were not analysed further.
 - Constant registers: synthesis ties 2,946 register bits of the default
   build and 1,301 of the small top to constants (its summary note counts 580
   and 210 of them, see `tools/README.rst`). We grouped every bit by register
