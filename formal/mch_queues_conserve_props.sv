@@ -60,6 +60,10 @@ module mch_queues_conserve_props
     // Queue state, for the induction
     input logic           [QUEUE_DEPTH-1:0][2:0] read_state,
     input logic           [QUEUE_DEPTH-1:0]      read_ready,
+    input logic           [QUEUE_DEPTH-1:0]      read_age_valid,
+    input logic           [QUEUE_DEPTH-1:0]      read_unlink_pick,
+    input logic           [QUEUE_DEPTH-1:0]      read_poison_pick,
+    input logic           [QUEUE_DEPTH-1:0][QUEUE_DEPTH-1:0] read_older,
     input logic           [     HOST_W-1:0]      read_host         [QUEUE_DEPTH],
     input logic           [     QIDX_W-1:0]      read_source       [QUEUE_DEPTH],
     input logic           [QUEUE_DEPTH-1:0][1:0] write_state,
@@ -765,6 +769,15 @@ module mch_queues_conserve_props
             && (queue_wrp_merge_req_o.src_index < INDEX_END)))
     && (!unlink.valid || (unlink.index < INDEX_END)));
 
+  // The registered failed picks name at most one read, since every read
+  // they weigh is held and so ordered by the age matrix. The queue selects
+  // the unlink's source and the answer's host by the pick, so this is what
+  // keeps them to one entry.
+  read_picks_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (read_age_valid == rd_valid_q) && at_most_one(read_unlink_pick)
+    && at_most_one(read_poison_pick));
+
   localparam logic [2:0] RQ_FREE = 3'd0;
   localparam logic [2:0] RQ_DRAM = 3'd1;
   localparam logic [2:0] RQ_ISSUED = 3'd2;
@@ -781,6 +794,63 @@ module mch_queues_conserve_props
   localparam logic [2:0] MG_REQUESTED = 3'd2;
   localparam logic [2:0] MG_MRD = 3'd3;
   localparam logic [2:0] MG_MRD_ISSUED = 3'd4;
+
+  // Rate of the failed picks. A linked read is unlinked in every cycle that
+  // one waits, and a read is answered in every cycle that one waits unless
+  // the oldest POISON read is still linked or the only ones are inserted in
+  // the cycle before. The order itself is the queue's own age matrix.
+  logic [QUEUE_DEPTH-1:0] read_inserted_last_q;
+  logic [QUEUE_DEPTH-1:0] read_waiting;
+  logic                   oldest_waiting_linked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_inserted_last_q <= '0;
+    end else begin
+      read_inserted_last_q <= read_insert_entry;
+    end
+  end
+
+  always_comb begin
+    oldest_waiting_linked = 1'b0;
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      read_waiting[k] = (read_state[k] == RQ_POISON);
+    end
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      if (read_waiting[k] && read_linked[k] && ((read_older[k] & read_waiting) == '0)) begin
+        oldest_waiting_linked = 1'b1;
+      end
+    end
+  end
+
+  // The age matrix orders the held reads, which the induction needs for the
+  // picks to find an oldest read
+  logic read_order_transitive;
+
+  always_comb begin
+    read_order_transitive = 1'b1;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      for (int j = 0; j < QUEUE_DEPTH; j++) begin
+        for (int k = 0; k < QUEUE_DEPTH; k++) begin
+          if (read_older[i][j] && read_older[j][k] && !read_older[i][k]) begin
+            read_order_transitive = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  read_order_total :
+  assert property (@(posedge clk) disable iff (!rst_n) read_order_transitive);
+
+  read_unlink_every_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((read_waiting & read_linked) == '0) || (read_unlink_entry != '0));
+
+  read_poison_every_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((read_waiting & ~read_linked & ~read_inserted_last_q) == '0) || oldest_waiting_linked
+    || (read_poison_entry != '0));
 
   for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_state
     logic [        2:0] rd_expected;
@@ -941,6 +1011,9 @@ module mch_queues_conserve_props
 
   forwarding_read_unlinked :
   cover property (@(posedge clk) disable iff (!rst_n) |read_unlink_entry);
+
+  oldest_poison_read_unlinked :
+  cover property (@(posedge clk) disable iff (!rst_n) oldest_waiting_linked && |read_unlink_entry);
 
   issued_read_at_failure :
   cover property (@(posedge clk) disable iff (!rst_n) settled && |(rd_valid_q & rd_issued_q));

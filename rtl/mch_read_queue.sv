@@ -96,15 +96,20 @@ module mch_read_queue
   mch_fwd_req_t                     forward_request_q;
   logic           [QUEUE_DEPTH-1:0] linked_q;
   logic           [QUEUE_DEPTH-1:0] poison_waiting;
+  logic           [QUEUE_DEPTH-1:0] poison_joining;
   logic           [QUEUE_DEPTH-1:0] unlink_eligible;
+  logic           [QUEUE_DEPTH-1:0] unlink_request;
   logic           [QUEUE_DEPTH-1:0] unlink_grant;
   logic                             unlink_grant_valid;
-  logic           [    INDEX_W-1:0] unlink_grant_index;
+  logic           [     QIDX_W-1:0] unlink_source;
   mch_wbuf_idx_t                    unlink_q;
   logic           [QUEUE_DEPTH-1:0] poison_eligible;
+  logic           [QUEUE_DEPTH-1:0] poison_request;
+  logic           [QUEUE_DEPTH-1:0] poison_ahead;
   logic           [QUEUE_DEPTH-1:0] poison_grant;
   logic                             poison_grant_valid;
-  logic           [    INDEX_W-1:0] poison_grant_index;
+  logic           [     HOST_W-1:0] poison_host;
+  logic           [      TAG_W-1:0] poison_tag;
   logic                             poison_load;
   logic                             poison_valid_q;
   logic           [     HOST_W-1:0] poison_host_q;
@@ -204,26 +209,43 @@ module mch_read_queue
     assign poison_eligible[k] = poison_waiting[k] && !linked_q[k];
   end
 
-  // Unlinks go oldest first as well. A linked read that is the oldest in the
-  // POISON state then gives up its count in the cycle it becomes oldest and
-  // holds the answers back for that cycle only.
+  // The picks are registered and take the entries of the next cycle. Reads
+  // that the settled failure moves join at once, and a read inserted after
+  // the failure joins a cycle after its insert, once the age matrix holds it.
+  // A read unlinked now counts as unlinked for the POISON pick, so that an
+  // unlink holds the answers back for one cycle only.
+  assign unlink_request = unlink_eligible | (poison_joining & linked_q);
+  assign poison_request = poison_eligible | unlink_grant | (poison_joining & ~linked_q);
+  assign poison_ahead   = poison_waiting | poison_joining;
+
+  // Unlinks go oldest first as well
   mch_oldest_pick #(
       .N(QUEUE_DEPTH)
   ) u_unlink_pick (
-      .req_i        (unlink_eligible),
-      .ahead_i      (unlink_eligible),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .eligible_i   (unlink_eligible),
+      .req_i        (unlink_request),
+      .ahead_i      (unlink_request),
       .older_i      (queue_sched_rd_older_o),
+      .take_i       (1'b1),
       .grant_o      (unlink_grant),
-      .grant_valid_o(unlink_grant_valid),
-      .grant_index_o(unlink_grant_index)
+      .grant_valid_o(unlink_grant_valid)
   );
+
+  always_comb begin
+    unlink_source = '0;
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      unlink_source = unlink_source | (source_q[k] & {QIDX_W{unlink_grant[k]}});
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unlink_q <= '0;
     end else if (unlink_grant_valid || unlink_q.valid) begin
       unlink_q.valid <= unlink_grant_valid;
-      unlink_q.index <= source_q[unlink_grant_index];
+      unlink_q.index <= unlink_source;
     end
   end
 
@@ -236,18 +258,29 @@ module mch_read_queue
   // take the answers ahead of the reads queued before them. A linked read
   // counts as older too, so that no read inserted after it passes it while
   // it waits for its unlink.
-  // The valid and index come from the grant itself, so the pick stays one-hot
-  // and answers nothing unless the age order names exactly one oldest entry.
   mch_oldest_pick #(
       .N(QUEUE_DEPTH)
   ) u_poison_pick (
-      .req_i        (poison_eligible),
-      .ahead_i      (poison_waiting),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .eligible_i   (poison_eligible),
+      .req_i        (poison_request),
+      .ahead_i      (poison_ahead),
       .older_i      (queue_sched_rd_older_o),
+      .take_i       (poison_load),
       .grant_o      (poison_grant),
-      .grant_valid_o(poison_grant_valid),
-      .grant_index_o(poison_grant_index)
+      .grant_valid_o(poison_grant_valid)
   );
+
+  // Host and tag by the one-hot grant, which the pick's checker asserts
+  always_comb begin
+    poison_host = '0;
+    poison_tag  = '0;
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      poison_host = poison_host | (host_q[k] & {HOST_W{poison_grant[k]}});
+      poison_tag  = poison_tag | (tag_q[k] & {TAG_W{poison_grant[k]}});
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,8 +292,8 @@ module mch_read_queue
 
   always_ff @(posedge clk) begin
     if (poison_load && poison_grant_valid) begin
-      poison_host_q <= host_q[poison_grant_index];
-      poison_tag_q  <= tag_q[poison_grant_index];
+      poison_host_q <= poison_host;
+      poison_tag_q  <= poison_tag;
     end
   end
 
@@ -295,6 +328,10 @@ module mch_read_queue
     assign issue_here = issue_rd && (issue_index == INDEX_W'(k));
     assign retire_here = retire_rd && (retire_index == INDEX_W'(k));
     assign forward_done_here = rdp_queue_fwd_done_i.valid && (forward_done_index == INDEX_W'(k));
+
+    // No forward launches once failed, so every waiting forward moves
+    assign poison_joining[k] = failed_settled_i
+        && (((state_q[k] == RQ_DRAM) && !issue_here) || (state_q[k] == RQ_FORWARD));
 
     always_comb begin
       state_next[k] = state_q[k];

@@ -6,6 +6,7 @@ mch_error_log_chk.sv
 mch_fifo_chk.sv
 mch_host_arbiter_chk.sv
 mch_ingress_chk.sv
+mch_oldest_pick_chk.sv
 mch_phy_seq_chk.sv
 mch_phy_window_chk.sv
 mch_phy_head_chk.sv

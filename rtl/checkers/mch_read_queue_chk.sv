@@ -19,11 +19,9 @@ module mch_read_queue_chk
     input logic            [QUEUE_DEPTH-1:0]      unlink_grant,
     input logic            [QUEUE_DEPTH-1:0]      unlink_eligible,
     input logic                                   unlink_grant_valid,
-    input logic            [    INDEX_W-1:0]      unlink_grant_index,
     input logic            [QUEUE_DEPTH-1:0]      poison_grant,
     input logic            [QUEUE_DEPTH-1:0]      poison_eligible,
     input logic                                   poison_grant_valid,
-    input logic            [    INDEX_W-1:0]      poison_grant_index,
     input logic                                   poison_load,
     input mch_sched_cand_t [QUEUE_DEPTH-1:0]      queue_sched_rd_cand_o,
     input mch_col_issue_t                         sched_queue_issue_i,
@@ -37,6 +35,7 @@ module mch_read_queue_chk
     input logic            [     HOST_W-1:0]      rq_arb_release_host_o,
     input mch_insert_t                            arb_queue_insert_i,
     input logic            [     HOST_W-1:0]      host_q                  [QUEUE_DEPTH],
+    input logic            [      TAG_W-1:0]      tag_q                   [QUEUE_DEPTH],
     input logic            [       QIDX_W:0]      queue_sched_rd_count_o,
     input logic            [QUEUE_DEPTH-1:0][2:0] state_q,
     input logic            [QUEUE_DEPTH-1:0]      ready_q,
@@ -67,6 +66,23 @@ module mch_read_queue_chk
 
   logic [QIDX_W:0] valid_entries;
   logic [QUEUE_DEPTH-1:0] ready_of_cand;
+
+  // Indices of the one-hot grants, which the queue itself never encodes
+  logic [INDEX_W-1:0] unlink_grant_index;
+  logic [INDEX_W-1:0] poison_grant_index;
+
+  always_comb begin
+    unlink_grant_index = '0;
+    poison_grant_index = '0;
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      if (unlink_grant[k]) begin
+        unlink_grant_index = INDEX_W'(k);
+      end
+      if (poison_grant[k]) begin
+        poison_grant_index = INDEX_W'(k);
+      end
+    end
+  end
 
   for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_ready_of_cand
     assign ready_of_cand[k] = queue_sched_rd_cand_o[k].ready;
@@ -208,23 +224,26 @@ module mch_read_queue_chk
       (poison_grant_valid && poison_load) || (queue_rdp_poison_valid_o && !rdp_queue_poison_ready_i)
   ));
 
-  // Host and source of the last grants, kept in flops because Verilator
+  // Host, tag and source of the last grants, kept in flops because Verilator
   // takes no $past of an unpacked array element
   logic [HOST_W-1:0] poison_host_expected_q;
+  logic [ TAG_W-1:0] poison_tag_expected_q;
   logic [QIDX_W-1:0] unlink_source_expected_q;
 
   always_ff @(posedge clk) begin
     if (poison_grant_valid && poison_load) begin
       poison_host_expected_q <= host_q[poison_grant_index];
+      poison_tag_expected_q  <= tag_q[poison_grant_index];
     end
     if (unlink_grant_valid) begin
       unlink_source_expected_q <= source_q[unlink_grant_index];
     end
   end
 
-  poison_answer_names_host_a :
+  poison_answer_names_read_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (poison_grant_valid && poison_load) |=> (queue_rdp_poison_host_o == poison_host_expected_q));
+    (poison_grant_valid && poison_load) |=> (queue_rdp_poison_host_o == poison_host_expected_q)
+                                             && (queue_rdp_poison_tag_o == poison_tag_expected_q));
 
   unlink_names_source_a :
   assert property (@(posedge clk) disable iff (!rst_n) (rq_wq_unlink_o.valid == $past(
@@ -389,13 +408,47 @@ module mch_read_queue_chk
   ) && unlink_grant[unlink_grant_index] && unlink_in_order);
 
   // The age order names one oldest entry whenever a read waits, so the
-  // answers stop only while the oldest POISON read gives up its count
+  // answers stop only while the oldest POISON read gives up its count. A
+  // read inserted after the failure joins the registered picks one cycle
+  // after its insert.
+  logic [QUEUE_DEPTH-1:0] inserted_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inserted_last_q <= '0;
+    end else begin
+      inserted_last_q <= insert_onehot;
+    end
+  end
+
   poison_pick_found_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (|poison_eligible) && !oldest_poison_linked |-> poison_grant_valid);
+    (|(poison_eligible & ~inserted_last_q)) && !oldest_poison_linked |-> poison_grant_valid);
 
+  // Reads inserted after the failure are never linked
   unlink_pick_found_a :
   assert property (@(posedge clk) disable iff (!rst_n) (|unlink_eligible) |-> unlink_grant_valid);
+
+  // Every read is unlinked and answered at most once while it is held
+  logic [QUEUE_DEPTH-1:0] unlinked_q;
+  logic [QUEUE_DEPTH-1:0] answered_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unlinked_q <= '0;
+      answered_q <= '0;
+    end else begin
+      unlinked_q <= (unlinked_q | unlink_grant) & ~insert_onehot;
+      answered_q <= (answered_q | (poison_load ? poison_grant : '0)) & ~insert_onehot;
+    end
+  end
+
+  unlink_granted_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (unlink_grant & unlinked_q) == '0);
+
+  poison_granted_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    poison_load |-> (poison_grant & answered_q) == '0);
 
 endmodule
 
