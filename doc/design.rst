@@ -1734,19 +1734,35 @@ nothing of the subchannel can leave.
 
 The last term is zero while the response unit picks among the lines of the
 same cycle. We allow it so that the bound still holds when that pick is
-registered for timing, which offers the cycle to the other subchannel when
-the failed one had no line in the cycle before. The sum is ``QUEUE_DEPTH`` +
-39. A read granted after F + 5 has a path of 10 cycles from the cycle after
-its grant (2 to its insert, 6 to the port, 1 for a forward claim and 1 for the
-data channel's pick), so it leaves within ``QUEUE_DEPTH`` + 32. Once a path
-has filled, every counted cycle hands over a response of the subchannel
-until the read leaves, because each stage passes one line per cycle and the
-third place of the read return FIFO makes up for its registered room. For
-example, at a depth of 8 a read can find 21 lines in the slots and FIFOs, one
-answer waiting for a slot and 7 other reads in the queue, and it then leaves
-as the 30th. The bound checker of the top level asserts the bound in every
-simulation, and also that no more than ``QUEUE_DEPTH`` + 22 reads of one
-subchannel are outstanding.
+registered for timing, which offers the cycle to the other subchannel when the
+failed one had no line in the cycle before. The sum is ``QUEUE_DEPTH`` + 39. A
+read granted after F + 5 has a path of 11 cycles from the cycle after its
+grant (2 to its insert, 1 before the POISON pick weighs it, 6 to the port, 1
+for a forward claim and 1 for the data channel's pick), so it leaves within
+``QUEUE_DEPTH`` + 33. Once a path has filled, every counted cycle hands over a
+response of the subchannel until the read leaves, because each stage passes
+one line per cycle and the third place of the read return FIFO makes up for
+its registered room. For example, at a depth of 8 a read can find 21 lines in
+the slots and FIFOs, one answer waiting for a slot and 7 other reads in the
+queue, and it then leaves as the 30th. The bound checker of the top level
+asserts the bound in every simulation, and also that no more than
+``QUEUE_DEPTH`` + 22 reads of one subchannel are outstanding.
+
+The read queue's unlink and POISON picks are registered for timing. Each
+reduces the age matrix one cycle ahead, over the reads as they will stand in
+the next cycle, and its grant is the registered result masked with the reads
+that are still eligible. The reduction leaves out the read granted in its own
+cycle, so the register holds the next oldest read and the queue answers one
+read per cycle. Without that, the stale result would name the granted read
+again, and the mask would let through only one answer every two cycles. A read
+whose unlink is granted counts as unlinked in the POISON pick's reduction of
+the same cycle, and the reads that the settled failure moves to the POISON
+state join both reductions in the cycle that moves them. A read queued at F is
+therefore unlinked and answered in the same cycles as with an unregistered
+pick. A read inserted after F joins one cycle after its insert, because its
+place in the age matrix is written by the insert. The source, host and tag of
+the granted read are an AND-OR of the entries with the one-hot grant, and the
+pick's checker asserts that the registered result is one-hot.
 
 We form the read return's oldest pick beside its round robin, and the failed
 flag only chooses between the two, so the age matrix does not sit in front

@@ -1022,3 +1022,57 @@ the test or run that covers it, or says that none does yet.
      - Open. The register file would have to send the settings' next value
        from its own flops.
      - ``make pnr``
+
+Release fixes
+-------------
+
+The RF-cases come from the review of the release fixes before their RTL,
+with the change text and the landed design in hand. The rows below are those
+of the read queue's failed-subchannel picks, which were registered to take
+the age matrix off the path to the unlink and the POISON answer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 40 30 20
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - RF-1
+     - high
+     - With the oldest pick registered, the reduction in the cycle of a grant
+       still saw the granted read as eligible and named it again. The POISON
+       pick answered the same host and tag twice, and the unlink took the
+       count of the write entry down twice, so the count wrapped and the
+       entry was never freed. Masking the stale result with the current
+       state instead gave one answer every two cycles and missed the read
+       bound.
+     - The grant made in a cycle is taken out of the requests and the reads
+       ahead that feed the registered reduction, so the register holds the
+       next oldest read. The grant is still masked with the current state.
+     - Oldest pick checker's ``pick_one_hot_a`` and
+       ``taken_not_named_again_a``, read queue checker's
+       ``unlink_granted_once_a``, ``poison_granted_once_a`` and
+       ``poison_pick_found_a`` in every run, which stop both failure cases
+       of ``sub_failed_small`` when the stale result is only masked.
+       ``make formal``,
+       ``queues_conserve_prove`` (``read_poison_when_due`` and
+       ``read_poison_every_cycle``)
+   * - RF-2
+     - medium
+     - With the unlink and the POISON pick each registered, a linked oldest
+       read waited three cycles from the unlink's reduction to its answer
+       instead of one.
+     - The POISON pick's reduction counts a read whose unlink is granted in
+       the same cycle as unlinked, and reads that the settled failure moves
+       to the POISON state join both reductions at once. A read queued at F
+       is unlinked and answered in the same cycles as before, and the read
+       bound stays ``QUEUE_DEPTH`` + 39.
+     - ``make formal``, ``queues_conserve_prove``
+       (``read_poison_every_cycle``) and the cover point
+       ``oldest_poison_read_unlinked``. The read queue checker's
+       ``poison_pick_found_a`` would catch it too, but no case of
+       ``sub_failed_*`` has the oldest POISON read still linked, so no
+       simulation covers it yet
