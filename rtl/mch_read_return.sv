@@ -439,6 +439,7 @@ module mch_read_return
   // first meet their bound.
   logic [RET_SLOTS-1:0]                slot_take;
   logic [RET_SLOTS-1:0][RET_SLOTS-1:0] slot_older;
+  logic [RET_SLOTS-1:0]                slot_to_rsp;
   logic [RET_SLOTS-1:0]                ready_any;
   logic [RET_SLOTS-1:0]                ready_oldest;
   logic [RET_IDX_W-1:0]                oldest_slot;
@@ -467,10 +468,9 @@ module mch_read_return
 
   always_comb begin
     for (int s = 0; s < RET_SLOTS; s++) begin
-      logic to_rsp;
-      to_rsp = (slot_q[s].kind == RET_HOST_READ) || (slot_q[s].kind == RET_FORWARD);
+      slot_to_rsp[s] = (slot_q[s].kind == RET_HOST_READ) || (slot_q[s].kind == RET_FORWARD);
       ready_any[s] = slot_q[s].busy && slot_q[s].retired && slot_q[s].present
-                     && (to_rsp ? rsp_room : merge_room);
+                     && (slot_to_rsp[s] ? rsp_room : merge_room);
     end
     for (int s = 0; s < RET_SLOTS; s++) begin
       ready_oldest[s] = ready_any[s] && !(|(slot_older[s] & ready_any));
@@ -499,11 +499,12 @@ module mch_read_return
       .grant_index_o(round_robin_slot)
   );
 
-  assign pick_grant = queue_ret_failed_i ? ready_oldest : round_robin_grant;
-  assign pick_slot = queue_ret_failed_i ? oldest_slot : round_robin_slot;
+  assign pick_grant  = queue_ret_failed_i ? ready_oldest : round_robin_grant;
+  assign pick_slot   = queue_ret_failed_i ? oldest_slot : round_robin_slot;
 
-  assign pick_to_rsp = (slot_q[pick_slot].kind == RET_HOST_READ)
-                       || (slot_q[pick_slot].kind == RET_FORWARD);
+  // The room count takes its FIFO from the one-hot grant, so the encoded
+  // slot and its mux stay off the path back to the room flags
+  assign pick_to_rsp = |(pick_grant & slot_to_rsp);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
