@@ -5,15 +5,16 @@
 // and while the queues are idle the debt is paid back one refresh at a time.
 // Beside the debt we keep a rolling activation count per bank and ask for an
 // RFM when a count passes its threshold or the row-hammer tracker wants one,
-// after forced refreshes and before idle payback. We also time the ticks, so
-// that a refresh about to be forced holds new ACTs to its banks a few cycles
-// ahead, since such a row would be closed again before its column command.
+// after forced refreshes and before idle payback. We also time the ticks and
+// hold new ACTs to the banks of a forced refresh from T_RCD ahead of the tick
+// until their REF, since a row opened later would be closed unused.
 module mch_refresh
   import mch_pkg::*;
 (
     input  logic                             clk,
     input  logic                             rst_n,
     input  mch_refresh_cfg_t                 regs_ref_cfg_i,
+    input  logic             [    NCK_W-1:0] regs_ref_t_rcd_i,
     input  mch_rh_cfg_t                      regs_ref_rh_i,
     input  mch_raa_cfg_t                     regs_ref_raa_i,
     input  logic                             tick_ref_refresh_i,
@@ -33,10 +34,6 @@ module mch_refresh
   localparam logic [DEBT_W-1:0] DEBT_MAX = DEBT_W'(MAX_REFRESH_DEBT);
   localparam logic [BANK_W-1:0] LAST_BANK = '1;
   localparam logic [RAA_W-1:0] RAA_MAX = '1;
-
-  // Cycles before a predicted tick from which a refresh that the tick will
-  // force holds new ACTs to its banks, sized for the reset T_RCD of 26 nCK
-  localparam int ACT_HOLD_LEAD = 6;
 
   // RFM requests wait this many cycles after a done, for the tracker and the
   // count flags to catch up with it
@@ -322,6 +319,28 @@ module mch_refresh
     end
   end
 
+  // Hold lead
+  // Cycles from an ACT to its earliest column command, ceil(T_RCD/4), plus
+  // one. Timing registers change only while the controller is idle.
+  localparam int AHEAD_W = NCK_W - 1;
+  localparam int RCD_SUM_W = NCK_W + 1;
+  localparam logic [RCD_SUM_W-1:0] AHEAD_ROUNDING = RCD_SUM_W'(2 * SLOTS_PER_CYCLE - 1);
+
+  logic [RCD_SUM_W-1:0] rcd_sum;
+  logic [  AHEAD_W-1:0] hold_ahead_next;
+  logic [  AHEAD_W-1:0] hold_ahead_q;
+
+  assign rcd_sum = {1'b0, regs_ref_t_rcd_i} + AHEAD_ROUNDING;
+  assign hold_ahead_next = AHEAD_W'(rcd_sum >> $clog2(SLOTS_PER_CYCLE));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_ahead_q <= '0;
+    end else if (hold_ahead_q != hold_ahead_next) begin
+      hold_ahead_q <= hold_ahead_next;
+    end
+  end
+
   // Tick interval
   // The tick is common to all subchannels and its spacing varies by at most
   // one cycle, so the last interval tells when the next tick comes. Until two
@@ -364,7 +383,7 @@ module mch_refresh
     end
   end
 
-  assign soon_from = {1'b0, since_tick_q} + (INTERVAL_W + 1)'(ACT_HOLD_LEAD);
+  assign soon_from = {1'b0, since_tick_q} + (INTERVAL_W + 1)'(hold_ahead_q);
   assign soon_until = {1'b0, interval_q} + (INTERVAL_W + 1)'(1);
   assign tick_soon  = interval_known_q && (soon_from >= {1'b0, interval_q})
                       && ({1'b0, since_tick_q} <= soon_until);
@@ -372,28 +391,34 @@ module mch_refresh
   // ACT hold ahead of a forced refresh
   // The force stops column commands to its banks in stage 2 two cycles after
   // the tick, and the hold reaches stage 2 two cycles after it is computed.
-  // So the ACTs of stage 2 are held from ACT_HOLD_LEAD - 2 cycles before the
-  // tick, the first ones whose column command could no longer go in time.
-  // With a longer T_RCD an ACT can still be opened for nothing, and with a
-  // shorter one a useful ACT waits for the refresh.
+  // An ACT of stage 2 in cycle a, in any of slots 0 to 2, has its column
+  // command from a + ceil(T_RCD/4), so we compute the hold from that many
+  // cycles before the predicted tick, plus one for a tick that comes a cycle
+  // early. The hold then stays until the forced REF is done. In same-bank mode
+  // the REFsb of a forced round follow each other without a tick, so every
+  // bank index still to come in the round is held.
+  logic                 forced_now;
   logic                 force_coming;
-  logic [NUM_BANKS-1:0] coming_banks;
+  logic                 hold_wanted;
+  logic [NUM_BANKS-1:0] round_banks;
   logic [NUM_BANKS-1:0] refresh_hold_q;
 
+  assign forced_now = active && !phy_ref_failed_i && (debt_q >= debt_limit);
   assign force_coming = active && !phy_ref_failed_i && tick_soon
                         && ((debt_q + DEBT_W'(1)) >= debt_limit);
+  assign hold_wanted = forced_now || force_coming;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      coming_banks[b] = !same_bank || (BANK_W'(b) == bank_q);
+      round_banks[b] = !same_bank || (BANK_W'(b) >= bank_q);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refresh_hold_q <= '0;
-    end else if (force_coming || (refresh_hold_q != '0)) begin
-      refresh_hold_q <= force_coming ? coming_banks : '0;
+    end else if (hold_wanted || (refresh_hold_q != '0)) begin
+      refresh_hold_q <= hold_wanted ? round_banks : '0;
     end
   end
 
