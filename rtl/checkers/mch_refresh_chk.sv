@@ -5,6 +5,7 @@ module mch_refresh_chk
     input logic                                        clk,
     input logic                                        rst_n,
     input mch_refresh_cfg_t                            regs_ref_cfg_i,
+    input logic             [    NCK_W-1:0]            regs_ref_t_rcd_i,
     input mch_raa_cfg_t                                regs_ref_raa_i,
     input logic                                        tick_ref_refresh_i,
     input logic                                        phy_ref_failed_i,
@@ -254,23 +255,67 @@ module mch_refresh_chk
   ) | refresh_hold_q));
 
   // ACT hold ahead of a forced refresh
-  localparam int HOLD_LONGEST = 8;
+  function automatic logic [NUM_BANKS-1:0] banks_from(logic [BANK_W-1:0] bank);
+    logic [NUM_BANKS-1:0] banks;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      banks[b] = BANK_W'(b) >= bank;
+    end
+    return banks;
+  endfunction
 
-  int hold_run_q;
+  // Cycles from an ACT to its earliest column command, for any slot
+  int                   hold_lead;
+  logic                 forced;
+  logic                 forced_previous_q;
+  logic                 steady;
+  int                   ahead_run_q;
+  int                   hold_run_q;
+  int                   steady_run_q;
+  logic [    NCK_W-1:0] t_rcd_previous_q;
+  logic [   DEBT_W-1:0] debt_previous_q;
+  logic [NUM_BANKS-1:0] hold_d1_q;
+  logic [NUM_BANKS-1:0] hold_d2_q;
+  logic [NUM_BANKS-1:0] hold_d3_q;
+  logic [BANK_ID_W-1:0] act_bank;
+
+  assign hold_lead = (int'(regs_ref_t_rcd_i) + SLOTS_PER_CYCLE - 1) >> 2;
+  assign forced = active && !phy_ref_failed_i && (debt_q >= debt_limit);
+  assign act_bank = {phy_ref_act_i.bg, phy_ref_act_i.bank};
+
+  // Conditions under which the next tick is predicted and will force
+  assign steady = active && !phy_ref_failed_i && interval_known_q
+                  && (debt_q + DEBT_W'(1) >= debt_limit) && (debt_q == debt_previous_q)
+                  && (debt_limit == limit_previous_q) && (regs_ref_t_rcd_i == t_rcd_previous_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_run_q <= 0;
-    end else if (refresh_hold_q == '0) begin
-      hold_run_q <= 0;
+      forced_previous_q <= 1'b0;
+      t_rcd_previous_q  <= '0;
+      debt_previous_q   <= '0;
+      ahead_run_q       <= 0;
+      hold_run_q        <= 0;
+      steady_run_q      <= 0;
+      hold_d1_q         <= '0;
+      hold_d2_q         <= '0;
+      hold_d3_q         <= '0;
     end else begin
-      hold_run_q <= hold_run_q + 1;
+      forced_previous_q <= forced;
+      t_rcd_previous_q  <= regs_ref_t_rcd_i;
+      debt_previous_q   <= debt_q;
+      ahead_run_q       <= ((refresh_hold_q != '0) && !forced_previous_q) ? ahead_run_q + 1 : 0;
+      hold_run_q        <= (refresh_hold_q != '0) ? hold_run_q + 1 : 0;
+      steady_run_q      <= steady ? steady_run_q + 1 : 0;
+      hold_d1_q         <= refresh_hold_q;
+      hold_d2_q         <= hold_d1_q;
+      hold_d3_q         <= hold_d2_q;
     end
   end
 
-  hold_is_short :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_run_q <= HOLD_LONGEST)
-  else $error("ACTs held %0d cycles ahead of a refresh tick", hold_run_q);
+  // Before the force, the hold lasts from one cycle before the lead until
+  // one cycle after a tick that is a cycle late
+  hold_ahead_is_short :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_run_q <= hold_lead + 3)
+  else $error("ACTs held %0d cycles ahead of a refresh tick, lead %0d", ahead_run_q, hold_lead);
 
   hold_needs_force :
   assert property (@(posedge clk) disable iff (!rst_n) (refresh_hold_q != '0) |-> $past(
@@ -280,15 +325,31 @@ module mch_refresh_chk
   hold_covers_refresh_banks :
   assert property (@(posedge clk) disable iff (!rst_n)
     (refresh_hold_q != '0) |-> (refresh_hold_q == $past(
-      same_bank ? block_index(bank_q) : '1
+      same_bank ? banks_from(bank_q) : '1
   )));
 
-  // A tick on time that forces a refresh finds its ACTs already held
+  // While refreshes are forced, the banks still to be refreshed in the round
+  // stay held
+  held_while_forced :
+  assert property (@(posedge clk) disable iff (!rst_n) forced_previous_q |-> (refresh_hold_q != '0));
+
+  // A forcing tick within a cycle of its prediction finds the hold in place
+  // for at least the lead, so every ACT placed after the hold began would
+  // have met the force before its column command
   held_before_forcing_tick :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (tick && (since_tick_q == interval_q) && $past(
-      interval_known_q && active && !phy_ref_failed_i && (debt_q + DEBT_W'(1) >= debt_limit)
-  )) |-> (refresh_hold_q != '0));
+    (tick && (since_tick_q + REFI_W'(1) >= interval_q) && (since_tick_q <= interval_q + REFI_W'(1))
+      && (steady_run_q > hold_lead + 2) && (hold_lead > 0))
+      |-> ((refresh_hold_q != '0) && (hold_run_q + 1 >= hold_lead)))
+  else $error("forcing tick with the ACTs held for %0d cycles, lead %0d", hold_run_q, hold_lead);
+
+  // The ACTs that the scheduler places reach the report three cycles after
+  // the hold. Recovery ACTs are never held.
+  no_act_into_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (phy_ref_act_i.valid && !phy_ref_act_i.replayed)
+      |-> !hold_d3_q[act_bank])
+  else $error("ACT to bank %0d placed while a forced refresh held it", $sampled(act_bank));
 
   // A placed ACT must not take its bank past the maximum. Recovery ACTs are
   // never held and may.
