@@ -754,21 +754,47 @@ that forces a refresh is closed again by the refresh before its RD can go,
 because from two cycles after the tick the force stops column commands to
 the banks it must close. Such an ACT costs the refresh up to ``T_RAS`` and
 wastes the ACT. So the engine times the ticks itself and holds new ACTs to
-the banks of a refresh that the next tick will force. It counts the cycles
-since the last tick and keeps the length of the last interval, which varies
-by at most one cycle because the tick keeps its remainder. From
-``ACT_HOLD_LEAD`` (6) cycles before the predicted tick, and while the debt
-is at least the limit less one, it sets the hold for the banks of the next
-refresh (all banks, or bank index ``bank`` of every bank group with same-bank
-refresh) in ``ref_sched_act_block_o``, beside the RAA maximum. The hold is
-registered, so it holds the ACTs of stage 2 from four cycles before the
-tick. An ACT placed in cycle *a* has its RD placed in *a* +
-ceil((``T_RCD`` - 2)/4) at the earliest, which is *a* + 6 at the reset
-``T_RCD`` of 26 nCK, so the first ACT held is the first one whose RD would
-meet the force. The hold ends with the tick, or one cycle after the
-predicted tick if the tick is late, so it lasts at most eight cycles.
-Until two ticks have been seen after ``CTRL.REFRESH_EN`` is set nothing is
-predicted and an ACT can still be wasted.
+the banks of a refresh that the next tick will force, or that is forced
+already, in ``ref_sched_act_block_o`` beside the RAA maximum. It counts the
+cycles since the last tick and keeps the length of the last interval, which
+varies by at most one cycle because the tick keeps its remainder.
+
+The lead comes from the programmed ``T_RCD``. An ACT placed in cycle *a*,
+in any of slots 0 to 2, has its RD placed in *a* + ceil(``T_RCD``/4) at the
+earliest. The engine registers that lead plus one as ``hold_ahead_q``
+(``T_RCD`` + 7, shifted right by two), and while the debt is at least the
+limit less one it computes the hold from ``hold_ahead_q`` cycles before the
+predicted tick. The hold is registered, and the scheduler registers it again
+with its other held bits, so stage 2 holds ACTs from ceil(``T_RCD``/4) - 1
+cycles before the tick. Every ACT placed before that can have its RD by the
+cycle after the tick, the last one that the force lets through. The extra
+cycle covers a tick that comes one cycle early. At the reset ``T_RCD`` of 26
+nCK the lead is 7, and at 80 nCK it is 20. When the tick is on time, the
+ACTs of the first held cycle could still have made it, and so could one in
+slot 0 of the second when ``T_RCD`` is 1 or 2 above a multiple of 4, so they
+wait for the refresh without need.
+
+From the cycle after the debt reaches the limit the hold follows the force
+and stays until the refresh is done. For REFab it holds every bank, which
+the force holds anyway. In same-bank mode the REFsb of a forced round follow
+each other's done without a tick, so the engine holds every bank index from
+the round's next REFsb to index 3, ahead of the tick and while forced, and
+an index leaves the hold with its own done. Without that, at a ``T_RCD`` of
+80 nCK an ACT to index 1 placed in the cycle of the tick waits 20 cycles for
+its RD, and the forced REFsb 1 that follows the done of REFsb 0 can close the
+row first. Before the force the hold ends one cycle after the tick, or one
+cycle after the predicted tick plus one if the tick is late, so it lasts at
+most ceil(``T_RCD``/4) + 3 cycles (10 at the reset timing). Until two ticks
+have been seen after ``CTRL.REFRESH_EN`` is set nothing is predicted and an
+ACT can still be wasted, and so can one in the interval after a write of
+``T_REFI``.
+
+The refresh checker asserts that the scheduler places no ACT to a held bank
+(the ACT report comes three cycles after the hold), that the hold covers the
+banks still to be refreshed, that it is set in every cycle after a forced
+one, that before the force it lasts at most ceil(``T_RCD``/4) + 3 cycles,
+and that a tick within a cycle of its prediction finds it in place for at
+least ceil(``T_RCD``/4) cycles.
 
 A forced refresh never waits for a column command. A RD that waits for a
 return slot (the link's response ready held low) or for read mode (an aged
@@ -828,7 +854,9 @@ choose:
      - 276
      - A read under 800 cycles meets at most two ticks. Each refresh waits
        ``T_RAS`` for its close, since the ACTs are held ahead of the tick,
-       then ``T_RP`` and ``T_RFC``: (52 + 26 + 472)/4 = 138
+       then ``T_RP`` and ``T_RFC``: (52 + 26 + 472)/4 = 138. The hold
+       starts 6 cycles before the tick and the close waits ``T_RAS`` from
+       the last ACT before it, so a held read fits the same term
    * - Own row miss
      - 26
      - ``T_RC`` from its bank's last ACT, then ``T_RCD``: (78 + 26)/4
@@ -840,8 +868,10 @@ choose:
      - 794
      -
 
-Without the cap the terms add up to 634 cycles, so ``SCHED_AGE_CAP`` can be
-at most 166. The cap also has a floor. In the utilization target
+In same-bank mode the hold covers the rest of a forced round, and a held read
+waits for the close, three ``T_REFSBRD`` and ``T_RFCSB``, (52 + 26 + 3 x 48 +
+208)/4 = 108 cycles and a few of issue, less than a REFab. Without the cap the
+terms add up to 634 cycles, so ``SCHED_AGE_CAP`` can be at most 166. The cap also has a floor. In the utilization target
 (``make test``, ``top_default.test_target_utilization``) the queues are full,
 so entries age there too, and aged entries go first in either mode. With the
 reset value changed for each run, the data buses were busy 90.8% of the

@@ -649,6 +649,22 @@ forced refresh is still waiting is added all the same, so the debt can pass
 the limit by one for a while. A tick that finds the debt at 8 cannot be added.
 It is counted in ``REFRESH_LOST`` and sets ``IRQ_STATUS.REFRESH_LOST``.
 
+A forced refresh does not wait for RD or WR, so the subchannel keeps rows
+from being opened just before it. It predicts each tick from the interval
+between the last two. When the next tick will force a refresh (the debt is at
+least the limit less one), no ACT goes to a bank of that refresh from
+ceil(``T_RCD``/4) - 1 cycles before the tick, and while a refresh is forced
+no ACT goes to a bank that it or the rest of its round will refresh: every
+bank for REFab, and for a round of REFsb every bank index from the next REFsb
+to index 3. RD and WR to the banks of a forced refresh stop two cycles after
+the tick. So a row opened before the hold can take its column command before
+the force, and while refreshes are forced no row is opened and then closed
+by a forced REFab or REFsb without a RD or WR to it. The exceptions are a
+column command kept back by other traffic (the spacing of other RDs and WRs,
+a write drain or full return slots), the ACTs of an alert recovery, a
+refresh forced by a write of ``REFRESH_DEBT_LIMIT``, and the ticks up to the
+second after ``CTRL.REFRESH_EN`` is set or ``T_REFI`` is written.
+
 Row-hammer tracking
 -------------------
 
