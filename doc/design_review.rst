@@ -1022,3 +1022,38 @@ the test or run that covers it, or says that none does yet.
      - Open. The register file would have to send the settings' next value
        from its own flops.
      - ``make pnr``
+
+Review of the release fixes
+---------------------------
+
+The RF-cases come from a review of the fixes planned for release 1.0: the
+read queue's failed-subchannel picks, the register file's extent decode, the
+late-scrub block's path from input to output and the ACT hold ahead of a
+forced refresh.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 40 30 20
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - RF-4
+     - medium
+     - The ACT hold ahead of a forced refresh had a fixed lead of 6 cycles,
+       sized for the reset ``T_RCD`` of 26 nCK, and covered only the bank
+       index of the next ticked refresh. In same-bank mode the forced REFsb
+       of the other indices follow each done without a tick, so at a
+       ``T_RCD`` of 80 nCK an ACT to index 1 placed at the tick was closed
+       unused by the forced REFsb 1. The checker also limited the hold to
+       8 cycles, which any longer lead exceeds.
+     - The lead is ceil(``T_RCD``/4) + 1 cycles, from the programmed
+       register. While a round is forced or its forcing tick is near, every
+       bank index still to be refreshed in it is held. The checker's limit
+       is ceil(``T_RCD``/4) + 3 cycles.
+     - Refresh checker's ``no_act_into_hold``, ``held_before_forcing_tick``,
+       ``held_while_forced`` and ``hold_ahead_is_short`` in ``top_*`` and
+       ``sub_failed_*``. A top-level case at a long ``T_RCD`` in both
+       refresh modes is not in the suite yet
