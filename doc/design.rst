@@ -885,9 +885,10 @@ arbiter's wait only through its age bound (1,060 cycles at the reset
 ``ARB_AGE_LIMIT``), which alone is over 800 and does not apply behind a full
 queue. So the arbiter term is the one that does not close in general. The
 ACT hold ahead of a forced refresh saves only the wasted ACT's ``T_RAS`` (13
-cycles) per refresh. With both changes the worst reads measured 609 cycles
-in ``test_failed_by_stuck_alert`` and 683 cycles in
-``test_failed_by_retry_limit`` (``make test``, entry ``sub_failed_default``).
+cycles) per refresh. With both changes and the hold's lead taken from
+``T_RCD``, the worst reads measured 676 cycles in
+``test_failed_by_stuck_alert`` and 609 cycles in
+``test_failed_by_retry_limit`` (entry ``sub_failed_default``).
 
 Until the PHY sequencer reports ACTs itself, the subchannel builds
 ``phy_act`` from the scheduler's lane-1 ACT, registered to the cycle in which
