@@ -1,7 +1,8 @@
 // APB register file and init command table. Every access completes without
-// wait states. We decode read data, the slave error and the pulses to the
-// error log in the setup phase and register them, so the access phase drives
-// them from flops, and writes land at the end of the access phase.
+// wait states. We decode read data, the slave error, the pulses to the error
+// log and the register a write selects in the setup phase and register them,
+// so the access phase works from flops, and writes land at the end of the
+// access phase.
 // Configuration leaves as the packed structs of mch_pkg. The interrupt, the
 // status counters and the error-log registers sit in mch_regs_status, and the
 // host and pool registers in mch_regs_host. Both share the word address and
@@ -134,16 +135,20 @@ module mch_regs
   // APB phases
   logic                  apb_ready_q;
   logic                  apb_setup;
+  logic                  apb_access_next;
   logic                  apb_write;
   logic                  apb_write_next;
   logic [    WORD_W-1:0] apb_word;
   logic [APB_DATA_W-1:0] wdata;
   logic                  unused_byte_bits;
 
+  // An access phase in the first cycle out of reset is held one cycle by
+  // PREADY, so the access that completes may also follow an access phase.
   assign apb_setup        = apb_psel_i && !apb_penable_i;
+  assign apb_access_next  = apb_psel_i && (!apb_penable_i || !apb_ready_q);
   assign apb_write        = apb_psel_i && apb_penable_i && apb_pwrite_i && apb_ready_q;
   assign apb_word         = apb_paddr_i[APB_ADDR_W-1:2];
-  assign apb_write_next   = apb_psel_i && apb_pwrite_i && (!apb_penable_i || !apb_ready_q);
+  assign apb_write_next   = apb_access_next && apb_pwrite_i;
   assign wdata            = apb_pwdata_i;
   assign unused_byte_bits = ^apb_paddr_i[1:0];
 
@@ -183,6 +188,80 @@ module mch_regs
   assign hit_init_wait = ((apb_word >> (INIT_IDX_W + 1)) == WORD_W'(INIT_BASE >> (INIT_IDX_W + 1)))
                          && apb_word[0];
 
+  // Write select
+  // One bit per register, decoded from the address of the setup phase and
+  // registered, so a write in the access phase only ands its bit with the
+  // strobe. APB holds the address into the access phase.
+  typedef struct packed {
+    logic                    ctrl;
+    logic                    init_length;
+    logic                    replay_window;
+    logic                    retry_limit;
+    logic                    read_margin;
+    logic                    debt_limit;
+    logic                    watermark;
+    logic                    sched_age_cap;
+    logic                    scrub_ctrl;
+    logic                    scrub_period;
+    logic                    scrub_rows;
+    logic                    threshold;
+    logic                    rh_ctrl;
+    logic                    rh_limit;
+    logic                    rh_clear_period;
+    logic                    raa_thresholds;
+    logic                    raa_ref_decrement;
+    logic [NUM_SUBCH-1:0]    failed_chip;
+    logic [TIMING_REGS-1:0]  timing;
+    logic [MAP_SEL_REGS-1:0] map_sel;
+    logic [INIT_ENTRIES-1:0] init_cmd;
+    logic [INIT_ENTRIES-1:0] init_wait;
+  } write_sel_t;
+
+  write_sel_t write_sel;
+  write_sel_t write_sel_q;
+
+  always_comb begin
+    write_sel                   = '0;
+    write_sel.ctrl              = (apb_word == CTRL_WORD);
+    write_sel.init_length       = (apb_word == INIT_LENGTH_WORD);
+    write_sel.replay_window     = (apb_word == REPLAY_WINDOW_WORD);
+    write_sel.retry_limit       = (apb_word == RETRY_LIMIT_WORD);
+    write_sel.read_margin       = (apb_word == READ_MARGIN_WORD);
+    write_sel.debt_limit        = (apb_word == DEBT_LIMIT_WORD);
+    write_sel.watermark         = (apb_word == WATERMARK_WORD);
+    write_sel.sched_age_cap     = (apb_word == SCHED_AGE_CAP_WORD);
+    write_sel.scrub_ctrl        = (apb_word == SCRUB_CTRL_WORD);
+    write_sel.scrub_period      = (apb_word == SCRUB_PERIOD_WORD);
+    write_sel.scrub_rows        = (apb_word == SCRUB_ROWS_WORD);
+    write_sel.threshold         = (apb_word == ERROR_THRESHOLD_WORD);
+    write_sel.rh_ctrl           = (apb_word == RH_CTRL_WORD);
+    write_sel.rh_limit          = (apb_word == RH_LIMIT_WORD);
+    write_sel.rh_clear_period   = (apb_word == RH_CLEAR_PERIOD_WORD);
+    write_sel.raa_thresholds    = (apb_word == RAA_THRESHOLDS_WORD);
+    write_sel.raa_ref_decrement = (apb_word == RAA_REF_DECREMENT_WORD);
+    for (int sub = 0; sub < NUM_SUBCH; sub++) begin
+      write_sel.failed_chip[sub] = hit_failed_chip && (int'(failed_chip_index) == sub);
+    end
+    for (int index = 0; index < TIMING_REGS; index++) begin
+      write_sel.timing[index] = hit_timing && (int'(timing_index) == index);
+    end
+    for (int index = 0; index < MAP_SEL_REGS; index++) begin
+      write_sel.map_sel[index] = hit_map_sel && (int'(map_sel_index) == index);
+    end
+    for (int entry = 0; entry < INIT_ENTRIES; entry++) begin
+      write_sel.init_cmd[entry]  = hit_init_cmd && (int'(init_index) == entry);
+      write_sel.init_wait[entry] = hit_init_wait && (int'(init_index) == entry);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_sel_q <= '0;
+    end else if (apb_access_next) begin
+      write_sel_q <= write_sel;
+    end
+  end
+
   // Register state
   logic                                  refresh_enable_q;
   logic                                  refresh_same_bank_q;
@@ -218,7 +297,7 @@ module mch_regs
     if (!rst_n) begin
       refresh_enable_q    <= 1'b0;
       refresh_same_bank_q <= 1'b0;
-    end else if (apb_write && apb_word == CTRL_WORD) begin
+    end else if (apb_write && write_sel_q.ctrl) begin
       refresh_enable_q    <= wdata[1];
       refresh_same_bank_q <= wdata[2];
     end
@@ -228,14 +307,14 @@ module mch_regs
     if (!rst_n) begin
       init_start_q <= 1'b0;
     end else if (init_start_q || apb_write) begin
-      init_start_q <= apb_write && apb_word == CTRL_WORD && wdata[0];
+      init_start_q <= apb_write && write_sel_q.ctrl && wdata[0];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_length_q <= '0;
-    end else if (apb_write && apb_word == INIT_LENGTH_WORD) begin
+    end else if (apb_write && write_sel_q.init_length) begin
       init_length_q <= wdata[INIT_IDX_W:0];
     end
   end
@@ -243,7 +322,7 @@ module mch_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       replay_window_q <= REPLAY_WINDOW_RESET;
-    end else if (apb_write && apb_word == REPLAY_WINDOW_WORD) begin
+    end else if (apb_write && write_sel_q.replay_window) begin
       replay_window_q <= wdata[7:0];
     end
   end
@@ -251,7 +330,7 @@ module mch_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retry_limit_q <= RETRY_LIMIT_RESET;
-    end else if (apb_write && apb_word == RETRY_LIMIT_WORD) begin
+    end else if (apb_write && write_sel_q.retry_limit) begin
       retry_limit_q <= wdata[RETRY_LIMIT_W-1:0];
     end
   end
@@ -259,7 +338,7 @@ module mch_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_margin_q <= READ_MARGIN_RESET;
-    end else if (apb_write && apb_word == READ_MARGIN_WORD) begin
+    end else if (apb_write && write_sel_q.read_margin) begin
       read_margin_q <= wdata[READ_MARGIN_W-1:0];
     end
   end
@@ -267,7 +346,7 @@ module mch_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       debt_limit_q <= DEBT_LIMIT_RESET;
-    end else if (apb_write && apb_word == DEBT_LIMIT_WORD) begin
+    end else if (apb_write && write_sel_q.debt_limit) begin
       debt_limit_q <= wdata[DEBT_W-1:0];
     end
   end
@@ -276,7 +355,7 @@ module mch_regs
     if (!rst_n) begin
       wr_high_q <= WR_HIGH_RESET;
       wr_low_q  <= WR_LOW_RESET;
-    end else if (apb_write && apb_word == WATERMARK_WORD) begin
+    end else if (apb_write && write_sel_q.watermark) begin
       wr_high_q <= wdata[QIDX_W:0];
       wr_low_q  <= wdata[8+:QIDX_W+1];
     end
@@ -285,7 +364,7 @@ module mch_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_age_cap_q <= SCHED_AGE_CAP_RESET;
-    end else if (apb_write && apb_word == SCHED_AGE_CAP_WORD) begin
+    end else if (apb_write && write_sel_q.sched_age_cap) begin
       sched_age_cap_q <= wdata[AGE_W-1:0];
     end
   end
@@ -294,7 +373,7 @@ module mch_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scrub_enable_q <= 1'b0;
-    end else if (apb_write && apb_word == SCRUB_CTRL_WORD) begin
+    end else if (apb_write && write_sel_q.scrub_ctrl) begin
       scrub_enable_q <= wdata[0];
     end
   end
@@ -302,7 +381,7 @@ module mch_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scrub_period_q <= SCRUB_PERIOD_RESET;
-    end else if (apb_write && apb_word == SCRUB_PERIOD_WORD) begin
+    end else if (apb_write && write_sel_q.scrub_period) begin
       scrub_period_q <= wdata[SCRUB_PERIOD_W-1:0];
     end
   end
@@ -311,7 +390,7 @@ module mch_regs
     if (!rst_n) begin
       scrub_first_q <= '0;
       scrub_last_q  <= SCRUB_LAST_RESET;
-    end else if (apb_write && apb_word == SCRUB_ROWS_WORD) begin
+    end else if (apb_write && write_sel_q.scrub_rows) begin
       scrub_first_q <= wdata[0+:ROW_W];
       scrub_last_q  <= wdata[16+:ROW_W];
     end
@@ -320,7 +399,7 @@ module mch_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       threshold_q <= THRESHOLD_RESET;
-    end else if (apb_write && apb_word == ERROR_THRESHOLD_WORD) begin
+    end else if (apb_write && write_sel_q.threshold) begin
       threshold_q <= wdata[CHIP_COUNT_W-1:0];
     end
   end
@@ -330,7 +409,7 @@ module mch_regs
     if (!rst_n) begin
       rh_enable_q       <= 1'b0;
       rh_rfm_all_bank_q <= 1'b0;
-    end else if (apb_write && apb_word == RH_CTRL_WORD) begin
+    end else if (apb_write && write_sel_q.rh_ctrl) begin
       rh_enable_q       <= wdata[0];
       rh_rfm_all_bank_q <= wdata[1];
     end
@@ -339,7 +418,7 @@ module mch_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rh_limit_q <= RH_LIMIT_RESET;
-    end else if (apb_write && apb_word == RH_LIMIT_WORD) begin
+    end else if (apb_write && write_sel_q.rh_limit) begin
       rh_limit_q <= wdata[RH_COUNT_W-1:0];
     end
   end
@@ -347,7 +426,7 @@ module mch_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rh_clear_period_q <= RH_CLEAR_PERIOD_RESET;
-    end else if (apb_write && apb_word == RH_CLEAR_PERIOD_WORD) begin
+    end else if (apb_write && write_sel_q.rh_clear_period) begin
       rh_clear_period_q <= wdata[RH_CLEAR_W-1:0];
     end
   end
@@ -356,7 +435,7 @@ module mch_regs
     if (!rst_n) begin
       raa_initial_q <= RAA_INITIAL_RESET;
       raa_max_q     <= RAA_MAX_RESET;
-    end else if (apb_write && apb_word == RAA_THRESHOLDS_WORD) begin
+    end else if (apb_write && write_sel_q.raa_thresholds) begin
       raa_initial_q <= wdata[0+:RAA_W];
       raa_max_q     <= wdata[16+:RAA_W];
     end
@@ -365,7 +444,7 @@ module mch_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       raa_ref_decrement_q <= RAA_REF_DECREMENT_RESET;
-    end else if (apb_write && apb_word == RAA_REF_DECREMENT_WORD) begin
+    end else if (apb_write && write_sel_q.raa_ref_decrement) begin
       raa_ref_decrement_q <= wdata[RAA_W-1:0];
     end
   end
@@ -383,7 +462,7 @@ module mch_regs
   for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_failed_chip
     logic failed_chip_write;
 
-    assign failed_chip_write = apb_write && hit_failed_chip && int'(failed_chip_index) == sub;
+    assign failed_chip_write = apb_write && write_sel_q.failed_chip[sub];
     assign mark_taken[sub] = log_regs_mark_i[sub].valid && !failed_chip_q[sub].valid
                              && !failed_chip_write;
     assign chip_marked[sub] = log_regs_mark_i[sub].valid && !mark_taken_q[sub];
@@ -412,7 +491,7 @@ module mch_regs
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         timing_q[index] <= TIMING_RESET[index];
-      end else if (apb_write && hit_timing && int'(timing_index) == index) begin
+      end else if (apb_write && write_sel_q.timing[index]) begin
         timing_q[index] <= wdata[NCK_W-1:0];
       end
     end
@@ -421,7 +500,7 @@ module mch_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refi_q <= REFI_RESET;
-    end else if (apb_write && hit_timing && int'(timing_index) == TIMING_NCK_REGS) begin
+    end else if (apb_write && write_sel_q.timing[TIMING_NCK_REGS]) begin
       refi_q <= wdata[REFI_W-1:0];
     end
   end
@@ -433,7 +512,7 @@ module mch_regs
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         map_sel_q[field] <= map_reset(field);
-      end else if (apb_write && hit_map_sel && int'(map_sel_index) == REG) begin
+      end else if (apb_write && write_sel_q.map_sel[REG]) begin
         map_sel_q[field] <= wdata[8*LANE+:MAP_SEL_W];
       end
     end
@@ -448,7 +527,7 @@ module mch_regs
         init_table_q[entry].bank    <= '0;
         init_table_q[entry].mr_addr <= '0;
         init_table_q[entry].mr_op   <= '0;
-      end else if (apb_write && hit_init_cmd && int'(init_index) == entry) begin
+      end else if (apb_write && write_sel_q.init_cmd[entry]) begin
         init_table_q[entry].cmd     <= mch_cmd_e'(wdata[3:0]);
         init_table_q[entry].bg      <= wdata[4+:BG_W];
         init_table_q[entry].bank    <= wdata[8+:BANK_W];
@@ -460,7 +539,7 @@ module mch_regs
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         init_table_q[entry].wait_cycles <= '0;
-      end else if (apb_write && hit_init_wait && int'(init_index) == entry) begin
+      end else if (apb_write && write_sel_q.init_wait[entry]) begin
         init_table_q[entry].wait_cycles <= wdata[WAIT_W-1:0];
       end
     end
@@ -504,6 +583,7 @@ module mch_regs
       .clk                    (clk),
       .rst_n                  (rst_n),
       .apb_word_i             (apb_word),
+      .apb_access_next_i      (apb_access_next),
       .apb_write_i            (apb_write),
       .apb_write_next_i       (apb_write_next),
       .apb_wdata_i            (wdata[IRQ_SOURCES-1:0]),
@@ -537,6 +617,7 @@ module mch_regs
       .clk                   (clk),
       .rst_n                 (rst_n),
       .apb_word_i            (apb_word),
+      .apb_access_next_i     (apb_access_next),
       .apb_write_i           (apb_write),
       .apb_wdata_i           (wdata),
       .host_read_value_o     (host_read_value),

@@ -1,8 +1,8 @@
 // Host and pool registers of the register file: the arbiter's weights, caps
 // and age limit, the ingress credits, the pending counts and the pool table.
-// It decodes its own offsets from the APB word address, takes writes in the
-// access phase like the rest of the file and returns read data and a hit to
-// the read mux of mch_regs.
+// It decodes its own offsets from the APB word address, registers the write
+// decode in the setup phase, takes writes in the access phase like the rest of
+// the file and returns read data and a hit to the read mux of mch_regs.
 module mch_regs_host
   import mch_pkg::*;
 #(
@@ -16,6 +16,7 @@ module mch_regs_host
 
     // Register access from mch_regs
     input  logic [    WORD_W-1:0] apb_word_i,
+    input  logic                  apb_access_next_i,
     input  logic                  apb_write_i,
     input  logic [APB_DATA_W-1:0] apb_wdata_i,
     output logic [APB_DATA_W-1:0] host_read_value_o,
@@ -69,6 +70,49 @@ module mch_regs_host
                        && (int'(apb_word_i[3:0]) < NUM_HOSTS);
   assign hit_pool = ((apb_word_i >> EXTENT_IDX_W) == WORD_W'(POOL_BASE >> EXTENT_IDX_W));
 
+  // Write select
+  // Decoded in the access phase, the enables of the 64 extents missed the
+  // cycle behind the address's input delay. We decode every register in the
+  // setup phase instead and keep one flop per register.
+  logic                    age_limit_sel;
+  logic [   NUM_HOSTS-1:0] quantum_sel;
+  logic [   NUM_HOSTS-1:0] cap_sel;
+  logic [   NUM_HOSTS-1:0] credits_sel;
+  logic [POOL_EXTENTS-1:0] pool_sel;
+  logic                    age_limit_sel_q;
+  logic [   NUM_HOSTS-1:0] quantum_sel_q;
+  logic [   NUM_HOSTS-1:0] cap_sel_q;
+  logic [   NUM_HOSTS-1:0] credits_sel_q;
+  logic [POOL_EXTENTS-1:0] pool_sel_q;
+
+  assign age_limit_sel = (apb_word_i == ARB_AGE_LIMIT_WORD);
+
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_host_sel
+    assign quantum_sel[host] = hit_quantum && (int'(host_index) == host);
+    assign cap_sel[host]     = hit_cap && (int'(host_index) == host);
+    assign credits_sel[host] = hit_credits && (int'(host_index) == host);
+  end
+
+  for (genvar extent = 0; extent < POOL_EXTENTS; extent++) begin : g_pool_sel
+    assign pool_sel[extent] = hit_pool && (int'(extent_index) == extent);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_limit_sel_q <= 1'b0;
+      quantum_sel_q   <= '0;
+      cap_sel_q       <= '0;
+      credits_sel_q   <= '0;
+      pool_sel_q      <= '0;
+    end else if (apb_access_next_i) begin
+      age_limit_sel_q <= age_limit_sel;
+      quantum_sel_q   <= quantum_sel;
+      cap_sel_q       <= cap_sel;
+      credits_sel_q   <= credits_sel;
+      pool_sel_q      <= pool_sel;
+    end
+  end
+
   // Register state
   logic        [   AGE_W-1:0] arb_age_limit_q;
   logic        [         7:0] quantum_q       [   NUM_HOSTS];
@@ -80,7 +124,7 @@ module mch_regs_host
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arb_age_limit_q <= ARB_AGE_LIMIT_RESET;
-    end else if (apb_write_i && apb_word_i == ARB_AGE_LIMIT_WORD) begin
+    end else if (apb_write_i && age_limit_sel_q) begin
       arb_age_limit_q <= apb_wdata_i[AGE_W-1:0];
     end
   end
@@ -90,7 +134,7 @@ module mch_regs_host
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         quantum_q[host] <= QUANTUM_RESET;
-      end else if (apb_write_i && hit_quantum && int'(host_index) == host) begin
+      end else if (apb_write_i && quantum_sel_q[host]) begin
         quantum_q[host] <= apb_wdata_i[7:0];
       end
     end
@@ -99,7 +143,7 @@ module mch_regs_host
       if (!rst_n) begin
         cap_read_q[host]  <= CAP_RESET;
         cap_write_q[host] <= CAP_RESET;
-      end else if (apb_write_i && hit_cap && int'(host_index) == host) begin
+      end else if (apb_write_i && cap_sel_q[host]) begin
         cap_read_q[host]  <= apb_wdata_i[CREDIT_W-1:0];
         cap_write_q[host] <= apb_wdata_i[8+:CREDIT_W];
       end
@@ -108,7 +152,7 @@ module mch_regs_host
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         credits_q[host] <= CREDITS_RESET;
-      end else if (apb_write_i && hit_credits && int'(host_index) == host) begin
+      end else if (apb_write_i && credits_sel_q[host]) begin
         credits_q[host] <= apb_wdata_i[CREDIT_W-1:0];
       end
     end
@@ -123,7 +167,7 @@ module mch_regs_host
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pool_q[extent] <= '0;
-      end else if (apb_write_i && hit_pool && int'(extent_index) == extent) begin
+      end else if (apb_write_i && pool_sel_q[extent]) begin
         pool_q[extent] <= '{
             valid: apb_wdata_i[31],
             read_only: apb_wdata_i[30],

@@ -1,7 +1,7 @@
 // Interrupt, status counters and error-log registers of the register file.
-// It decodes its own offsets from the APB word address, takes writes in the
-// access phase like the rest of the file and returns read data and a hit to
-// the read mux of mch_regs.
+// It decodes its own offsets from the APB word address, registers the write
+// decode in the setup phase, takes writes in the access phase like the rest of
+// the file and returns read data and a hit to the read mux of mch_regs.
 module mch_regs_status
   import mch_pkg::*;
 #(
@@ -14,6 +14,7 @@ module mch_regs_status
 
     // Register access from mch_regs
     input  logic [     WORD_W-1:0] apb_word_i,
+    input  logic                   apb_access_next_i,
     input  logic                   apb_write_i,
     input  logic                   apb_write_next_i,
     input  logic [IRQ_SOURCES-1:0] apb_wdata_i,
@@ -70,6 +71,8 @@ module mch_regs_status
   logic [1:0] scrub_count_index;
   logic [1:0] chip_errors_sub;
   logic [3:0] chip_errors_chip;
+  logic       irq_status_sel_q;
+  logic       irq_enable_sel_q;
   logic       write_irq_status;
   logic       write_irq_enable;
 
@@ -83,8 +86,19 @@ module mch_regs_status
                            && (int'(chip_errors_sub) < NUM_SUBCH)
                            && (int'(chip_errors_chip) < NUM_CHIPS);
 
-  assign write_irq_status = apb_write_i && (apb_word_i == IRQ_STATUS_WORD);
-  assign write_irq_enable = apb_write_i && (apb_word_i == IRQ_ENABLE_WORD);
+  // Write select, registered in the setup phase
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_sel_q <= 1'b0;
+      irq_enable_sel_q <= 1'b0;
+    end else if (apb_access_next_i) begin
+      irq_status_sel_q <= (apb_word_i == IRQ_STATUS_WORD);
+      irq_enable_sel_q <= (apb_word_i == IRQ_ENABLE_WORD);
+    end
+  end
+
+  assign write_irq_status = apb_write_i && irq_status_sel_q;
+  assign write_irq_enable = apb_write_i && irq_enable_sel_q;
 
   // Interrupt sources. A subchannel's PHY error is a level, so it sets the
   // status on its rising edge and software can clear the bit under it.

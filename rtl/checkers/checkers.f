@@ -18,6 +18,7 @@ mch_read_return_chk.sv
 mch_refresh_chk.sv
 mch_refresh_tick_chk.sv
 mch_regs_chk.sv
+mch_regs_host_chk.sv
 mch_regs_status_chk.sv
 mch_response_chk.sv
 mch_rh_tracker_chk.sv

@@ -18,6 +18,8 @@ module mch_regs_chk
     input logic                              apb_pslverr_o,
     input logic                              regs_cpu_irq_o,
     input logic                              regs_map_write_o,
+    input mch_timing_cfg_t                   regs_timing_o,
+    input mch_map_cfg_t                      regs_map_o,
     input mch_refresh_cfg_t                  regs_refresh_o,
     input logic                              regs_init_start_o,
     input logic             [  INIT_IDX_W:0] regs_init_length_o,
@@ -56,11 +58,15 @@ module mch_regs_chk
     return 1'b0;
   endfunction
 
-  logic apb_setup;
-  logic apb_access;
+  logic                  apb_setup;
+  logic                  apb_access;
+  logic                  apb_write_done;
+  logic [APB_ADDR_W-1:0] offset;
 
-  assign apb_setup  = apb_psel_i && !apb_penable_i;
-  assign apb_access = apb_psel_i && apb_penable_i;
+  assign apb_setup      = apb_psel_i && !apb_penable_i;
+  assign apb_access     = apb_psel_i && apb_penable_i;
+  assign apb_write_done = apb_access && apb_pready_o && apb_pwrite_i;
+  assign offset         = {apb_paddr_i[APB_ADDR_W-1:2], 2'b00};
 
   // APB protocol
   enable_needs_select_a :
@@ -119,6 +125,57 @@ module mch_regs_chk
       apb_access && apb_pwrite_i
   ));
 
+  // Writes land in the register at their address. The write decode is
+  // registered in the setup phase, so these compare it with the address of
+  // the access phase.
+  logic scrub_write;
+  logic refresh_write;
+  logic timing_write;
+  logic map_write;
+
+  assign scrub_write = apb_write_done && (offset >= 'h080) && (offset <= 'h088);
+  assign refresh_write = apb_write_done && ((offset == 'h004) || (offset == 'h01C));
+  assign timing_write = apb_write_done && (offset >= 'h100) && (offset <= 'h158);
+  assign map_write = apb_write_done && (offset >= 'h200) && (offset <= 'h21C);
+
+  scrub_by_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      regs_scrub_o
+  ) |-> $past(
+      scrub_write
+  ));
+
+  scrub_rows_written_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_write_done && (offset == 'h088) |=> regs_scrub_o.row_first == $past(
+      apb_pwdata_i[15:0]
+  ) && regs_scrub_o.row_last == $past(
+      apb_pwdata_i[31:16]
+  ));
+
+  refresh_by_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      regs_refresh_o
+  ) |-> $past(
+      refresh_write
+  ));
+
+  refresh_enable_written_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_write_done && (offset == 'h004) |=> regs_refresh_o.enable == $past(
+      apb_pwdata_i[1]
+  ));
+
+  timing_by_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      regs_timing_o
+  ) |-> $past(
+      timing_write
+  ));
+
+  map_by_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(regs_map_o) |-> $past(map_write));
+
   // Interrupt raised only by an event or a write of IRQ_ENABLE
   logic [NUM_SUBCH-1:0] irq_cause;
 
@@ -149,7 +206,7 @@ module mch_regs_chk
     assert property (@(posedge clk) disable iff (!rst_n) $changed(
         regs_failed_chip_o[sub]
     ) |-> $past(
-        apb_access && apb_pwrite_i || log_regs_mark_i[sub].valid
+        apb_write_done && (offset == APB_ADDR_W'('h040 + 4 * sub)) || log_regs_mark_i[sub].valid
     ));
 
     mark_applied_a :

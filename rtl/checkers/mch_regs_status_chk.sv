@@ -34,6 +34,7 @@ module mch_regs_status_chk
 );
 
   localparam logic [WORD_W-1:0] IRQ_STATUS_WORD = WORD_W'('h00C >> 2);
+  localparam logic [WORD_W-1:0] IRQ_ENABLE_WORD = WORD_W'('h010 >> 2);
   localparam logic [WORD_W-1:0] RECORD_POP_WORD = WORD_W'('h070 >> 2);
   localparam logic [WORD_W-1:0] RECORD_LINE_LO_WORD = WORD_W'('h07C >> 2);
   localparam logic [WORD_W-1:0] RECORD_LINE_HI_WORD = WORD_W'('h0A0 >> 2);
@@ -51,6 +52,25 @@ module mch_regs_status_chk
   irq_clear_by_write_only_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     irq_clear != '0 |-> apb_write_i && apb_word_i == IRQ_STATUS_WORD);
+
+  // The write decode is registered in the setup phase and must still match
+  // the address of the access phase
+  irq_clear_on_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_write_i && apb_word_i == IRQ_STATUS_WORD |-> irq_clear == apb_wdata_i);
+
+  irq_enable_written_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_write_i && apb_word_i == IRQ_ENABLE_WORD |=> irq_enable_q == $past(
+      apb_wdata_i
+  ));
+
+  irq_enable_by_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      irq_enable_q
+  ) |-> $past(
+      apb_write_i && apb_word_i == IRQ_ENABLE_WORD
+  ));
 
   irq_row_hammer_on_event_a :
   assert property (@(posedge clk) disable iff (!rst_n) irq_event[IRQ_ROW_HAMMER] == (rh_hot != '0));
