@@ -2071,17 +2071,39 @@ The register file is split over three modules:
 The two submodules decode the word address of the setup phase themselves and
 return read data and a hit to the read mux of ``mch_regs``. The read data
 and the slave error are registered there, so the access phase drives them
-from flops. A write takes effect at the end of its access phase. The pulses
-to the error log (the record pop, the count clears and the map write) are
-decoded from the setup phase as well and leave flops in the access phase of
-their write, because a pulse decoded from the access phase would be a path
-from the APB inputs straight to an output of the register file, which the
-layout's port budgets leave no time for. APB holds the address, write and
-data from the setup phase into the access phase, so the pulse still falls in
-the cycle in which the write lands. The record
-registers (``RECORD_INFO``, ``RECORD_ADDR``, ``RECORD_SYNDROME``,
-``RECORD_LINE_LO`` and ``RECORD_LINE_HI``) show the head of the record queue
-and read 0 while it is empty.
+from flops. A write takes effect at the end of its access phase.
+
+The register a write goes to is decoded in the setup phase too. Every
+writable register (each extent, init table word, timing register, host
+register and so on) has a select flop, which loads the decode of the setup
+phase's address, and in the access phase the write enable is that flop anded
+with the write strobe. Decoded in the access phase, the 64 extent enables
+hung off ``apb_paddr_i`` behind the SDC's input budget of 1,000 ps and missed
+by 66.6 ps. The three modules hold 231 select flops in the default build.
+APB holds the address from the setup phase through the access phase, so the
+registered decode is the decode of the access phase's address. The checkers
+of the three modules compare the writes and the register changes with that
+address.
+
+The selects load whenever the next cycle completes an access. That is the
+setup phase, and also an access phase in the first cycle out of reset, which
+``PREADY`` holds for a cycle because its setup phase fell in reset and loaded
+nothing. Between transfers the selects keep their value, which does no harm
+because a write needs the strobe of an access phase. When an access phase is
+directly followed by the next setup phase, the first transfer's write uses
+its selects in its access phase, and the second transfer's selects load at
+the end of its setup phase, a cycle later, so the two never mix.
+
+The pulses to the error log (the record pop, the count clears and the map
+write) are decoded from the setup phase as well and leave flops in the access
+phase of their write, because a pulse decoded from the access phase would be a
+path from the APB inputs straight to an output of the register file, which the
+layout's port budgets leave no time for. APB holds the address, write and data
+from the setup phase into the access phase, so the pulse still falls in the
+cycle in which the write lands. The record registers (``RECORD_INFO``,
+``RECORD_ADDR``, ``RECORD_SYNDROME``, ``RECORD_LINE_LO`` and
+``RECORD_LINE_HI``) show the head of the record queue and read 0 while it is
+empty.
 
 Every source of ``IRQ_STATUS`` is a one-cycle pulse, except the PHY error,
 which is a sticky level and sets its bit on the rising edge of any
