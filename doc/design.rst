@@ -417,39 +417,57 @@ Subchannel
 Configuration inputs
 ~~~~~~~~~~~~~~~~~~~~
 
-The subchannel registers the static part of its configuration as it enters:
-the timing registers, the scheduler's watermarks and age cap, the replay
-window, the retry limit, the read margin, ``INIT_LENGTH`` and the row-hammer
-and RAA settings. Each copy loads in every cycle and resets to the register
-file's reset value, which both take from the package, so the copy and the
-register agree until the first write. A write whose access phase is in cycle
-*t* is in the register file from *t* + 1 and reaches the units of the
-subchannel in *t* + 2, one cycle after the rest of the controller sees it.
+The subchannel registers its configuration as it enters: the timing
+registers, the scheduler's watermarks and age cap, the replay window, the
+retry limit, the read margin, ``INIT_LENGTH``, the row-hammer and RAA
+settings, and the scrub and refresh settings. Each copy loads in every cycle
+and resets to the register file's reset value, which both take from the
+package, so the copy and the register agree until the first write. A write
+whose access phase is in cycle *t* is in the register file from *t* + 1 and
+reaches the units of the subchannel in *t* + 2, one cycle after the rest of
+the controller sees it.
 
 We pay that cycle for timing. Without the copies, the retry limit reached
 ``sub_arb_wr_block_o`` through the recovery, the replay of a WR and the write
-buffer's read port, and a path from an input straight to an output gets no
-time under the port budgets, because the output and input delays of two
-neighbours add up to the cycle. The timing registers also reached the PHY
-guard's gap counters through some 40 gates.
+buffer's read port, and the scrub enable reached ``sub_arb_block_o`` through
+the scrubber's ``running`` and the late-scrub block. A path from an input
+straight to an output gets no time under the port budgets, because the
+output and input delays of two neighbours add up to the cycle. The timing
+registers also reached the PHY guard's gap counters through some 40 gates.
 
-Some inputs stay live because the Interface Specification ties their effect
-to the cycle in which the register changes:
+We register the settings and not the block. A register on
+``sub_arb_block_o`` would come on top of the arbiter's own input register,
+so a late scrub would be placed five cycles after it is late instead of
+four, and the block would outlive a disable or a failure by a cycle. With
+the settings registered the block stays a few gates behind flops.
 
-* ``regs_sub_scrub_i``. With a copy, a due scrub could still be placed in the
-  cycle after ``SCRUB_CTRL.ENABLE`` is cleared, where ``STATUS.SCRUB_BUSY``
-  read in that cycle shows 0, and a walk could step past a new
-  ``SCRUB_ROWS.LAST``.
-* ``regs_sub_refresh_i``. The refresh tick is registered from the enable of
-  the cycle before, so a tick can arrive in the cycle after ``REFRESH_EN`` is
-  cleared. The refresh engine must already be off then, or the tick would be
-  added to the debt or counted in ``REFRESH_LOST``.
-* ``FAILED_CHIP``, which applies to bursts whose first beat arrives after the
-  write, and the init start and table entry, whose read goes through the
-  register file and back.
+The scrub and refresh settings are written while scrubs and refresh ticks
+run, so their extra cycle can be seen, and the Interface Specification
+states it (section Registers). Three cases need care:
 
-The scrub enable therefore still reaches ``sub_arb_block_o`` through the
-scrubber in a few gates.
+* A due scrub can still be placed in the cycle after ``SCRUB_CTRL.ENABLE`` is
+  cleared, and a ``STATUS`` read set up in that cycle would show
+  ``SCRUB_BUSY`` clear for it. The register file keeps the enable of the
+  cycle before (``scrub_enable_seen_q``, the value the subchannels hold) and
+  reads ``SCRUB_BUSY`` as set for every subchannel in the one cycle in which
+  that copy is set and the register is clear. From the next cycle on the
+  bit shows the placed scrub.
+* A ``SCRUB_ROWS`` write in cycle *t* can meet the last insert of a row in
+  *t* + 1, which steps the walk against the old ``LAST``. For example, with
+  ``LAST`` lowered from 400 to 300 while the walk finishes row 300, the walk
+  moves to row 301. The new range takes over in *t* + 2 and finds the walk
+  outside it, so the walk finishes row 301 and goes on at ``FIRST``, as after
+  any write that leaves the walk outside the range.
+* The refresh tick is registered from the register file's enable of the
+  cycle before, and the refresh engine's copy holds that same value. A tick
+  in the cycle after ``REFRESH_EN`` is cleared is therefore added to the debt,
+  or counted in ``REFRESH_LOST`` with the debt at eight, and the debt is
+  cleared in the next cycle as the engine turns off.
+
+Only ``FAILED_CHIP``, the init start and the init table entry stay live.
+``FAILED_CHIP`` applies to bursts whose first beat arrives after the write,
+and the init entry's read goes through the register file and back. None of
+them reaches an output of the subchannel in its own cycle.
 
 Queues
 ~~~~~~
@@ -1762,10 +1780,11 @@ The refresh engine adds no tick to the subchannel's debt, counts nothing in
 Patrol scrubber
 ~~~~~~~~~~~~~~~
 
-``mch_scrubber`` walks the rows from ``row_first`` to ``row_last`` of
-``regs_sub_scrub_i`` with the column fastest, then the bank group, the bank
-and the row, and wraps to ``row_first``. The row step compares the row
-just finished with both ends of the range as they are at that moment, so a
+``mch_scrubber`` walks the rows from ``row_first`` to ``row_last`` of the
+subchannel's copy of the scrub settings with the column fastest, then the
+bank group, the bank and the row, and wraps to ``row_first``. The row step
+compares the row just finished with both ends of the range as they are at
+that moment, so a
 row that a ``SCRUB_ROWS`` write has left outside the range, below or above
 it, goes on at ``row_first``. For example, with rows 2 to 3 changed to 5 to
 6 while the walk is in row 2, the walk finishes row 2 and then scrubs row 5.
@@ -1811,8 +1830,9 @@ next tick without being placed, and we call it late. The scrubber then
 raises ``scrub_arb_block_o``, which leaves the subchannel as
 ``sub_arb_block_o`` and blocks every host insert to it. The block is the
 combinational term ``running && late && !busy_q``, and nothing holds it. When
-software clears ``enable``, init is lost or the subchannel fails, ``running``
-falls and the block goes with it in the same cycle. This matters because such
+the subchannel's copy of ``enable`` clears (a cycle after software clears
+it), init is lost or the subchannel fails, ``running`` falls and the block
+goes with it in the same cycle. This matters because such
 a scrub is never placed (the count is cleared, and a failed subchannel's
 queue refuses the insert), and a block that waited for the placement would
 keep the subchannel from every grant. Its requests would then hold their

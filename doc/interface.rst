@@ -869,7 +869,9 @@ retires. A scrub that is dropped at its placement never sets the bit.
 is not a request, and ``STATUS.IDLE`` does not wait for it. Before it changes
 a register that may only be written while the controller is idle, software
 must therefore also clear ``SCRUB_CTRL.ENABLE`` and then wait until
-``STATUS.SCRUB_BUSY`` reads zero.
+``STATUS.SCRUB_BUSY`` reads zero. A scrub can still be placed in the cycle
+after the write that clears ``ENABLE``, so a ``STATUS`` read whose setup
+phase falls in that cycle shows ``SCRUB_BUSY`` set for every subchannel.
 
 A scrub reads its line through the decoder like a host read:
 
@@ -916,9 +918,10 @@ free cycle before. ``STATUS.SCRUB_BUSY[S]`` is set one cycle after the
 placement.
 
 The hold on host requests lasts only while the late scrub is due, unplaced
-and allowed to start. Clearing ``SCRUB_CTRL.ENABLE``, a loss of
-``STATUS.INIT_DONE[S]`` or a failed subchannel ends it in the same cycle,
-and the scrub then does not start.
+and allowed to start. A loss of ``STATUS.INIT_DONE[S]`` or a failed
+subchannel ends it in the same cycle. Clearing ``SCRUB_CTRL.ENABLE`` ends it
+in the cycle in which the subchannel takes the write (see Registers). The
+scrub then does not start.
 
 For example, at a period of 64 take scrubs that fall due in cycles 1,000 and
 1,064, where a host request has entered the subchannel in every cycle since
@@ -1381,6 +1384,18 @@ cycle of its setup phase. Fields not listed read as zero and ignore
 writes. Writes to read-only registers are ignored. An access to an address
 not in the table is answered with ``apb_pslverr_o``, reads zero and changes
 nothing. The software header ``sw/mch_regs.h`` gives the same map.
+
+A write lands in its register at the end of its access phase. The subchannels
+take their configuration, except ``FAILED_CHIP`` and ``CTRL.INIT_START``, one
+cycle later than the rest of the controller, so a write whose access phase is
+in cycle *t* acts in the subchannels from cycle *t* + 2. This shows for the
+registers that may be written while requests are served: ``SCRUB_CTRL``,
+``SCRUB_PERIOD``, ``SCRUB_ROWS``, ``CTRL.REFRESH_EN``,
+``CTRL.REFRESH_SAME_BANK`` and ``REFRESH_DEBT_LIMIT``.
+For example, after ``SCRUB_CTRL.ENABLE`` is cleared in cycle *t*, a due
+scrub can still be placed in *t* + 1, and after ``CTRL.REFRESH_EN`` is
+cleared, a refresh tick in *t* + 1 is still added to the debt or counted in
+``REFRESH_LOST``.
 
 .. list-table::
    :header-rows: 1

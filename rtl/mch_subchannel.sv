@@ -64,9 +64,10 @@ module mch_subchannel
 );
 
   // Configuration copies
-  // Static configuration is registered at the inputs, so that no input reaches
-  // deep logic or an output in its own cycle. The scrub and refresh settings
-  // stay live, because their writes must take effect while scrubs and ticks run.
+  // Configuration is registered at the inputs, so that no input reaches deep
+  // logic or an output in its own cycle. The scrub enable used to reach
+  // sub_arb_block_o through the scrubber in a few gates. The copies hold the
+  // register file's reset values, so both agree until the first write.
   localparam mch_timing_cfg_t TIMING_CFG_RESET = timing_cfg(TIMING_RESET, REFI_RESET);
   localparam mch_sched_cfg_t SCHED_CFG_RESET = sched_cfg_reset(QUEUE_DEPTH);
   localparam mch_rh_cfg_t RH_CFG_RESET = '{
@@ -80,15 +81,28 @@ module mch_subchannel
       max_threshold: RAA_MAX_RESET,
       ref_decrement: RAA_REF_DECREMENT_RESET
   };
+  localparam mch_refresh_cfg_t REFRESH_CFG_RESET = '{
+      enable: 1'b0,
+      same_bank: 1'b0,
+      debt_limit: DEBT_LIMIT_RESET
+  };
+  localparam mch_scrub_cfg_t SCRUB_CFG_RESET = '{
+      enable: 1'b0,
+      period: SCRUB_PERIOD_RESET,
+      row_first: '0,
+      row_last: SCRUB_LAST_RESET
+  };
 
-  mch_timing_cfg_t                     timing_cfg_q;
-  mch_sched_cfg_t                      sched_cfg_q;
-  mch_rh_cfg_t                         rh_cfg_q;
-  mch_raa_cfg_t                        raa_cfg_q;
-  logic            [              7:0] replay_window_q;
-  logic            [RETRY_LIMIT_W-1:0] retry_limit_q;
-  logic            [READ_MARGIN_W-1:0] read_margin_q;
-  logic            [     INIT_IDX_W:0] init_length_q;
+  mch_timing_cfg_t                      timing_cfg_q;
+  mch_sched_cfg_t                       sched_cfg_q;
+  mch_rh_cfg_t                          rh_cfg_q;
+  mch_raa_cfg_t                         raa_cfg_q;
+  mch_refresh_cfg_t                     refresh_cfg_q;
+  mch_scrub_cfg_t                       scrub_cfg_q;
+  logic             [              7:0] replay_window_q;
+  logic             [RETRY_LIMIT_W-1:0] retry_limit_q;
+  logic             [READ_MARGIN_W-1:0] read_margin_q;
+  logic             [     INIT_IDX_W:0] init_length_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,6 +110,8 @@ module mch_subchannel
       sched_cfg_q     <= SCHED_CFG_RESET;
       rh_cfg_q        <= RH_CFG_RESET;
       raa_cfg_q       <= RAA_CFG_RESET;
+      refresh_cfg_q   <= REFRESH_CFG_RESET;
+      scrub_cfg_q     <= SCRUB_CFG_RESET;
       replay_window_q <= REPLAY_WINDOW_RESET;
       retry_limit_q   <= RETRY_LIMIT_RESET;
       read_margin_q   <= READ_MARGIN_RESET;
@@ -105,6 +121,8 @@ module mch_subchannel
       sched_cfg_q     <= regs_sub_sched_i;
       rh_cfg_q        <= regs_sub_rh_i;
       raa_cfg_q       <= regs_sub_raa_i;
+      refresh_cfg_q   <= regs_sub_refresh_i;
+      scrub_cfg_q     <= regs_sub_scrub_i;
       replay_window_q <= regs_sub_replay_window_i;
       retry_limit_q   <= regs_sub_retry_limit_i;
       read_margin_q   <= regs_sub_read_margin_i;
@@ -246,7 +264,7 @@ module mch_subchannel
   ) u_scrubber (
       .clk                            (clk),
       .rst_n                          (rst_n),
-      .regs_scrub_cfg_i               (regs_sub_scrub_i),
+      .regs_scrub_cfg_i               (scrub_cfg_q),
       .phy_scrub_init_done_i          (phy_init_done),
       .phy_scrub_failed_i             (phy_sub_failed),
       .scrub_queue_insert_valid_o     (scrub_queue_insert_valid),
@@ -296,7 +314,7 @@ module mch_subchannel
   mch_refresh u_refresh (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .regs_ref_cfg_i       (regs_sub_refresh_i),
+      .regs_ref_cfg_i       (refresh_cfg_q),
       .regs_ref_rh_i        (rh_cfg_q),
       .regs_ref_raa_i       (raa_cfg_q),
       .tick_ref_refresh_i   (tick_sub_refresh_i),

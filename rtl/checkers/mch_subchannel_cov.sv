@@ -11,7 +11,7 @@ module mch_subchannel_cov
     input logic                             sub_rsp_valid_o,
     input mch_rsp_t                         sub_rsp_o,
     input logic                             rsp_sub_ready_i,
-    input mch_refresh_cfg_t                 regs_sub_refresh_i,
+    input mch_refresh_cfg_t                 refresh_cfg_q,
     input mch_failed_chip_t                 regs_sub_failed_chip_i,
     input logic                             phy_sub_alert_n_i,
     input logic             [     QIDX_W:0] queue_sched_rd_count,
@@ -132,12 +132,11 @@ module mch_subchannel_cov
   // Refresh debt
   c_debt_at_limit :
   cover property (@(posedge clk) disable iff (!rst_n)
-      regs_sub_refresh_i.enable && (regs_sub_refresh_i.debt_limit != '0)
-      && (ref_regs_debt == regs_sub_refresh_i.debt_limit));
+      refresh_cfg_q.enable && (refresh_cfg_q.debt_limit != '0)
+      && (ref_regs_debt == refresh_cfg_q.debt_limit));
 
   c_limit_below_debt :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      ref_regs_debt > regs_sub_refresh_i.debt_limit);
+  cover property (@(posedge clk) disable iff (!rst_n) ref_regs_debt > refresh_cfg_q.debt_limit);
 
   c_tick_lost :
   cover property (@(posedge clk) disable iff (!rst_n) ref_regs_lost);
