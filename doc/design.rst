@@ -448,10 +448,12 @@ states it (section Registers). Three cases need care:
 * A due scrub can still be placed in the cycle after ``SCRUB_CTRL.ENABLE`` is
   cleared, and a ``STATUS`` read set up in that cycle would show
   ``SCRUB_BUSY`` clear for it. The register file keeps the enable of the
-  cycle before (``scrub_enable_seen_q``, the value the subchannels hold) and
-  reads ``SCRUB_BUSY`` as set for every subchannel in the one cycle in which
-  that copy is set and the register is clear. From the next cycle on the
-  bit shows the placed scrub.
+  cycle before (``scrub_enable_seen_q``, the value the subchannels hold). In
+  the one cycle in which that copy is set and the register is clear, it
+  reads ``SCRUB_BUSY`` as set for every subchannel whose scrubber still
+  runs, that is with init done and not failed, which the register file sees
+  in the same cycle as the scrubber. From the next cycle on the bit shows
+  the placed scrub.
 * A ``SCRUB_ROWS`` write in cycle *t* can meet the last insert of a row in
   *t* + 1, which steps the walk against the old ``LAST``. For example, with
   ``LAST`` lowered from 400 to 300 while the walk finishes row 300, the walk

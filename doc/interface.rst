@@ -871,7 +871,8 @@ a register that may only be written while the controller is idle, software
 must therefore also clear ``SCRUB_CTRL.ENABLE`` and then wait until
 ``STATUS.SCRUB_BUSY`` reads zero. A scrub can still be placed in the cycle
 after the write that clears ``ENABLE``, so a ``STATUS`` read whose setup
-phase falls in that cycle shows ``SCRUB_BUSY`` set for every subchannel.
+phase falls in that cycle shows ``SCRUB_BUSY[S]`` set for every subchannel S
+that has ``STATUS.INIT_DONE[S]`` set and has not failed.
 
 A scrub reads its line through the decoder like a host read:
 

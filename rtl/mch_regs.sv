@@ -567,13 +567,14 @@ module mch_regs
   logic                 ingress_empty;
   logic [NUM_SUBCH-1:0] sub_idle;
   logic                 scrub_enable_seen_q;
-  logic                 scrub_stopping;
+  logic [NUM_SUBCH-1:0] scrub_stopping;
 
   assign ingress_empty = (ingress_regs_pending_i == '0);
 
   // The subchannels take SCRUB_CTRL a cycle late and can still place a scrub
-  // in the cycle after ENABLE is cleared. SCRUB_BUSY reads set in that cycle,
-  // so that software waiting for it to clear cannot miss that scrub.
+  // in the cycle after ENABLE is cleared. SCRUB_BUSY reads set in that cycle
+  // where the scrubber still runs, so that software waiting for it to clear
+  // cannot miss that scrub.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scrub_enable_seen_q <= 1'b0;
@@ -582,7 +583,10 @@ module mch_regs
     end
   end
 
-  assign scrub_stopping = scrub_enable_seen_q && !scrub_enable_q;
+  for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_scrub_stopping
+    assign scrub_stopping[sub] = scrub_enable_seen_q && !scrub_enable_q
+                                 && sub_regs_status_i[sub].init_done && !sub_regs_failed_i[sub];
+  end
 
   for (genvar sub = 0; sub < NUM_SUBCH; sub++) begin : g_idle
     assign sub_idle[sub] = sub_regs_status_i[sub].idle;
@@ -676,7 +680,7 @@ module mch_regs
           read_value[sub]    = sub_regs_status_i[sub].init_done;
           read_value[12+sub] = sub_regs_status_i[sub].phy_error;
           read_value[16+sub] = sub_regs_failed_i[sub];
-          read_value[20+sub] = sub_regs_status_i[sub].scrub_busy || scrub_stopping;
+          read_value[20+sub] = sub_regs_status_i[sub].scrub_busy || scrub_stopping[sub];
         end
         read_value[8] = (&sub_idle) && ingress_empty;
       end
