@@ -1019,6 +1019,56 @@ the test or run that covers it, or says that none does yet.
      - The scrub settings reach ``sub_arb_block_o`` through the scrubber in
        four gates, a path from an input to an output (-105.6 ps at WC after
        layout).
-     - Open. The register file would have to send the settings' next value
-       from its own flops.
+     - The subchannel copies the scrub and refresh settings at its inputs
+       (RF-3).
      - ``make pnr``
+
+Release fixes
+-------------
+
+The RF-cases come from a review of the planned timing fixes for the release,
+before their RTL, with the requirements, the change text and the landed
+design in hand. The review found the extent decode registered in the APB
+setup phase sound, and rejected a wait state in its place, since the
+Interface Specification states that every access completes without one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 40 30 20
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - RF-3
+     - medium
+     - A register on the late-scrub block ``sub_arb_block_o`` comes on top of
+       the arbiter's own input register. A late scrub is then placed five
+       cycles after it is late, against the four that the specification
+       states, and the block outlives a disable or a failure by a cycle,
+       which three scrubber assertions catch.
+     - The subchannel copies the scrub and refresh settings at its inputs,
+       as it does its static configuration, and the block stays a few gates
+       behind flops. The Interface Specification states that such a write
+       acts in the subchannels a cycle later. ``STATUS.SCRUB_BUSY`` reads
+       set in the cycle after ``SCRUB_CTRL.ENABLE`` is cleared for every
+       subchannel whose scrubber still runs, since a scrub can still be
+       placed then. F-1 to F-3 now follow from that cycle.
+     - ``scrub_log_*``: ``test_scrub_disable_while_late``,
+       ``test_scrub_failed_while_late``. ``scrub_status_*``, the disable
+       sequence. Scrubber checker. ``make synth`` of the subchannel alone
+       finds no path from an input to an output
+   * - RF-5
+     - medium
+     - ``make synth``: the register file's pool extents missed by 66.6 ps on
+       330 end points. The access phase decoded ``apb_paddr_i`` into the
+       write enables of 64 extents, behind the SDC's input budget of
+       1,000 ps.
+     - Every writable register of the three register modules has a select
+       flop loaded from the decode of the setup phase, also in an access
+       phase that ``PREADY`` holds out of reset. The write still lands at the
+       end of the access phase, so the ports and the ingress see no change.
+     - ``make synth``. ``top_*``: ``test_registers``, ``test_reset_first_cycles``,
+       the pool cases. Register file checkers, ``extent_written_a`` and
+       ``extent_by_write_a``
