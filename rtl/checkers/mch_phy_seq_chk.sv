@@ -20,7 +20,6 @@ module mch_phy_seq_chk
     input logic                                  phy_sub_failed_o,
     input mch_dfi_slots_t                        seq_dfi_cmd_o,
     input logic            [BEATS_PER_CYCLE-1:0] seq_dfi_wrdata_en_o,
-    input logic            [                8:0] now_q,
     input mch_sched_cmd_t  [                1:0] placed,
     input mch_sched_cmd_t  [                1:0] lanes,
     input logic                                  write_issue,
@@ -278,15 +277,26 @@ module mch_phy_seq_chk
   // Retirement, in issue order, never before the window has passed and never
   // long after it
   logic        [$bits(mch_retire_t)-1:0] column_q        [COLUMNS];
-  logic        [                    8:0] column_cycle_q  [COLUMNS];
+  logic        [                   15:0] column_cycle_q  [COLUMNS];
   logic        [            COLUMNS-1:0] column_held_q;
   logic        [   COLUMN_POINTER_W-1:0] column_write_q;
   logic        [   COLUMN_POINTER_W-1:0] column_read_q;
   logic        [     COLUMN_POINTER_W:0] column_count_q;
   mch_retire_t                           column_issued;
   mch_retire_t                           column_expected;
-  logic        [                    8:0] column_age;
-  logic        [                    8:0] window_cycles;
+  logic        [                   15:0] column_age;
+  logic        [                   15:0] window_cycles;
+  logic        [                   15:0] cycle_q;
+
+  // Cycles of our own, because a command held through recoveries can stay in
+  // the window past the wrap of the sequencer's 9-bit time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 16'd1;
+    end
+  end
 
   always_comb begin
     column_issued = '0;
@@ -315,7 +325,7 @@ module mch_phy_seq_chk
       end
       if (column_issued.valid) begin
         column_q[column_write_q]       <= column_issued;
-        column_cycle_q[column_write_q] <= now_q;
+        column_cycle_q[column_write_q] <= cycle_q;
         column_held_q[column_write_q]  <= phy_sched_hold_o;
         column_write_q                 <= column_write_q + COLUMN_POINTER_W'(1);
       end
@@ -328,8 +338,8 @@ module mch_phy_seq_chk
   end
 
   assign column_expected = column_q[column_read_q];
-  assign column_age      = now_q - column_cycle_q[column_read_q];
-  assign window_cycles   = (regs_phy_replay_window_i == '0) ? 9'd1 : 9'(regs_phy_replay_window_i);
+  assign column_age      = cycle_q - column_cycle_q[column_read_q];
+  assign window_cycles   = (regs_phy_replay_window_i == '0) ? 16'd1 : 16'(regs_phy_replay_window_i);
 
   retire_has_command :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -343,16 +353,16 @@ module mch_phy_seq_chk
 
   retire_after_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phy_retire_o.valid |-> (column_age >= window_cycles + 9'd1))
+    phy_retire_o.valid |-> (column_age >= window_cycles + 16'd1))
   else $error("retirement %0d cycles after issue, window %0d", column_age, window_cycles);
 
   // A RD may also wait for its burst, whose last half is cut latest from
   // slot 3, ceil((3 + t_cl)/4) + 1 cycles after it is driven
-  logic [8:0] read_limit;
-  logic [8:0] retire_limit;
+  logic [15:0] read_limit;
+  logic [15:0] retire_limit;
   logic       expected_read;
 
-  assign read_limit = 9'((int'(regs_phy_timing_i.t_cl) + 6) / 4 + 3);
+  assign read_limit = 16'((int'(regs_phy_timing_i.t_cl) + 6) / 4 + 3);
   assign expected_read = column_expected.src inside {SRC_RQ, SRC_WQ_MRD};
   assign retire_limit = (expected_read && (read_limit > window_cycles)) ? read_limit
                                                                         : window_cycles;
@@ -360,7 +370,7 @@ module mch_phy_seq_chk
   retire_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
     ((column_count_q != '0) && !column_held_q[column_read_q])
-    |-> (column_age <= retire_limit + 9'(1 + RETIRE_SLACK)))
+    |-> (column_age <= retire_limit + 16'(1 + RETIRE_SLACK)))
   else $error("column command not retired %0d cycles after issue", column_age);
 
   no_window_overflow :
