@@ -186,7 +186,8 @@
 #define MCH_RECORD_LINE_HI 0x00A0u
 #define MCH_RECORD_LINE_HI_MASK 0x00000003u
 
-/* Patrol scrub */
+/* Patrol scrub. Before writing a register that needs an idle controller,
+ * clear ENABLE and wait until STATUS.SCRUB_BUSY reads zero. */
 #define MCH_SCRUB_CTRL 0x0080u
 #define MCH_SCRUB_CTRL_RESET 0x00000000u
 #define MCH_SCRUB_CTRL_ENABLE_SHIFT 0u
@@ -258,6 +259,9 @@
 #define MCH_ALERT_COUNT_SHIFT(s) (8u * (s))
 #define MCH_ALERT_COUNT_MASK(s) (0xFFu << MCH_ALERT_COUNT_SHIFT(s))
 
+/* Read margin, kept so that firmware that writes it still runs. It reads
+ * back as written and has no effect, since a RD retires only once its burst
+ * is whole. */
 #define MCH_READ_MARGIN 0x00C8u
 #define MCH_READ_MARGIN_RESET 0x00000004u
 #define MCH_READ_MARGIN_MASK 0x000000FFu
@@ -354,6 +358,9 @@
 #define MCH_HOST_QUANTUM_RESET 0x00000004u
 #define MCH_HOST_QUANTUM_MASK 0x000000FFu
 
+/* Entries per subchannel that a host may hold, per kind. A field written 0
+ * or 1 stores and reads back 2, the smallest cap for which the arbiter's age
+ * bound holds. */
 #define MCH_HOST_CAP(h) (0x0340u + 4u * (h))
 #define MCH_HOST_CAP_RESET 0x00000808u
 #define MCH_HOST_CAP_READ_SHIFT 0u
