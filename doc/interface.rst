@@ -147,7 +147,9 @@ channel c. Struct types are defined in ``mch_pkg``.
    * - ``apb_pready_o``
      - out
      - 1
-     - High in every access phase outside reset (no wait states).
+     - Low in reset and in the first cycle after ``rst_n`` rises, high from
+       then on, so every access completes in its first access phase (no
+       wait states).
    * - ``apb_pslverr_o``
      - out
      - 1
@@ -330,9 +332,12 @@ host holds at most ``HOST_CAP`` - 2 entries of that kind in that subchannel,
 and for a write at least three of the port's 32 completion places are free
 and no merge write-back blocks the subchannel's write buffer. For either
 kind, no late scrub of the subchannel waits to be placed (see Patrol scrub).
-An older request counts because the younger one waits behind it. A full
-queue holds the grant back, and the bound then counts from the cycle in which
-the conditions hold again, with *k* taken in that cycle. The bound assumes that
+An older request counts because the younger one waits behind it. The cap
+in these conditions is the stored ``HOST_CAP`` field, which is never below 2
+(see Registers), so a host that holds no entry of the kind always meets its
+cap condition. A full queue holds the grant back, and the bound then counts
+from the cycle in which the conditions hold again, with *k* taken in that
+cycle. The bound assumes that
 ``ARB_AGE_LIMIT`` is not changed while the requests wait. The granted
 request's slot is freed in the cycle after its grant.
 
@@ -651,19 +656,22 @@ It is counted in ``REFRESH_LOST`` and sets ``IRQ_STATUS.REFRESH_LOST``.
 
 A forced refresh does not wait for RD or WR, so the subchannel keeps rows
 from being opened just before it. It predicts each tick from the interval
-between the last two. When the next tick will force a refresh (the debt is at
-least the limit less one), no ACT goes to a bank of that refresh from
-ceil(``T_RCD``/4) - 1 cycles before the tick, and while a refresh is forced
-no ACT goes to a bank that it or the rest of its round will refresh: every
-bank for REFab, and for a round of REFsb every bank index from the next REFsb
-to index 3. RD and WR to the banks of a forced refresh stop two cycles after
-the tick. So a row opened before the hold can take its column command before
-the force, and while refreshes are forced no row is opened and then closed
-by a forced REFab or REFsb without a RD or WR to it. The exceptions are a
-column command kept back by other traffic (the spacing of other RDs and WRs,
-a write drain or full return slots), the ACTs of an alert recovery, a
-refresh forced by a write of ``REFRESH_DEBT_LIMIT``, and the ticks up to the
-second after ``CTRL.REFRESH_EN`` is set or ``T_REFI`` is written.
+between the last two. Ticks fall on whole cycles, ``T_REFI`` DRAM clocks
+apart on average, so a tick comes within a cycle of its prediction while
+``T_REFI`` is unchanged. When the next tick will force a refresh (the debt
+is at least the limit less one), no ACT goes to a bank of that refresh from
+ceil(``T_RCD``/4) - 1 cycles before the predicted tick (6 cycles at the
+reset ``T_RCD`` of 26 nCK). While a refresh is forced no ACT goes to a bank
+that it or the rest of its round will refresh: every bank for REFab, and for
+a round of REFsb every bank index from the next REFsb to index 3. RD and WR
+to the banks of a forced refresh stop two cycles after the tick. So a row
+opened before the hold can take its column command before the force, and
+while refreshes are forced no row is opened and then closed by a forced
+REFab or REFsb without a RD or WR to it. The exceptions are a column command
+kept back by other traffic (the spacing of other RDs and WRs, a write drain
+or full return slots), the ACTs of an alert recovery, a refresh forced by a
+write of ``REFRESH_DEBT_LIMIT``, and the ticks up to the second after
+``CTRL.REFRESH_EN`` is set or ``T_REFI`` is written.
 
 Row-hammer tracking
 -------------------
@@ -936,9 +944,11 @@ placement.
 
 The hold on host requests lasts only while the late scrub is due, unplaced
 and allowed to start. A loss of ``STATUS.INIT_DONE[S]`` or a failed
-subchannel ends it in the same cycle. Clearing ``SCRUB_CTRL.ENABLE`` ends it
-in the cycle in which the subchannel takes the write (see Registers). The
-scrub then does not start.
+subchannel ends it in the same cycle. A write that clears
+``SCRUB_CTRL.ENABLE`` with its access phase in cycle *t* ends it in cycle
+*t* + 2, when the subchannel acts on the write (see Registers), and the
+scrub can still be placed in *t* + 1. A late scrub whose hold has ended in
+one of these ways does not start.
 
 For example, at a period of 64 take scrubs that fall due in cycles 1,000 and
 1,064, where a host request has entered the subchannel in every cycle since
@@ -1160,8 +1170,9 @@ subchannel then goes through these steps:
    ``T_CWL`` later as usual, and the line of a replayed RD replaces that of
    its earlier run.
 #. Close. A PREab in slot 0 in the first cycle after the last replayed
-   command in which the settle condition on timing holds again. This PREab
-   enters the replay window like any command. When the last replayed
+   command in which the settle condition on timing holds again. It does not
+   wait for the beats of a replayed RD, which can still arrive after it.
+   This PREab enters the replay window like any command. When the last replayed
    command is itself the closing PREab of an earlier recovery, it serves as
    the close, and no further PREab is driven.
 #. Resume. Normal traffic starts ``T_RP`` after the closing PREab, with every
@@ -1225,7 +1236,9 @@ A *beat error* is either of these, dated by its cycle E:
 
 A burst that slips by one cycle always leaves its first expected cycle with
 a missing beat, so a slip is a beat error even when the next RD takes the
-late beats. Each beat error after ``STATUS.INIT_DONE[S]`` has these effects:
+late beats. Each beat error after ``STATUS.INIT_DONE[S]`` is set and before
+cycle F of a failure (see Retry limit and failed subchannel) has these
+effects:
 
 * A RD with a missing beat does not retire until it has been driven again,
   so no command driven after it retires either. After an unexpected beat
@@ -1403,16 +1416,15 @@ not in the table is answered with ``apb_pslverr_o``, reads zero and changes
 nothing. The software header ``sw/mch_regs.h`` gives the same map.
 
 A write lands in its register at the end of its access phase. The subchannels
-take their configuration, except ``FAILED_CHIP`` and ``CTRL.INIT_START``, one
-cycle later than the rest of the controller, so a write whose access phase is
-in cycle *t* acts in the subchannels from cycle *t* + 2. This shows for the
-registers that may be written while requests are served: ``SCRUB_CTRL``,
-``SCRUB_PERIOD``, ``SCRUB_ROWS``, ``CTRL.REFRESH_EN``,
-``CTRL.REFRESH_SAME_BANK`` and ``REFRESH_DEBT_LIMIT``.
-For example, after ``SCRUB_CTRL.ENABLE`` is cleared in cycle *t*, a due
-scrub can still be placed in *t* + 1, and after ``CTRL.REFRESH_EN`` is
-cleared, a refresh tick in *t* + 1 is still added to the debt or counted in
-``REFRESH_LOST``.
+take their configuration, except ``FAILED_CHIP``, ``CTRL.INIT_START`` and the
+init table, one cycle later than the rest of the controller, so a write whose
+access phase is in cycle *t* acts in the subchannels from cycle *t* + 2. This
+shows for the registers that may be written while requests are served:
+``SCRUB_CTRL``, ``SCRUB_PERIOD``, ``SCRUB_ROWS``, ``CTRL.REFRESH_EN``,
+``CTRL.REFRESH_SAME_BANK`` and ``REFRESH_DEBT_LIMIT``. For example, after
+``SCRUB_CTRL.ENABLE`` is cleared in cycle *t*, a due scrub can still be
+placed in *t* + 1, and after ``CTRL.REFRESH_EN`` is cleared, a refresh tick
+in *t* + 1 is still added to the debt or counted in ``REFRESH_LOST``.
 
 .. list-table::
    :header-rows: 1
