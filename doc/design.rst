@@ -884,8 +884,9 @@ choose:
      - A read under 800 cycles meets at most two ticks. Each refresh waits
        ``T_RAS`` for its close, since the ACTs are held ahead of the tick,
        then ``T_RP`` and ``T_RFC``: (52 + 26 + 472)/4 = 138. The hold
-       starts 6 cycles before the tick and the close waits ``T_RAS`` from
-       the last ACT before it, so a held read fits the same term
+       starts ceil(``T_RCD``/4) - 1 = 6 cycles before the predicted tick
+       and the close waits ``T_RAS`` from the last ACT before it, so a held
+       read fits the same term
    * - Own row miss
      - 26
      - ``T_RC`` from its bank's last ACT, then ``T_RCD``: (78 + 26)/4
@@ -1622,7 +1623,7 @@ recovery.
 **Bound.** At the reset timing set the longest recovery is bounded as
 follows, counted from the rise of the alert. It holds when every entry in the
 window at cycle A was driven within the ``REPLAY_WINDOW`` cycles before it.
-An entry left over from an earlier recovery, overdue but not yet retired,
+An entry left over from an earlier recovery, due but not yet retired,
 can carry a gap of up to a REFab guard into the replay and break it.
 
 .. list-table::

@@ -82,8 +82,9 @@ the test or run that covers it, or says that none does yet.
        1 although its true count was 101.
      - After the RFM a row keeps its count and only its reference count moves
        (see R-3), so the space-saving bound holds.
-     - not tested yet: the decoy-row test at tracker size 4 is planned for
-       the tracker's unit testbench
+     - ``rh_tracker_e4`` and ``rh_tracker_e16``:
+       ``test_decoy_after_release``, whose stimulus is first shown to break
+       the bound on a model that sets the count back
    * - DR-7
      - high
      - A merge RD lost to a parity error returned garbage as uncorrectable
@@ -137,7 +138,8 @@ the test or run that covers it, or says that none does yet.
      - high
      - One host port caps 2:1 traffic at 75% of the data buses.
      - One host port per channel.
-     - ``test_top.test_target_utilization`` (fails at 74.8%, see the README's known issues)
+     - ``top_default.test_target_utilization``, against the 80% of the
+       requirement
    * - R-1
      - high
      - Host A's checked write waits at its cap, A's extent is removed and the
@@ -160,7 +162,8 @@ the test or run that covers it, or says that none does yet.
        and from then on every ACT in the bank costs an RFM.
      - Each entry keeps a reference count, and a row is hot when its count
        has risen by the limit since then.
-     - not tested yet: the saturation test is planned (Test Plan, Not covered)
+     - ``rh_tracker_e4`` and ``rh_tracker_e16``:
+       ``test_saturation_no_rfm_storm``
    * - R-4
      - high
      - Row hits every tCCD_L restart tRTP, so the PRE of a forced refresh
@@ -212,7 +215,7 @@ the test or run that covers it, or says that none does yet.
        to both ingress blocks, and every arbiter count is still driven from
        the late grant, so the worst path would move into the arbiter.
      - The grant flop sits at the arbiter's output. The arbiter's own counts
-       still miss 400 MHz (see the README's known issues).
+       then still missed 400 MHz, and its grant slot was reworked later.
      - ``make synth``
    * - A-1
      - high
@@ -276,9 +279,11 @@ the test or run that covers it, or says that none does yet.
      - Write entries are free within ``QUEUE_DEPTH`` + 16 cycles of F. Read
        entries are freed as their POISON responses leave, so their bound
        counts only cycles with the port's data response channel ready.
-     - ``sub_failed_default.test_failed_subchannel`` (data channel held,
-       entries counted with the failure flag forced) and
-       ``alert_default.test_alert_retry_limit``
+     - The write queue checker's ``failed_entry_freed_a`` and the top-level
+       checker's ``failed_read_within_bound_a`` in every top-level run.
+       ``sub_failed_default``: ``test_failed_by_retry_limit`` and
+       ``test_failed_by_stuck_alert`` (data channel held from before F, then
+       under back-pressure). ``alert_default.test_alert_retry_limit``
    * - A-8
      - low
      - The failure is dated one cycle early.
@@ -310,8 +315,10 @@ the test or run that covers it, or says that none does yet.
        ``REFRESH_LOST``, no refresh). A window entry holds the DFI slot and
        an ACT's host, the head state holds each open bank's host, and every
        ACT driven is reported with its host.
-     - ``sub_failed_default.test_failed_scrub_and_refresh`` (failure flag
-       forced). The host of placed ACTs is checked by
+     - ``sub_failed_default``: ``test_failed_by_retry_limit`` and
+       ``test_failed_by_stuck_alert`` (``SCRUB_COUNT`` and ``REFRESH_DEBT``
+       of the failed subchannel unchanged, the others still scrubbing). The
+       host of placed ACTs is checked by
        ``rowhammer_default.test_one_host_hammers_one_row``, that of reopen
        ACTs by no test
    * - A-12
@@ -326,8 +333,8 @@ the test or run that covers it, or says that none does yet.
        its close and pushes no new one. Normal traffic stops while more than
        56 commands are in the window, so it never holds more than 63.
      - ``phy_alert_default.test_replayed_close_is_the_close`` for the reused
-       close. The hold of normal traffic above 56 entries is not built yet
-       (see the README's known issues), and no test fills the window
+       close. The stall of normal traffic above 56 entries is covered under
+       C-2
    * - A-13
      - medium
      - With a parity error on every closing PREab, each round retired a few
@@ -517,7 +524,8 @@ the test or run that covers it, or says that none does yet.
        poisoned.
      - A RD retires only once its burst is whole or ``READ_MARGIN`` cycles
        after its last expected beat. Lost beats are found by the aligner in
-       their own cycle and never by retirement.
+       their own cycle and never by retirement. G-5 later dropped the
+       ``READ_MARGIN`` retirement.
      - The sequencer checker's ``read_retires_whole`` in every top-level run.
        ``alert_default.test_alert_replayed_read_retires_first`` and
        ``alert_small`` (window 12, ``T_CL`` 100),
@@ -584,7 +592,8 @@ the test or run that covers it, or says that none does yet.
        of ``HOST_CAP`` - 3.
      - A cap of 0 counts as 1, and the cap condition is ``HOST_CAP`` - 2,
        since only the pick of two cycles before can use the group's cap.
-     - None for a cap of 0. The proof's caps are 0 to 3
+       C-9 later replaced the count of 0 as 1 by a stored minimum of 2.
+     - As for C-9. ``arbiter_age_prove`` takes caps of 2 and 3
    * - C-9
      - medium
      - ``HOST_CAP`` accepted 0 and 1, but the age bound holds only while the
@@ -904,7 +913,9 @@ the test or run that covers it, or says that none does yet.
        longer than the specification allows.
      - The scrub configuration stays live at the subchannel's inputs. Only
        the configuration that is written while the controller is idle is
-       copied.
+       copied. RF-3 later copied the scrub settings too, and the Interface
+       Specification now states their extra cycle and the ``SCRUB_BUSY``
+       read in it.
      - ``scrub_log_*``: ``test_scrub_disable_while_late``.
        ``scrub_status_*``, the disable sequence
    * - F-2
@@ -921,8 +932,10 @@ the test or run that covers it, or says that none does yet.
        ``REFRESH_LOST`` with the debt at eight, because the tick unit is
        registered from the live enable.
      - The refresh configuration stays live at the subchannel's inputs.
-     - None beyond the refresh cases of ``top_default`` and ``top_small``,
-       since the input is as it was
+       RF-3 later copied it too, and the Interface Specification now states
+       that such a tick is still added.
+     - None. The refresh cases of ``top_default`` and ``top_small`` run with
+       the copy, but no case clears ``REFRESH_EN`` just before a tick
    * - F-4
      - medium
      - A read of a failed subchannel that was still counted on a write entry
@@ -1192,8 +1205,9 @@ Interface Specification states that every access completes without one.
        is ceil(``T_RCD``/4) + 3 cycles.
      - Refresh checker's ``no_act_into_hold``, ``held_before_forcing_tick``,
        ``held_while_forced`` and ``hold_ahead_is_short`` in ``top_*`` and
-       ``sub_failed_*``. A top-level case at a long ``T_RCD`` in both
-       refresh modes is not in the suite yet
+       ``sub_failed_*``. ``refresh_hold_default`` runs a ``T_RCD`` of
+       80 nCK in both refresh modes (see the README's known issues for its
+       results)
    * - RF-5
      - medium
      - ``make synth``: the register file's pool extents missed by 66.6 ps on

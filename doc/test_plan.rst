@@ -1167,17 +1167,17 @@ timing or bank-state error, that ``STATUS.PHY_ERROR`` stays clear, and that
        line's last beat and the merged line is correct.
    * - ``test_alert_retry_limit``
      - ``REPLAY_RETRY_LIMIT`` at 2 and a parity error on every replay, so
-       subchannel 1 fails. ``STATUS.SUBCH_FAILED[1]``,
-       ``IRQ_STATUS.SUBCH_FAILED`` and one record of kind 3 and source 3,
-       none of them before cycle F of the last alert. Queued reads return
-       their line or POISON, later reads POISON and later writes ERROR. The
-       write entries are free within ``QUEUE_DEPTH`` + 16 cycles of F. Hosts
-       of subchannel 0 keep every read under 2 us. A second run holds
-       ``host_mc_rsp_data_ready_i[0]`` low for stretches from before F, with
-       every return slot holding a line and reads forwarded from queued
-       writes still waiting. The write entries are still free within
-       ``QUEUE_DEPTH`` + 16 cycles of F, and the read entries within
-       ``QUEUE_DEPTH`` + 16 cycles of F that have the ready high.
+       subchannel 1 fails while every host reads from the other
+       subchannels. ``STATUS.SUBCH_FAILED[1]``, ``IRQ_STATUS.SUBCH_FAILED``,
+       ``mc_cpu_irq_o`` and one record of kind 3 and source 3 with the bank
+       group and bank of the oldest unretired command. Subchannel 1 drives
+       nothing after the failure, its queued reads return their line or
+       POISON, and then more reads and writes than its queues hold get
+       POISON and ERROR. The other subchannels keep at least 90% of the
+       lines per cycle that they served before, and every read under 2 us.
+       The bounds on freed entries and on the reads of the failed
+       subchannel are checked by the checkers in every run and by
+       ``sub_failed_*``.
    * - ``test_alert_other_channel_unaffected``
      - Traffic on channel 0 from hosts that use only port 0, and alerts on
        channel 1 up to its failure. Subchannels 0 and 1 drive the same
