@@ -43,8 +43,10 @@ corrects any one failed x4 chip. It is written in SystemVerilog and runs on one
   per cycle in four DRAM-clock slots, and a tracker for every timing register.
 - All-bank and same-bank refresh with postponement up to a debt of eight,
   payback when idle, and forced refreshes at the limit that close their banks
-  even under a stream of row hits. No tick is dropped when the limit is
-  lowered, and a tick that finds the debt at eight is counted.
+  even under a stream of row hits. New ACTs to those banks are held from
+  shortly before a forcing tick, by a lead taken from `T_RCD`, and to the
+  rest of a forced same-bank round until it is done. No tick is dropped when
+  the limit is lowered, and a tick that finds the debt at eight is counted.
 - An ACT and a PRE placed together in a cycle without a column command.
 - RS(10,8) over GF(2^8) per chip: four codewords per cycle, single-chip
   correction with the same latency as a clean line, erasure decoding of a
@@ -74,8 +76,8 @@ corrects any one failed x4 chip. It is written in SystemVerilog and runs on one
   PHY data error, so no read waits for ever on its beats. A retry limit and
   a stuck-alert time-out fail the subchannel, which then answers its reads
   POISON and its writes ERROR and frees its entries, every read within
-  `QUEUE_DEPTH` + 39 cycles of the port's ready, while the other
-  subchannels keep their service.
+  `QUEUE_DEPTH` + 39 counted cycles of the failure or of its grant, while
+  the other subchannels keep their service.
 - Row-hammer tracking: a space-saving table of `RH_ENTRIES` rows per bank in
   the register-file macros, hot rows held from their next ACT until an RFM
   of their bank, a record of kind row hammer with the host, and a rolling
@@ -336,14 +338,18 @@ the subchannel's layout and equivalence have not passed, `make coverage`
 fails on one case that cannot run in its build, and the timing and
 scrub-period targets are missed.
 
-- Timing: `make synth` misses 400 MHz at the slow corner before placement
-  on this tree, with a worst slack of -229.2 ps, and every one of the 400
-  worst end points is negative. The worst are the read queue's oldest-first
-  unlink of a failed subchannel (`unlink_q`, down to -229.2 ps) and its
-  POISON pick (`poison_tag_q`, -170.2 ps), both from the age matrix, then
-  the register file's pool extents from the APB address (-66.6 ps, under
-  the port budgets that now add up to the cycle) and the read aligner's
-  records from the recovery (-39.9 ps). The host arbiter's grant slot
+- Timing: the last `make synth` figure given here, a worst slack of
+  -229.2 ps at the slow corner before placement with every one of the 400
+  worst end points negative, was measured on the tree before the read
+  queue's failed-subchannel picks were registered, the register file's
+  write decode moved to the setup phase and the read aligner registered a
+  RD's fields ahead of its record. Those changes rework its worst paths:
+  the read queue's oldest-first unlink of a failed subchannel (`unlink_q`,
+  down to -229.2 ps) and its POISON pick (`poison_tag_q`, -170.2 ps), both
+  from the age matrix, the register file's pool extents from the APB
+  address (-66.6 ps, under the port budgets that now add up to the cycle)
+  and the read aligner's records from the recovery (-39.9 ps). No figure
+  of the merged tree is given here yet. The host arbiter's grant slot
   (+293.4 ps), the read return's response RAM (+114.8 ps) and the replay
   window (+210.5 ps) were fixed, each measured on its own branch before the
   merge. The best figure of the design is +8.7 ps (met), on a tree before
@@ -379,18 +385,17 @@ scrub-period targets are missed.
   specification gives no bound for the arbiter's wait behind a full queue,
   and its age bound is 1,060 cycles at the reset `ARB_AGE_LIMIT`. The
   utilization target fell to 74.5% at a cap of 128, which was not analysed
-  further. The ACT hold ahead of a forced refresh is timed for a `T_RCD` of
-  26 nCK, and with same-bank refresh only the next refresh's banks are held.
-- Forced refresh hold: every case of `refresh_hold_default` fails
-  (listed). At a `T_RCD` of 80 nCK an ACT placed 7 to about 21 cycles before
-  a tick has its first possible RD after the force, so the refresh closes
-  the row unused, because the hold is timed for 26 nCK. With same-bank
-  refresh, ACTs also go after the tick to the bank indices later in the
-  forced round. With full queues, 79 of the 202 rows closed unused by a
-  REFab were opened 24 to 125 cycles before the tick, where the RD waited
-  behind other requests until the force stopped it. A hold sized by
-  `T_RCD` alone does not cover those. The cases arm their check only after
-  two refreshes, because the hold predicts each tick from the ones before.
+  further.
+- Forced refresh hold: the four cases of `refresh_hold_default` are listed
+  as failing, with reasons found before the hold's lead was taken from the
+  programmed `T_RCD` and before the rest of a forced same-bank round was
+  held. They have not been run on this tree. The two full-queue cases ask
+  that no row is closed unused even when its RD waits behind other
+  requests, which the specification leaves as an exception. With full
+  queues, 79 of the 202 rows closed unused by a REFab were opened 24 to 125
+  cycles before the tick, and a hold sized by `T_RCD` alone does not cover
+  those. The cases arm their check only after two refreshes, because the
+  hold predicts each tick from the ones before.
 - Host arbiter: the age bound is proved by induction at two hosts, one port,
   four slots and `QUEUE_DEPTH` 4 (`make formal`, `arbiter_age_prove`), and
   counted from the arbiter's new-request event, so the ingress latency is
