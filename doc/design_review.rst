@@ -1044,7 +1044,8 @@ the test or run that covers it, or says that none does yet.
        replay of a WR, the write buffer's read port and the merge grant
        (-298.3 ps at WC after layout).
      - The subchannel copies its static configuration at its inputs. The
-       scrub and refresh settings stay live (F-1 to F-3).
+       scrub and refresh settings stayed live (F-1 to F-3) until RF-3
+       copied them too.
      - ``top_*``, ``alert_*``, ``sub_failed_*``, ``arbiter_*``. The layout
        has not been repeated on this RTL
    * - F-15
@@ -1054,7 +1055,8 @@ the test or run that covers it, or says that none does yet.
        layout).
      - The subchannel copies the scrub and refresh settings at its inputs
        (RF-3).
-     - ``make pnr``
+     - ``make synth`` of the subchannel alone (RF-3). ``make pnr`` of the
+       subchannel has not been repeated on this RTL
    * - G-1
      - medium
      - ``make synth``: the read aligner's record FIFO missed by 39.9 ps. The

@@ -1364,11 +1364,11 @@ with ``STATUS.PHY_ERROR`` set, so they replace the end check of a clear
        and the subchannel drives nothing.
    * - ``test_short_window_long_read``
      - Review case C-3. ``REPLAY_WINDOW`` at 12 and ``T_CL`` at 1,023 (with
-       ``T_RTW`` raised to match), so every RD retires long before its line
-       arrives. Sixty random reads, writes and partial writes, none
-       poisoned, to four lines of each of eight hosts on subchannel 0, then a
-       read of every line. No read may be POISON or stale, and
-       ``PHY_ERROR`` must stay clear.
+       ``T_RTW`` raised to match), so every RD falls due long before its line
+       arrives and retires only once its burst is whole. Sixty random reads,
+       writes and partial writes, none poisoned, to four lines of each of
+       eight hosts on subchannel 0, then a read of every line. No read may be
+       POISON or stale, and ``PHY_ERROR`` must stay clear.
    * - ``test_replay_window_hold``
      - Review case C-2. ``REPLAY_WINDOW`` at 24, ``REPLAY_RETRY_LIMIT`` at
        15, ``T_CL`` at 120 with ``T_RTW`` at 114 to match, and short row and
