@@ -337,9 +337,9 @@ in these conditions is the stored ``HOST_CAP`` field, which is never below 2
 (see Registers), so a host that holds no entry of the kind always meets its
 cap condition. A full queue holds the grant back, and the bound then counts
 from the cycle in which the conditions hold again, with *k* taken in that
-cycle. The bound assumes that
-``ARB_AGE_LIMIT`` is not changed while the requests wait. The granted
-request's slot is freed in the cycle after its grant.
+cycle. The bound assumes that ``ARB_AGE_LIMIT`` is not changed while the
+requests wait. The granted request's slot is freed in the cycle after its
+grant.
 
 Responses
 ---------
@@ -1172,9 +1172,9 @@ subchannel then goes through these steps:
 #. Close. A PREab in slot 0 in the first cycle after the last replayed
    command in which the settle condition on timing holds again. It does not
    wait for the beats of a replayed RD, which can still arrive after it.
-   This PREab enters the replay window like any command. When the last replayed
-   command is itself the closing PREab of an earlier recovery, it serves as
-   the close, and no further PREab is driven.
+   This PREab enters the replay window like any command. When the last
+   replayed command is itself the closing PREab of an earlier recovery, it
+   serves as the close, and no further PREab is driven.
 #. Resume. Normal traffic starts ``T_RP`` after the closing PREab, with every
    bank closed, and retirement resumes.
 
