@@ -398,10 +398,12 @@ scrub-period targets are missed.
   only for reads, and the largest cap's grants at a stalled subchannel only
   for the read field.
 - Formal: the timed refresh properties are checked in simulation only while
-  no tick has overrun, as `formal/README.rst` explains. `make formal` took
-  365 s on two cores in the CI run. The debt proofs assume the debt limit's
-  range of 1 to 8, which only the register file's checker asserts in
-  simulation.
+  no tick has overrun, as `formal/README.rst` explains. On this tree
+  `make formal` passed every task in 553 s of wall time and 362 s of CPU
+  time, two tasks at a time at a machine load of about 40. The CI run of
+  365 s was made before the merged read queue and refresh changes. The
+  debt proofs assume the debt limit's range of 1 to 8, which only the
+  register file's checker asserts in simulation.
 - Coverage: `make coverage` is outside CI. A full run takes about 13,500
   CPU seconds, some 115 minutes on two cores, which does not fit beside the
   rest of CI. The last full run failed only on a stall case that has since
