@@ -24,8 +24,11 @@ from test_scrub_log import (
 STATUS_SCRUB_BUSY_SHIFT = 20
 # A STATUS read returns what the registers held a cycle or two before its
 # access phase, so samples this close to an edge of the expected interval are
-# not judged.
+# not judged. An interval in which the bit must hold can be as short as the
+# replay window (16 cycles), so its edges get the smaller figure, to leave
+# some back-to-back reads inside it.
 SETTLE = 8
+HELD_SETTLE = 4
 # A host write accepted this long before a scrub RD has reached its queue
 CANCEL_MARGIN = 24
 # Our margin for an idle subchannel to release the scrub entry once its last
@@ -67,7 +70,7 @@ class BusyTrace:
 
 def check_held(trace, sub, first, last, what):
     """SCRUB_BUSY[sub] reads set at every sample from first to last."""
-    samples = trace.between(sub, first + SETTLE, last - SETTLE)
+    samples = trace.between(sub, first + HELD_SETTLE, last - HELD_SETTLE)
     assert samples, f"no STATUS read between cycles {first} and {last} to check {what}"
     clear = [cycle for cycle, bit in samples if not bit]
     assert not clear, f"SCRUB_BUSY[{sub}] clear in cycles {clear[:4]} during {what} ({first} to {last})"
