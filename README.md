@@ -432,7 +432,10 @@ scrub-period targets are missed.
   it cheaper saved little.
 - Mutants: the table holds 40 rows, drawn in three rounds on lines spread
   over the units, and `make mutants` runs every row but M03 and M41, which
-  are waived with their reasons, the limit of two. No test catches M17,
+  are waived with their reasons, the limit of two. On this tree all 38
+  enabled rows pass and none survives. Their named tests catch 32 of them
+  and eqy proves the other six equal, in 619 s on two jobs, and each named
+  test passes on the tree without its fault. No test catches M17,
   M19, M21, M35, M38 or M57, and eqy proves each equal, M17, M38 and M57 on
   a cut that keeps only the signal their line assigns (M57's cut also
   takes the registers and candidates that feed it as inputs, since the
