@@ -916,9 +916,10 @@ arbiter's wait only through its age bound (1,060 cycles at the reset
 queue. So the arbiter term is the one that does not close in general. The
 ACT hold ahead of a forced refresh saves only the wasted ACT's ``T_RAS`` (13
 cycles) per refresh. With both changes and the hold's lead taken from
-``T_RCD``, the worst reads measured 676 cycles in
-``test_failed_by_stuck_alert`` and 609 cycles in
-``test_failed_by_retry_limit`` (entry ``sub_failed_default``).
+``T_RCD``, the worst reads measured 639 cycles in
+``test_failed_by_stuck_alert`` and 705 cycles in
+``test_failed_by_retry_limit`` (``make test``, entry ``sub_failed_default``),
+inside the budget of 794.
 
 Until the PHY sequencer reports ACTs itself, the subchannel builds
 ``phy_act`` from the scheduler's lane-1 ACT, registered to the cycle in which

@@ -672,7 +672,8 @@ the test or run that covers it, or says that none does yet.
        to 74.5% at 128). The arbiter term holds only for a read that is its
        host's oldest for its subchannel; behind older requests of the same
        host the specification gives no bound under 800 cycles.
-     - ``sub_failed_default`` (worst reads 697 and 659 cycles),
+     - ``sub_failed_default`` in ``make test`` (worst reads 639 cycles with
+       a stuck alert and 705 at the retry limit),
        ``top_default.test_target_utilization`` (90.8%),
        ``test_target_fairness`` and ``test_dr12_refresh_debt_read_burst``,
        and the ``rowhammer_default`` cases

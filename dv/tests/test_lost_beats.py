@@ -358,10 +358,11 @@ async def test_lost_beats_reach_retry_limit(dut):
 @cocotb.test()
 async def test_short_window_long_read(dut):
     """REPLAY_WINDOW at its shortest, 12, and T_CL at the largest value that
-    its register holds, so every RD retires long before its line arrives.
-    Reads, writes and partial writes, none poisoned, to a few lines of one
-    subchannel all return their right data, none POISON, and PHY_ERROR
-    stays clear."""
+    its register holds, so every RD falls due long before its line arrives
+    and retires only once it is whole. Reads, writes and partial writes,
+    none poisoned, to a few lines of one subchannel, then a read of every
+    line, all return their right data, none POISON, PHY_ERROR stays clear
+    and the subchannel does not fail."""
     cl = 1023
     timing = {"T_CL": cl, "T_RTW": cl + BURST_CLOCKS + 2 - TIMING_RESET["T_CWL"]}
     env = await bring_up(dut, refresh=False, timing=timing, window=12)

@@ -129,7 +129,7 @@ that measured each. `make test` runs them all.
 | Two-chip detection, decoder RTL, 1,000 bursts | at least 99.9% uncorrectable | 100.0% (1,000 of 1,000) | `make test`, `rs_decoder.test_two_chip_detection` |
 | Full refresh debt during a read burst from all hosts | worst read under 2 us | 596 cycles (1.49 us) | `make test`, `top_default.test_dr12_refresh_debt_read_burst` |
 | One host hammering one row (limit 8) while the others stream | every other host at least 90% of its weighted bandwidth, worst read under 2 us | 98.6%, 298 cycles, at most 8 ACTs to the row between RFMs | `make test`, `rowhammer_default.test_one_host_hammers_one_row` |
-| Failed subchannel (stuck alert, retry limit), forced refreshes every 400 cycles | worst read of the serving subchannels under 800 cycles | 631 and 667 cycles | `make test`, `sub_failed_default` |
+| Failed subchannel (stuck alert, retry limit), forced refreshes every 400 cycles | worst read of the serving subchannels under 800 cycles | 639 (stuck alert) and 705 (retry limit) cycles, 278 and 277 at the small build | `make test`, `sub_failed_default` and `sub_failed_small`: `test_failed_by_stuck_alert`, `test_failed_by_retry_limit` |
 | Read bound of a failed subchannel, queue full at F and reads still arriving | every read within `QUEUE_DEPTH` + 39 counted cycles of F or of its grant (71 at depth 32, 47 at depth 8) | 54 (default build), 30 (small build) | `make test`, `sub_failed_default`, `sub_failed_small` |
 | Host arbiter age bound, `ARB_AGE_LIMIT` 8, with the conditions of the Interface Specification held | grant within `ARB_AGE_LIMIT` + 4 + 2 x `NUM_HOSTS` cycles of acceptance (44 at 16 hosts, 20 at 4 hosts) | granted at most 21 cycles after acceptance at 16 hosts, 7 at 4 hosts, and proved at two hosts and four slots | `make test`, `arbiter_default.test_arb_age_bound`, `arbiter_d8.test_arb_age_bound`; `make formal`, `arbiter_age_prove` |
 | Patrol scrub at a period of 64 under 16 streaming hosts | at least 2,500 / 64 - 1 scrubs per subchannel in 2,500 cycles | 38, 39, 40 and 40 (missed by one on one subchannel); 40 and 39 at the small build | `make test`, `scrub_log_default.test_scrub_period_under_load`, `scrub_log_small.test_scrub_period_under_load` |
@@ -143,7 +143,11 @@ The `make test` figures and the CI time come from one run of `.ci/run` on
 this tree, under `taskset -c 0,1` on a fresh clone with an empty `HOME`:
 525 cases passed and the listed scrub-period case failed, in 271 jobs. Of
 its 94.6 minutes, lint, elab and mutants took 713 s, the formal proofs
-365 s and the tests 4,592 s. The RAM wrapper builds the ingress copies and
+365 s and the tests 4,592 s. The two failed-subchannel rows come
+from a later run of `sub_failed_default` and `sub_failed_small` alone on
+this tree, in which all 14 of their cases passed. Each case has a fixed
+start state and stimulus, and a second run of the two default-build cases
+gave the same figures. The RAM wrapper builds the ingress copies and
 the write buffers from the PDK's 1R1W register-file macros.
 
 ## Layout and sign-off
