@@ -1,8 +1,11 @@
 """Forced refreshes at a long T_RCD under row-miss traffic."""
 
+from bisect import bisect_left
+
 import cocotb
 
 from mch_tb import cases
+from mch_tb.dimm import ALL_BANKS, BURST_CLOCKS, NUM_BANK_GROUPS, PRECHARGES
 from mch_tb.host_fields import LINE_BYTES, Op
 from mch_tb.model import CTRL_REFRESH_EN, CTRL_REFRESH_SAME_BANK, REG_CTRL, timing_offset
 from mch_tb.phy_fields import Cmd
@@ -77,6 +80,83 @@ def leads(dimm, phase, tick_cycles):
     return found
 
 
+def banks_of(command):
+    if command.cmd in (Cmd.PREAB, Cmd.REFAB):
+        return ALL_BANKS
+    if command.cmd in (Cmd.PRESB, Cmd.REFSB):
+        return {(bg, command.bank) for bg in range(NUM_BANK_GROUPS)}
+    return {(command.bg, command.bank)}
+
+
+def count_between(clocks, first, end):
+    return bisect_left(clocks, end) - bisect_left(clocks, first)
+
+
+def unused_row_waits(dimm, phase, tick_cycles):
+    """For each row closed unused: its lead as in `leads`, the cycles from its
+    first possible RD to the precharge that closed it, the RDs and the WRs
+    that the subchannel placed in that time, the bursts the data bus had room
+    for, and the first column command to the row once it was opened again."""
+    acts = dict(zip((act_clock for act_clock, _ in dimm.unused_row_log), leads(dimm, phase, tick_cycles)))
+    executed = [record for record in dimm.commands if record.executed]
+    reads = [record.clock for record in executed if record.command.cmd == Cmd.RD]
+    writes = [record.clock for record in executed if record.command.cmd == Cmd.WR]
+    opened = {}
+    closed = {}
+    reopened = {}
+    found = []
+    for record in executed:
+        command = record.command
+        key = (command.bg, command.bank)
+        if command.cmd == Cmd.ACT:
+            if closed.get(key, (None,))[0] == command.row:
+                reopened[key] = closed.pop(key)[1]
+            else:
+                closed.pop(key, None)
+            if record.clock in acts:
+                opened[key] = (record.clock, command.row)
+        elif command.cmd in (Cmd.RD, Cmd.WR) and key in reopened:
+            found[reopened.pop(key)] += (Cmd(command.cmd).name,)
+        elif command.cmd in PRECHARGES:
+            for bank in banks_of(command):
+                act_clock, row = opened.pop(bank, (None, None))
+                if act_clock is None:
+                    continue
+                ready = act_clock + dimm.timing["T_RCD"]
+                closed[bank] = (row, len(found))
+                found.append((acts[act_clock], (record.clock - ready) // 4,
+                              count_between(reads, ready, record.clock), count_between(writes, ready, record.clock),
+                              max(0, record.clock - ready) // BURST_CLOCKS))
+    return sorted(found)
+
+
+def refresh_edges(dimm, phase, tick_cycles, start):
+    """For the first refresh of each tick from `start` on, the cycles from its
+    last ACT and from its last RD or WR to the idle refresh cycle, both to
+    the banks that it refreshes."""
+    edges = []
+    seen = set()
+    executed = [record for record in dimm.commands if record.executed]
+    for index, record in enumerate(executed):
+        if record.command.cmd not in (Cmd.REFAB, Cmd.REFSB) or record.cycle < start:
+            continue
+        mark = record.cycle - (record.cycle - phase) % tick_cycles
+        if mark in seen:
+            continue
+        seen.add(mark)
+        banks = banks_of(record.command)
+        last = {}
+        for earlier in reversed(executed[:index]):
+            kind = "act" if earlier.command.cmd == Cmd.ACT else \
+                "column" if earlier.command.cmd in (Cmd.RD, Cmd.WR) else None
+            if kind and kind not in last and (earlier.command.bg, earlier.command.bank) in banks:
+                last[kind] = mark - earlier.cycle
+            if len(last) == 2:
+                break
+        edges.append((last.get("act"), last.get("column")))
+    return edges
+
+
 def first_column_after_act(dimm):
     """Smallest distance in nCK from an ACT to the first RD or WR of its bank."""
     opened = {}
@@ -145,12 +225,15 @@ async def forced_refresh_hold(dut, same_bank, paced=False):
     unused = [len(d.unused_row_log) for d in env.dimms]
     unused_leads = sorted(lead for d, phase in zip(env.dimms, phases) for lead in leads(d, phase, tick_cycles))
     acts = [sum(1 for r in d.commands if r.command.cmd == Cmd.ACT and r.cycle >= start) for d in env.dimms]
+    waits = [wait for d, phase in zip(env.dimms, phases) for wait in unused_row_waits(d, phase, tick_cycles)]
+    edges = [edge for d, phase in zip(env.dimms, phases) for edge in refresh_edges(d, phase, tick_cycles, start)]
     shortest = [first_column_after_act(d) for d in env.dimms]
     reads = [r for r in recorder.done if not r.is_write]
     name = ("refresh_hold_same_bank" if same_bank else "refresh_hold_all_bank") + ("_paced" if paced else "")
     figure(dut, name,
            refreshes_checked="/".join(map(str, checked)), acts="/".join(map(str, acts)),
-           unused_rows="/".join(map(str, unused)), unused_leads=unused_leads, shortest_act_to_column=shortest,
+           unused_rows="/".join(map(str, unused)), unused_leads=unused_leads, unused_waits=waits,
+           refresh_edges=edges, shortest_act_to_column=shortest,
            reads=len(reads), worst_read=max(r.latency for r in reads))
     assert min(checked) >= TICKS_CHECKED - 1, f"only {checked} refreshes while the check was armed"
     await env.finish()
