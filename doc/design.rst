@@ -900,7 +900,8 @@ choose:
 In same-bank mode the hold covers the rest of a forced round, and a held read
 waits for the close, three ``T_REFSBRD`` and ``T_RFCSB``, (52 + 26 + 3 x 48 +
 208)/4 = 108 cycles and a few of issue, less than a REFab. Without the cap the
-terms add up to 634 cycles, so ``SCHED_AGE_CAP`` can be at most 166. The cap also has a floor. In the utilization target
+terms add up to 634 cycles, so ``SCHED_AGE_CAP`` can be at most 165 for a
+read under 800 cycles. The cap also has a floor. In the utilization target
 (``make test``, ``top_default.test_target_utilization``) the queues are full,
 so entries age there too, and aged entries go first in either mode. With the
 reset value changed for each run, the data buses were busy 90.8% of the
@@ -915,9 +916,10 @@ arbiter's wait only through its age bound (1,060 cycles at the reset
 queue. So the arbiter term is the one that does not close in general. The
 ACT hold ahead of a forced refresh saves only the wasted ACT's ``T_RAS`` (13
 cycles) per refresh. With both changes and the hold's lead taken from
-``T_RCD``, the worst reads measured 676 cycles in
-``test_failed_by_stuck_alert`` and 609 cycles in
-``test_failed_by_retry_limit`` (entry ``sub_failed_default``).
+``T_RCD``, the worst reads measured 639 cycles in
+``test_failed_by_stuck_alert`` and 705 cycles in
+``test_failed_by_retry_limit`` (``make test``, entry
+``sub_failed_default``), both within the budget of 794.
 
 Until the PHY sequencer reports ACTs itself, the subchannel builds
 ``phy_act`` from the scheduler's lane-1 ACT, registered to the cycle in which

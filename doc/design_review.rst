@@ -1192,8 +1192,13 @@ Interface Specification states that every access completes without one.
        is ceil(``T_RCD``/4) + 3 cycles.
      - Refresh checker's ``no_act_into_hold``, ``held_before_forcing_tick``,
        ``held_while_forced`` and ``hold_ahead_is_short`` in ``top_*`` and
-       ``sub_failed_*``. A top-level case at a long ``T_RCD`` in both
-       refresh modes is not in the suite yet
+       ``sub_failed_*``. ``refresh_hold_default``:
+       ``test_forced_refresh_hold_paced_all_bank`` and
+       ``test_forced_refresh_hold_paced_same_bank`` at a ``T_RCD`` of 80
+       nCK, where no row is closed unused. Its two full-queue cases
+       (listed as failing) close rows whose column command was kept back
+       past the force, most often in a write drain, which a hold sized by
+       ``T_RCD`` does not cover
    * - RF-5
      - medium
      - ``make synth``: the register file's pool extents missed by 66.6 ps on

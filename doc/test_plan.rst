@@ -1029,7 +1029,20 @@ is armed only after every subchannel has refreshed twice with no traffic.
 From then on it flags every REFab or REFsb that closes a row whose ACT had
 no RD or WR to that bank after it. For each flagged row the test prints the
 cycles from its ACT to the cycle in which the tick's refresh would have
-started in an idle subchannel.
+started in an idle subchannel (the idle refresh cycle). It also prints how
+long its RD could have gone before the close, the RDs and WRs the
+subchannel placed meanwhile, the bursts the data bus had room for, and the
+first column command to the row once it was opened again. For the first
+refresh of each tick it prints the cycles from the last ACT and from the
+last RD or WR to its banks to the idle refresh cycle, which show where the
+hold starts and where the force stops column commands.
+
+The specification lets a column command kept back by other traffic miss the
+force, but the full-queue cases flag those rows as well. We keep them
+strict because such a row costs the refresh its ``T_RAS`` all the same, and
+the figures tell a late hold from a RD kept back by a drain. Note that the
+DIMM model flags a row at the next refresh of its bank, so a row that a
+plain PRE closed with no RD or WR is counted there too.
 
 .. list-table::
    :header-rows: 1

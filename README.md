@@ -379,18 +379,27 @@ scrub-period targets are missed.
   specification gives no bound for the arbiter's wait behind a full queue,
   and its age bound is 1,060 cycles at the reset `ARB_AGE_LIMIT`. The
   utilization target fell to 74.5% at a cap of 128, which was not analysed
-  further. The ACT hold ahead of a forced refresh is timed for a `T_RCD` of
-  26 nCK, and with same-bank refresh only the next refresh's banks are held.
-- Forced refresh hold: every case of `refresh_hold_default` fails
-  (listed). At a `T_RCD` of 80 nCK an ACT placed 7 to about 21 cycles before
-  a tick has its first possible RD after the force, so the refresh closes
-  the row unused, because the hold is timed for 26 nCK. With same-bank
-  refresh, ACTs also go after the tick to the bank indices later in the
-  forced round. With full queues, 79 of the 202 rows closed unused by a
-  REFab were opened 24 to 125 cycles before the tick, where the RD waited
-  behind other requests until the force stopped it. A hold sized by
-  `T_RCD` alone does not cover those. The cases arm their check only after
-  two refreshes, because the hold predicts each tick from the ones before.
+  further.
+- Forced refresh hold: the two full-queue cases of `refresh_hold_default`
+  fail (listed), and the two paced cases pass with no row closed unused in
+  either refresh mode. With every host's queue full at a `T_RCD` of 80 nCK,
+  the forced REFabs close 79 rows unused and the REFsbs 38. Every one of
+  those ACTs came at least 22 cycles before the tick's idle refresh cycle,
+  ahead of the hold, and its column command could have gone before the
+  force. It was kept back for up to 129 cycles, most often while the
+  subchannel placed only WRs (48 of the 79 rows and 16 of the 38) or other
+  RDs (24 and 12). For 7 and 10 rows the subchannel placed no column command
+  at all while the row was open and ready, for up to 56 cycles. In the
+  read-back after the traffic, five rows opened for RDs were closed unused
+  while the subchannel placed nothing from 31 cycles before a same-bank
+  round to its last REFsb, and the writes left from the traffic went first
+  after the round. From the ports this looks like a write drain that does
+  not turn back to reads while the hold keeps every write from its ACT. A
+  hold sized by `T_RCD` alone does not cover a column command kept back in
+  these ways. The DIMM model also charges to the next refresh a row that a
+  plain PRE closed unused at the start of the hold (7 and 2 of the rows).
+  The cases arm their check only after two refreshes, because the hold
+  predicts each tick from the ones before.
 - Host arbiter: the age bound is proved by induction at two hosts, one port,
   four slots and `QUEUE_DEPTH` 4 (`make formal`, `arbiter_age_prove`), and
   counted from the arbiter's new-request event, so the ingress latency is
