@@ -901,7 +901,8 @@ choose:
 In same-bank mode the hold covers the rest of a forced round, and a held read
 waits for the close, three ``T_REFSBRD`` and ``T_RFCSB``, (52 + 26 + 3 x 48 +
 208)/4 = 108 cycles and a few of issue, less than a REFab. Without the cap the
-terms add up to 634 cycles, so ``SCHED_AGE_CAP`` can be at most 166. The cap also has a floor. In the utilization target
+terms add up to 634 cycles, so ``SCHED_AGE_CAP`` can be at most 165 for a
+read under 800 cycles. The cap also has a floor. In the utilization target
 (``make test``, ``top_default.test_target_utilization``) the queues are full,
 so entries age there too, and aged entries go first in either mode. With the
 reset value changed for each run, the data buses were busy 90.8% of the

@@ -390,16 +390,26 @@ scrub-period targets are missed.
   and its age bound is 1,060 cycles at the reset `ARB_AGE_LIMIT`. The
   utilization target fell to 74.5% at a cap of 128, which was not analysed
   further.
-- Forced refresh hold: the four cases of `refresh_hold_default` are listed
-  as failing, with reasons found before the hold's lead was taken from the
-  programmed `T_RCD` and before the rest of a forced same-bank round was
-  held. They have not been run on this tree. The two full-queue cases ask
-  that no row is closed unused even when its RD waits behind other
-  requests, which the specification leaves as an exception. With full
-  queues, 79 of the 202 rows closed unused by a REFab were opened 24 to 125
-  cycles before the tick, and a hold sized by `T_RCD` alone does not cover
-  those. The cases arm their check only after two refreshes, because the
-  hold predicts each tick from the ones before.
+- Forced refresh hold: the two full-queue cases of `refresh_hold_default`
+  fail (listed), and the two paced cases pass with no row closed unused in
+  either refresh mode. With every host's queue full at a `T_RCD` of 80 nCK,
+  the forced REFabs close 79 rows unused and the REFsbs 38. Every one of
+  those ACTs came at least 22 cycles before the tick's idle refresh cycle,
+  ahead of the hold, and its column command could have gone before the
+  force. It was kept back for up to 129 cycles, most often while the
+  subchannel placed only WRs (48 of the 79 rows and 16 of the 38) or other
+  RDs (24 and 12). For 7 and 10 rows the subchannel placed no column command
+  at all while the row was open and ready, for up to 56 cycles. In the
+  read-back after the traffic, five rows opened for RDs were closed unused
+  while the subchannel placed nothing from 31 cycles before a same-bank
+  round to its last REFsb, and the writes left from the traffic went first
+  after the round. From the ports this looks like a write drain that does
+  not turn back to reads while the hold keeps every write from its ACT. A
+  hold sized by `T_RCD` alone does not cover a column command kept back in
+  these ways. The DIMM model also charges to the next refresh a row that a
+  plain PRE closed unused at the start of the hold (7 and 2 of the rows).
+  The cases arm their check only after two refreshes, because the hold
+  predicts each tick from the ones before.
 - Host arbiter: the age bound is proved by induction at two hosts, one port,
   four slots and `QUEUE_DEPTH` 4 (`make formal`, `arbiter_age_prove`), and
   counted from the arbiter's new-request event, so the ingress latency is
