@@ -1907,6 +1907,11 @@ cycles for a window of 2,500 cycles. That needs a bound on a scrub's
 completion under load, which is a scheduler policy change that we have not
 made.
 
+Once the scrub settings were registered at the subchannel's inputs, the
+same case counted 39, 39, 40 and 39 (``make test``), which meets the plan
+with no margin. The spread is unchanged, so the count can fall to 38 again
+with a small shift in the traffic.
+
 A count of 2 with no scrub in the queue means the older scrub has seen the
 next tick without being placed, and we call it late. The scrubber then
 raises ``scrub_arb_block_o``, which leaves the subchannel as

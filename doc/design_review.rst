@@ -998,8 +998,9 @@ the test or run that covers it, or says that none does yet.
        change of the scheduler's policy. Counting a finished scrub only at
        the next due point was rejected, because it moves what
        ``SCRUB_COUNT`` reports without making the scrub faster.
-     - ``scrub_log_default.test_scrub_period_under_load`` (listed as
-       failing)
+     - ``scrub_log_default.test_scrub_period_under_load``, which counts 39,
+       39, 40 and 39 on the current design and meets its figure with no
+       margin
    * - F-10
      - low
      - The refresh engine clamped a debt limit of 0 to 8, and the cover

@@ -132,7 +132,7 @@ that measured each. `make test` runs them all.
 | Failed subchannel (stuck alert, retry limit), forced refreshes every 400 cycles | worst read of the serving subchannels under 800 cycles | 639 (stuck alert) and 705 (retry limit) cycles, 278 and 277 at the small build | `make test`, `sub_failed_default` and `sub_failed_small`: `test_failed_by_stuck_alert`, `test_failed_by_retry_limit` |
 | Read bound of a failed subchannel, queue full at F and reads still arriving | every read within `QUEUE_DEPTH` + 39 counted cycles of F or of its grant (71 at depth 32, 47 at depth 8) | 54 (default build), 30 (small build) | `make test`, `sub_failed_default`, `sub_failed_small` |
 | Host arbiter age bound, `ARB_AGE_LIMIT` 8, with the conditions of the Interface Specification held | grant within `ARB_AGE_LIMIT` + 4 + 2 x `NUM_HOSTS` cycles of acceptance (44 at 16 hosts, 20 at 4 hosts) | granted at most 21 cycles after acceptance at 16 hosts, 7 at 4 hosts, and proved at two hosts and four slots | `make test`, `arbiter_default.test_arb_age_bound`, `arbiter_d8.test_arb_age_bound`; `make formal`, `arbiter_age_prove` |
-| Patrol scrub at a period of 64 under 16 streaming hosts | at least 2,500 / 64 - 1 scrubs per subchannel in 2,500 cycles | 38, 39, 40 and 40 (missed by one on one subchannel); 40 and 39 at the small build | `make test`, `scrub_log_default.test_scrub_period_under_load`, `scrub_log_small.test_scrub_period_under_load` |
+| Patrol scrub at a period of 64 under 16 streaming hosts | at least 2,500 / 64 - 1 scrubs per subchannel in 2,500 cycles | 39, 39, 40 and 39 (met with no margin); 39 and 39 at the small build | `make test`, `scrub_log_default.test_scrub_period_under_load`, `scrub_log_small.test_scrub_period_under_load` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
 | Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | worst slack -229.2 ps (missed), in the read queue's oldest-first unlink of a failed subchannel; +8.7 ps (met) on an earlier tree | `make synth` |
 | Line and branch coverage of `rtl/` | 90% each | 98.3% of lines and 98.4% of branches, 64 of 64 cover points; the run fails on one case that cannot run in the coverage build (see Coverage) | `make coverage` |
@@ -360,15 +360,17 @@ scrub-period targets are missed.
   the recovery, failed-read and scrub-order fixes. Synthesis gives slacks
   that move by up to about 400 ps from run to run on some paths, even where
   their logic is unchanged.
-- Patrol scrub: at a period of 64 under 16 streaming hosts subchannel 0
-  counts 38 scrubs in the case's window, one short of the 39 that the target
-  asks (`scrub_log_default.test_scrub_period_under_load`, listed). The due
-  points lie exactly one period apart, every scrub is placed 1 to 5 cycles
-  after its due point (up to 31 behind a running one) and none is skipped,
-  but a scrub ends 26 to 93 cycles after its due point. A window of W cycles
-  is only sure to count floor((W - spread) / period) scrubs, so 39 in 2,500
-  cycles needs the end to vary by at most 4 cycles. That needs a bound on a
-  scrub's completion under load, which is a change of the scheduler's
+- Patrol scrub: at a period of 64 under 16 streaming hosts the four
+  subchannels count 39, 39, 40 and 39 scrubs in the case's window, and the
+  small build 39 and 39 (`scrub_log_default.test_scrub_period_under_load`,
+  `scrub_log_small.test_scrub_period_under_load`). The target of 39 is met
+  with no margin. Every scrub is placed within four cycles of its due point
+  and none is skipped, but a scrub still ends a load-dependent time after
+  its due point, and a window of W cycles is only sure to count
+  floor((W - spread) / period) scrubs. Before the scrub settings were
+  registered at the subchannel's inputs, subchannel 0 counted 38 in the same
+  case, so a shift of a cycle in the traffic can make it miss again. A bound
+  on a scrub's completion under load would be a change of the scheduler's
   policy and was not made. A scrub that falls due while two are already due
   is skipped, which happens only when the period is shorter than a scrub
   takes.
