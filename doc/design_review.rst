@@ -1120,6 +1120,42 @@ the test or run that covers it, or says that none does yet.
      - Sequencer checker's ``read_retires_whole`` and
        ``lost_read_never_retires`` in every run. ``lost_beats_*``,
        ``seq_unit_default``, ``replay_hold_*``
+   * - G-6
+     - low
+     - Synthesis warned that the host arbiter's reads of the header, line
+       and mask at ``read_port_q`` could pass the end of their arrays. The
+       index is at least one bit wide, so with one port it can name a port
+       that does not exist, where the RTL gives X and the netlist any value.
+     - The port inputs are padded with zeros to every value of the index, and
+       the arbiter's checker asserts that the index names a real port.
+     - Host arbiter checker's ``read_port_in_range_a`` in every run.
+       ``make synth`` gives no warning for the arbiter
+   * - G-7
+     - low
+     - The sequencer checker timed a retirement with the sequencer's 9-bit
+       cycle count. A RD held through recoveries at a ``T_CL`` of 1,023 nCK
+       stayed in the window for more than 512 cycles, so the age wrapped and
+       the checker reported a retirement 23 cycles after issue against a
+       window of 24, where 535 cycles had passed. The window's own age wraps
+       the same way, which can only delay a held entry's retirement.
+     - The checker counts cycles on a 16-bit count of its own.
+     - ``replay_hold_small.test_replay_window_hold``
+   * - G-8
+     - medium
+     - With every queue full at a ``T_RCD`` of 80 nCK, forced refreshes
+       still close rows that were opened 22 to 141 cycles before the tick.
+       Their RD or WR was kept back past the force, most often while the
+       subchannel placed only WRs (48 of 79 rows with all-bank refresh) and
+       in 7 to 10 rows while it placed no column command at all for up to
+       56 cycles. From the ports this looks like a write drain that does not
+       turn back to reads while the hold keeps every write from its ACT,
+       where the Interface Specification turns back to reads when no write
+       is ready.
+     - Open. It is not a hang and loses no data, and the hold itself starts
+       in time. A scheduler that counts a write held from its ACT as not
+       ready would be a change of the write-drain policy.
+     - ``refresh_hold_default``: ``test_forced_refresh_hold_all_bank`` and
+       ``test_forced_refresh_hold_same_bank`` (listed as failing)
 
 Review of the release fixes
 ---------------------------
