@@ -134,7 +134,7 @@ that measured each. `make test` runs them all.
 | Host arbiter age bound, `ARB_AGE_LIMIT` 8, with the conditions of the Interface Specification held | grant within `ARB_AGE_LIMIT` + 4 + 2 x `NUM_HOSTS` cycles of acceptance (44 at 16 hosts, 20 at 4 hosts) | granted at most 21 cycles after acceptance at 16 hosts, 7 at 4 hosts, and proved at two hosts and four slots | `make test`, `arbiter_default.test_arb_age_bound`, `arbiter_d8.test_arb_age_bound`; `make formal`, `arbiter_age_prove` |
 | Patrol scrub at a period of 64 under 16 streaming hosts | at least 2,500 / 64 - 1 scrubs per subchannel in 2,500 cycles | 39, 39, 40 and 39 (met with no margin); 39 and 39 at the small build | `make test`, `scrub_log_default.test_scrub_period_under_load`, `scrub_log_small.test_scrub_period_under_load` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
-| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | worst slack -229.2 ps (missed), in the read queue's oldest-first unlink of a failed subchannel; +8.7 ps (met) on an earlier tree | `make synth` |
+| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | worst slack +47.1 ps (met), from the recovery's state into the write queue's merge pick | `make synth` |
 | Line and branch coverage of `rtl/` | 90% each | 98.3% of lines and 98.4% of branches, 64 of 64 cover points; the run fails on one case that cannot run in the coverage build (see Coverage) | `make coverage` |
 | Layout at both corners | every net routed, no DRC, no negative slack | five units pass, the subchannel misses setup by 298.3 ps at WC (see Layout and sign-off) | `make pnr` |
 | CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 94.6 minutes | `.ci/run` under `taskset -c 0,1` |
@@ -342,24 +342,15 @@ the subchannel's layout and equivalence have not passed, `make coverage`
 fails on one case that cannot run in its build, and the timing and
 scrub-period targets are missed.
 
-- Timing: the last `make synth` figure given here, a worst slack of
-  -229.2 ps at the slow corner before placement with every one of the 400
-  worst end points negative, was measured on the tree before the read
-  queue's failed-subchannel picks were registered, the register file's
-  write decode moved to the setup phase and the read aligner registered a
-  RD's fields ahead of its record. Those changes rework its worst paths:
-  the read queue's oldest-first unlink of a failed subchannel (`unlink_q`,
-  down to -229.2 ps) and its POISON pick (`poison_tag_q`, -170.2 ps), both
-  from the age matrix, the register file's pool extents from the APB
-  address (-66.6 ps, under the port budgets that now add up to the cycle)
-  and the read aligner's records from the recovery (-39.9 ps). No figure
-  of the merged tree is given here yet. The host arbiter's grant slot
-  (+293.4 ps), the read return's response RAM (+114.8 ps) and the replay
-  window (+210.5 ps) were fixed, each measured on its own branch before the
-  merge. The best figure of the design is +8.7 ps (met), on a tree before
-  the recovery, failed-read and scrub-order fixes. Synthesis gives slacks
-  that move by up to about 400 ps from run to run on some paths, even where
-  their logic is unchanged.
+- Timing: `make synth` of this tree meets 400 MHz at the slow corner
+  before placement with a worst slack of +47.1 ps, on a path from the
+  recovery's state into the write queue's merge pick. The next worst end
+  points are the timing tracker's precharge counters (+48.1 ps) and the
+  register file's read data from the APB address (+52.0 ps), so the margin
+  is thin across several groups. Two runs of `make synth` on this tree gave
+  the same figure. On earlier trees, where one path missed by far, slacks
+  moved by up to about 400 ps from run to run, so a change that makes one
+  path miss can move the others too.
 - Patrol scrub: at a period of 64 under 16 streaming hosts the four
   subchannels count 39, 39, 40 and 39 scrubs in the case's window, and the
   small build 39 and 39 (`scrub_log_default.test_scrub_period_under_load`,
