@@ -247,19 +247,19 @@ subchannel it gave no answer after 1,562 s (exit 2, 1,254 registers without
 a partner), which counts as a failure.
 
 The gate-level release checks run on the small build, because the stuck-chip
-case already takes about 1,400 CPU seconds there. The small top (one host,
-one channel, depth 8, tracker 4) is 390,764 cells after synthesis, 77,663 of
-them registers, and synthesis took 87 s (`make gate`, on RTL that predates this tree's registered through
-paths, configuration copies, failed-subchannel read bound, unexpected-beat
-stop and timing rework). Started from X in the simulator, it leaves reset
+case already takes about 500 CPU seconds on its netlist, against 6 in RTL. The
+small top (one host, one channel, depth 8, tracker 4) of this tree is 391,391
+cells after synthesis, 79,011 of them registers, and synthesis took 100 s on
+two threads (`make gate`). Started from X in the simulator, it leaves reset
 with every control output known in its first cycle
-(`test_gate.test_reset_from_x` passes, with 15 of those outputs unknown
-before reset). The top has no init or status pins, since those are read
-through APB. The stuck-chip test also passes on the same netlist in four
-states (`test_gate.test_stuck_chip_correction`, which runs
-`test_top.test_stuck_chip_correction` unchanged). Its 3,820 cycles took
-1,376 CPU s and 6.2 GiB, and 3,504 s of wall time on one core of a loaded
-machine. `tools/README.rst` says where that time goes.
+(`test_gate.test_reset_from_x` passes, with 15 of those outputs unknown before
+reset). The top has no init or status pins, since those are read through APB.
+The stuck-chip test also passes on the same netlist in four states
+(`test_gate.test_stuck_chip_correction`, which runs
+`test_top.test_stuck_chip_correction` unchanged). Its 3,873 cycles took 503
+CPU s, 6.2 GiB and 794 s of wall time, beside the reset test on a loaded
+machine, and its figures match the RTL run of the small build.
+`tools/README.rst` gives the times of each run and says where they go.
 
 ## Coverage
 
@@ -441,24 +441,36 @@ scrub-period targets are missed.
   index to the result. The simulator's two-state start puts an out-of-range
   write (M57's extra loop pass) onto bit 0, so a top-level case fails on
   that mutant for a reason that is not in the design.
-- Constant registers: synthesis ties 2,946 register bits of the default
-  build and 1,301 of the small top to constants (its summary note counts 580
-  and 210 of them, see `tools/README.rst`). We grouped every bit by register
-  and found each one constant by the parameters or by design. No control
-  state is left without a reset. The small top's list leaves out registered
-  outputs that are tied off from outside, so its read queue's lookup is not
-  counted.
+- Constant registers: synthesis ties 2,818 register bits of the default
+  build and 1,307 of the small top to constants (its summary note counts 145
+  and 105 of them, see `tools/README.rst`). The default build's bits come
+  from the lists that `make synth` writes and the small top's from `make
+  gate`, both on this tree. We grouped every bit by register and field and
+  found each one constant by the parameters or by design. The constant bits
+  without a reset are data and index fields, the row-hammer order matrix and
+  the scrub entry's predecessor, and each is read only together with a valid
+  or select flag that has a reset. Synthesis checks its own register steps,
+  and in the default build it only simulated 88 of the 121, so the 388 bits
+  that its list calls constant in the states reached rest on the reasons
+  below. In the small top every register step was proved, and all but one of
+  the matching bits are listed as constant whatever the states reached.
+  Registered outputs that are tied off from outside have no line in the
+  small top's list.
 
 | Default build | Small top | Registers | Reason |
 | --- | --- | --- | --- |
-| 1,318 | 659 | Error log's event registers and FIFOs, the scheduler's issued commands and their in-flight copies, the row-hammer event, the response FIFOs, the arbiter's completion, the RFM report to the tracker, the read return's event and the decoder's second stage | Fields that a record never carries at its source. Row-hammer and replay records carry no syndromes or chip, replay records no host and row-hammer records no column. Row-hammer records have one kind, and read events are only corrected or uncorrectable, so the upper bits of their kind are zero. Column commands carry no row or host and only codes below 8, an ACT, PRE or refresh carries no column, queue index or return slot, no command from the scheduler carries mode-register fields, and the rank bit is zero with one rank. Each FIFO's subchannel field is fixed by its place, completions are never POISON and data responses never ERROR, and the RFM report's bank group is always zero. The read return's event and the decoder's second stage store a valid bit of 1, because their outputs take it from a flag of its own |
-| 132 | not listed | Write flags of the read queue's lookup | The read queue's instance of the lookup has its write input tied to zero |
-| 0 | 146 | Queue and row-hammer entry indices, host and port numbers, subchannel bit of the error record | Index fields sized for the largest build. Queue indices carry 5 bits and row-hammer entry indices 4, so at depth 8 and 4 tracker entries their top bits are zero. With one host, one port and one channel the host, port and upper subchannel bits are zero |
-| 592 | 296 | Timing tracker counters, PHY guard distances, recovery ACT wait, in-flight start table | Arithmetic bounds. The counters are two bits wider than the 10-bit timing fields, so that they can hold a sum such as tCWL + BL/2 + tWR, and those that only load single fields never set their top bits. A read never starts in the cycle after a write, because the write-to-read delay holds half a burst, so those entries of the start table are zero |
-| 328 | 164 | Write data tail | Burst offsets of 0 to 6 lanes never reach the top two lanes of the 16-lane tail |
-| 544 | 20 | Row-hammer order matrix | Only the lower triangle is compared, 136 bits a subchannel at 16 entries |
-| 32 | 16 | Write queue's scrub entry | The scrub entry is never a write's successor, so its predecessor is always itself and its tail, predecessor-wait and merge flags stay zero. The predecessor has no reset and is read only while the entry is valid, so synthesis takes its power-up value as that constant |
+| 1,318 | 659 | Error log's event registers and FIFOs, the scheduler's issued commands and their in-flight copies, the row-hammer event, the response FIFOs, the arbiter's completion, the RFM report to the tracker, the read return's event and the decoder's second stage | Fields that a record never carries at its source. Row-hammer and replay records carry no syndromes or chip, replay records no host and row-hammer records no column. Row-hammer records have one kind (2), so bits 0 and 2 of their kind are zero, and read events are only corrected or uncorrectable, so bits 1 and 2 of theirs are. Column commands carry no row or host and only codes below 8, an ACT, PRE or refresh carries no column, queue index or return slot, no command from the scheduler carries mode-register fields, and the rank bit is zero with one rank. Each FIFO's subchannel field is fixed by its place, completions are never POISON and data responses never ERROR, and the RFM report's bank group is always zero. The read return's event and the decoder's second stage store a valid bit of 1, because their outputs take it from a flag of its own |
+| 0 | 150 | Queue and row-hammer entry indices, host and port numbers, subchannel bit of the error record | Index fields sized for the largest build. Queue indices carry 5 bits and row-hammer entry indices 4, so at depth 8 and 4 tracker entries their top two bits are zero. With one host, one port and one channel the host, port and upper subchannel bits are zero |
+| 596 | 298 | Timing tracker counters, PHY guard distances, recovery ACT wait, in-flight start table | Arithmetic bounds. The counters and distances are 12 bits wide, two more than the timing fields, so that they can hold a sum such as tCWL + BL/2 + tWR. None of the listed ones reaches bit 11, and the guard distances that load a single field never set bit 10 either. The guard's ACT gap and the recovery's ACT wait hold about a quarter of a timing field, so their bit 9 is zero. A read starts no sooner than tCWL + BL/2 after a write, so the start table's entries for a read in the cycle after a write, or less than 8 clocks after it one cycle later, are zero |
+| 328 | 164 | Write data tail | A burst starts at an offset of 0, 2, 4 or 6 lanes, so it never reaches the top two lanes of the 16-lane tail |
+| 544 | 20 | Row-hammer order matrix | Only the lower triangle below the diagonal is compared, so the diagonal and the upper triangle are zero (136 bits a subchannel at 16 entries, 10 at 4) |
+| 32 | 16 | Write queue's scrub entry | The scrub entry is never a write's successor, so its predecessor is always itself (entry 31, or 7 in the small top) and its tail, predecessor-wait and merge flags stay zero. The predecessor has no reset and is read only while the entry is valid, so synthesis takes its power-up value as that constant |
 
+- The read queue's lookup has its write input tied to zero and nothing reads
+  its write and write-ready flags, yet the default build's register record
+  keeps all 132 of them as flip-flops that hold zero. The small top has no
+  cell for them. Synthesis writes no netlist of the default build, so we
+  have not found out why they stay.
 - CI took 94.6 minutes on two cores, close to its 100-minute limit. The
   two scrub-row cases of the small build scrub a whole row each (about
   111,000 cycles and 220 CPU seconds apiece), and the failed-subchannel
