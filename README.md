@@ -468,9 +468,12 @@ scrub-period targets are missed.
 
 - The read queue's lookup has its write input tied to zero and nothing reads
   its write and write-ready flags, yet the default build's register record
-  keeps all 132 of them as flip-flops that hold zero. The small top has no
-  cell for them. Synthesis writes no netlist of the default build, so we
-  have not found out why they stay.
+  keeps all 132 of them as flip-flops that hold zero. The same synthesis
+  script run at the small top's parameters records its 18 such flags as
+  constants, and the netlist of `make gate` has no cell for them, so only
+  the large build keeps them. Synthesis writes no netlist of the
+  default build, so we have not found out why. Dropping the flags from the
+  read queue's instance would need a change in the RTL.
 - CI took 94.6 minutes on two cores, close to its 100-minute limit. The
   two scrub-row cases of the small build scrub a whole row each (about
   111,000 cycles and 220 CPU seconds apiece), and the failed-subchannel
