@@ -258,7 +258,8 @@ The stuck-chip test also passes on the same netlist in four states
 (`test_gate.test_stuck_chip_correction`, which runs
 `test_top.test_stuck_chip_correction` unchanged). Its 3,873 cycles took 503
 CPU s, 6.2 GiB and 794 s of wall time, beside the reset test on a loaded
-machine, and its figures match the RTL run of the small build.
+machine, and its figures match the RTL run of the small build. A second `make
+gate` passed both cases again, in 9.6 minutes for the two.
 `tools/README.rst` gives the times of each run and says where they go.
 
 ## Coverage
@@ -461,7 +462,7 @@ scrub-period targets are missed.
 | --- | --- | --- | --- |
 | 1,318 | 659 | Error log's event registers and FIFOs, the scheduler's issued commands and their in-flight copies, the row-hammer event, the response FIFOs, the arbiter's completion, the RFM report to the tracker, the read return's event and the decoder's second stage | Fields that a record never carries at its source. Row-hammer and replay records carry no syndromes or chip, replay records no host and row-hammer records no column. Row-hammer records have one kind (2), so bits 0 and 2 of their kind are zero, and read events are only corrected or uncorrectable, so bits 1 and 2 of theirs are. Column commands carry no row or host and only codes below 8, an ACT, PRE or refresh carries no column, queue index or return slot, no command from the scheduler carries mode-register fields, and the rank bit is zero with one rank. Each FIFO's subchannel field is fixed by its place, completions are never POISON and data responses never ERROR, and the RFM report's bank group is always zero. The read return's event and the decoder's second stage store a valid bit of 1, because their outputs take it from a flag of its own |
 | 0 | 150 | Queue and row-hammer entry indices, host and port numbers, subchannel bit of the error record | Index fields sized for the largest build. Queue indices carry 5 bits and row-hammer entry indices 4, so at depth 8 and 4 tracker entries their top two bits are zero. With one host, one port and one channel the host, port and upper subchannel bits are zero |
-| 596 | 298 | Timing tracker counters, PHY guard distances, recovery ACT wait, in-flight start table | Arithmetic bounds. The counters and distances are 12 bits wide, two more than the timing fields, so that they can hold a sum such as tCWL + BL/2 + tWR. None of the listed ones reaches bit 11, and the guard distances that load a single field never set bit 10 either. The guard's ACT gap and the recovery's ACT wait hold about a quarter of a timing field, so their bit 9 is zero. A read starts no sooner than tCWL + BL/2 after a write, so the start table's entries for a read in the cycle after a write, or less than 8 clocks after it one cycle later, are zero |
+| 596 | 298 | Timing tracker counters, PHY guard distances, recovery ACT wait, in-flight start table | Arithmetic bounds. The counters and distances are 12 bits wide, two more than the timing fields, so that they can hold a sum such as tCWL + BL/2 + tWR. The ones in this row never reach bit 11, unlike the bank PRE counters that hold the write recovery, and the guard distances that load a single field never set bit 10 either. The guard's ACT gap and the recovery's ACT wait hold about a quarter of a timing field, so their bit 9 is zero. A read starts no sooner than tCWL + BL/2 after a write, so the start table's entries for a read in the cycle after a write, or less than 8 clocks after it one cycle later, are zero |
 | 328 | 164 | Write data tail | A burst starts at an offset of 0, 2, 4 or 6 lanes, so it never reaches the top two lanes of the 16-lane tail |
 | 544 | 20 | Row-hammer order matrix | Only the lower triangle below the diagonal is compared, so the diagonal and the upper triangle are zero (136 bits a subchannel at 16 entries, 10 at 4) |
 | 32 | 16 | Write queue's scrub entry | The scrub entry is never a write's successor, so its predecessor is always itself (entry 31, or 7 in the small top) and its tail, predecessor-wait and merge flags stay zero. The predecessor has no reset and is read only while the entry is valid, so synthesis takes its power-up value as that constant |
