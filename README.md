@@ -351,7 +351,11 @@ scrub-period targets are missed.
   is thin across several groups. Two runs of `make synth` on this tree gave
   the same figure. On earlier trees, where one path missed by far, slacks
   moved by up to about 400 ps from run to run, so a change that makes one
-  path miss can move the others too.
+  path miss can move the others too. Synthesis also estimates the layout
+  (wires, clock tree and port buffers), and by that estimate the default
+  build misses the clock by 107 ps on a path from the response unit's data
+  FIFO to the host port. The layout of each unit gives the real figures
+  (see Layout and sign-off).
 - Patrol scrub: at a period of 64 under 16 streaming hosts the four
   subchannels count 39, 39, 40 and 39 scrubs in the case's window, and the
   small build 39 and 39 (`scrub_log_default.test_scrub_period_under_load`,
