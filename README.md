@@ -181,7 +181,11 @@ The clock is 400 MHz, with a minimum and a maximum delay on every port.
 With these budgets a path from a register of one unit into a register of
 the next is checked in full by the two units together, for setup and for
 hold. A path from an input straight to an output has no time left, so every
-such path is registered in the RTL. Port delays count from the clock's
+such path is registered in the RTL. On this tree the combinational fan-in of
+every output port, taken in Yosys with each unit flattened at its layout
+parameters and its memories mapped to registers, reaches no input port of any
+of the six units, and the synthesis timing report from all inputs to all
+outputs finds no path in any of them. Port delays count from the clock's
 arrival at one register of the unit, which the timer takes per corner from
 the built tree, and from the ideal edge before the tree exists. The
 register-file macros are left out of that choice because their clock pins
