@@ -1142,18 +1142,64 @@ the test or run that covers it, or says that none does yet.
      - ``replay_hold_small.test_replay_window_hold``
    * - G-8
      - medium
-     - With every queue full at a ``T_RCD`` of 80 nCK, forced refreshes
-       still close rows that were opened 22 to 141 cycles before the tick.
-       Their RD or WR was kept back past the force, most often while the
-       subchannel placed only WRs (48 of 79 rows with all-bank refresh) and
-       in 7 to 10 rows while it placed no column command at all for up to
-       56 cycles. From the ports this looks like a write drain that does not
-       turn back to reads while the hold keeps every write from its ACT,
-       where the Interface Specification turns back to reads when no write
-       is ready.
-     - Open. It is not a hang and loses no data, and the hold itself starts
-       in time. A scheduler that counts a write held from its ACT as not
-       ready would be a change of the write-drain policy.
+     - With every queue full at a ``T_RCD`` of 80 nCK, forced refreshes still
+       close rows that were opened 22 to 141 cycles before the tick. Their RD
+       or WR was kept back past the force, most often while the subchannel
+       placed only WRs (48 of 79 rows with all-bank refresh) and in 7 to 10
+       rows while it placed no column command at all for up to 56 cycles. A
+       trace of the scheduler's mode in both cases puts the cause in the
+       aged-write interrupt rather than the watermark drain. In the read-back
+       of ``test_forced_refresh_hold_same_bank``, subchannel 3 still holds five
+       writes from the traffic, below ``LOW``. The oldest one ages 30 cycles
+       before the idle refresh cycle of a forced round and becomes the head,
+       and ``write_mode_next`` then follows ``head_write_s2`` whatever that WR
+       can do. It is a row miss, and 8 cycles later the hold takes every bank
+       index of the round, so its ACT can go only after the REFsb of its bank
+       index and ``T_RFCSB``. Read mode stays off for 124 cycles, the five rows
+       opened for RDs wait with their RDs ready, and the REFsb close them.
+       ``drain_q`` stays low throughout. In both cases every held cycle in
+       which write mode kept a waiting RD row hit out had an aged WR at the
+       head.
+
+       The Interface Specification (section Scheduling) turns back to reads
+       when no write is ready. The WR is ready as the design defines it (as far
+       as ordering goes), but it cannot be sent before the refresh, and the
+       exceptions that section Refresh allows the hold (the spacing of other
+       RDs and WRs, a write drain, full return slots) do not cover a RD kept
+       back by a WR that places nothing. We count it as a fault against those
+       two sections.
+
+       It cannot hang and loses no data. The stall ends once the refresh, or
+       the RFM of a hot row, that holds the WR's ACT is done, and a forced
+       refresh never waits for a column command. The waiting reads lose their
+       rows and wait for the refresh, the WR's ACT and ``T_RCD``, and a second
+       ACT of their own. In the example no RD went out for 145 cycles. The
+       worst reads of the two cases were 764 cycles (all-bank) and 823
+       (same-bank), but with every queue full they include the arbiter's wait,
+       which the specification does not bound.
+     - Open. The smallest fix we see gates the interrupt, so that a WR at the
+       head keeps write mode only while it can go. It cannot go when it is not
+       a row hit and its held bit (``wq_held_s2``) is set, or when its bank is
+       in a forced refresh (``ref_s2.force_now`` with ``wq_in_ref_s2``), and
+       ``write_mode_next`` then takes ``drain_next`` alone. All inputs are
+       stage 2 registers, so the mode is still known early in the cycle. The
+       change must keep an aged WR's service once it can go (``T_RTW`` and
+       ``T_RCD``), aged writes below ``LOW`` served under a read stream, the
+       drain and its hysteresis, no ACT to a held bank, and the forced
+       refresh's bound.
+
+       Tried in a copy of the tree, it passed ``scheduler_d32``,
+       ``scheduler_d8`` and the paced cases, and ``test_target_utilization``
+       and ``test_target_fairness`` gave the figures of the measured results
+       unchanged. The full-queue cases then closed 25 rows unused instead of 38
+       (same-bank) and 54 instead of 79 (all-bank), so they still fail, and
+       their worst reads moved to 783 and 1,180 cycles. Neither the remaining
+       rows nor the longer worst read were analysed, and the change was not
+       synthesized.
+
+       The drain's exit has the same blind spot, because ``wr_any_ready_s2``
+       counts a held write as ready. In these runs it kept no RD row hit out
+       during a hold, and a drain is among the hold's exceptions.
      - ``refresh_hold_default``: ``test_forced_refresh_hold_all_bank`` and
        ``test_forced_refresh_hold_same_bank`` (listed as failing)
 
