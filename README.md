@@ -405,10 +405,14 @@ scrub-period targets are missed.
   read-back after the traffic, five rows opened for RDs were closed unused
   while the subchannel placed nothing from 31 cycles before a same-bank
   round to its last REFsb, and the writes left from the traffic went first
-  after the round. From the ports this looks like a write drain that does
-  not turn back to reads while the hold keeps every write from its ACT. A
-  hold sized by `T_RCD` alone does not cover a column command kept back in
-  these ways. The DIMM model also charges to the next refresh a row that a
+  after the round. The cause is in the scheduler: an aged WR at the head
+  keeps it in write mode even while the hold keeps that WR from its ACT,
+  so ready RDs to open rows wait until the refresh closes their rows
+  (design review, G-8). This costs latency, up to 823 cycles for a read in
+  the same-bank case with every queue full, and cannot hang, because the
+  stall ends when the refresh is done. A trial that releases write mode
+  while the head WR is held cut the rows closed unused to 54 and 25 but
+  raised the all-bank worst read to 1,180 cycles, so it was not taken. The DIMM model also charges to the next refresh a row that a
   plain PRE closed unused at the start of the hold (7 and 2 of the rows).
   The cases arm their check only after two refreshes, because the hold
   predicts each tick from the ones before.
