@@ -1032,8 +1032,8 @@ the test or run that covers it, or says that none does yet.
        (-298.3 ps at WC after layout).
      - The subchannel copies its static configuration at its inputs. The
        scrub and refresh settings stay live (F-1 to F-3).
-     - ``top_*``, ``alert_*``, ``sub_failed_*``, ``arbiter_*``. The layout
-       has not been repeated on this RTL
+     - ``top_*``, ``alert_*``, ``sub_failed_*``, ``arbiter_*``. ``make pnr``
+       (worst setup +195.8 ps at WC on this RTL)
    * - F-15
      - medium
      - The scrub settings reach ``sub_arb_block_o`` through the scrubber in
@@ -1103,6 +1103,19 @@ the test or run that covers it, or says that none does yet.
      - Sequencer checker's ``read_retires_whole`` and
        ``lost_read_never_retires`` in every run. ``lost_beats_*``,
        ``seq_unit_default``, ``replay_hold_*``
+   * - G-6
+     - medium
+     - ``make pnr``: the subchannel missed hold by 21.6 ps at WC on
+       ``u_write_path.u_rmw_merge.held_mask_q[47]``, which a write-buffer
+       macro's read data reaches through one gate. The clock tree reaches
+       the register-file macros' clock pins up to 288 ps before the
+       registers', and the last hold repair works from global-route
+       estimates, which the routed wires undercut by at least 25 ps on this
+       path.
+     - Open. A hold repair margin of 10 ps passed in a trial layout.
+       Balancing the macros' clocks with the registers' would remove the
+       cause.
+     - ``make pnr``
 
 Review of the release fixes
 ---------------------------

@@ -134,7 +134,7 @@ that measured each. `make test` runs them all.
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
 | Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | worst slack -229.2 ps (missed), in the read queue's oldest-first unlink of a failed subchannel; +8.7 ps (met) on an earlier tree | `make synth` |
 | Line and branch coverage of `rtl/` | 90% each | 98.3% of lines and 98.4% of branches, 64 of 64 cover points; the run fails on one case that cannot run in the coverage build (see Coverage) | `make coverage` |
-| Layout at both corners | every net routed, no DRC, no negative slack | five units pass, the subchannel misses setup by 298.3 ps at WC (see Layout and sign-off) | `make pnr` |
+| Layout at both corners | every net routed, no DRC, no negative slack | five units pass, the subchannel misses hold by 21.6 ps at WC on one end point (see Layout and sign-off) | `make pnr` |
 | CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 94.6 minutes | `.ci/run` under `taskset -c 0,1` |
 
 The `make test` figures and the CI time come from one run of `.ci/run` on
@@ -210,33 +210,62 @@ neither corner (WC and BC) has negative setup or hold slack.
 
 ### Results
 
-Slacks are in ps. Each unit ran beside one other layout on two cores of a
-shared machine. The host arbiter and the register file were laid out from
-this tree. The response unit, the error log and the ingress were laid out
-from an earlier state of this tree whose RTL of these units and whose
-constraints are the same as this tree's (the package gained constants that
-they do not use). The subchannel was laid out from the RTL before its
-configuration inputs were registered, with this tree's constraints.
+Slacks are in ps. All six units were laid out from this tree, each with its
+own `make pnr-<unit>` target, and `scripts/pnr_report.py` then read the six
+folders together. The subchannel ran on three cores (`NUM_CORES=3`), and the
+five other units ran one after another on a fourth core (`NUM_CORES=1`)
+beside it. The machine was shared with other jobs, so the times follow its
+load.
 
 | Unit | Cells | Area | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Synthesis and layout | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `mch_response` | 9,594 | 1,206.8 um² | 53.1% | +644.9 | +0.6 | +825.6 | +3.1 | 0 | 0 | 11 s, 1,506 s | passes |
-| `mch_regs` | 28,987 | 4,002.6 um² | 51.9% | +293.0 | +14.1 | +805.9 | +8.7 | 0 | 0 | 9 s, 297 s | passes |
-| `mch_error_log` | 33,437 | 4,360.3 um² | 49.2% | +375.1 | +9.5 | +698.4 | +4.4 | 0 | 0 | 58 s, 1,023 s | passes |
-| `mch_ingress` | 19,915 | 5,009.2 um² | 50.9% | +119.1 | +11.8 | +661.6 | +4.2 | 0 | 0 | 20 s, 1,055 s | passes |
-| `mch_host_arbiter` | 45,729 | 5,782.7 um² | 49.2% | +489.7 | +16.3 | +905.4 | +7.9 | 0 | 0 | 21 s, 367 s | passes |
-| `mch_subchannel` | 380,408 (37 macros) | 50,828.2 um² | 49.6% | -298.3 | +3.1 | -158.6 | +4.5 | 0 | 0 | 629 s, 5,698 s | fails setup at both corners |
+| `mch_response` | 9,594 | 1,206.8 um² | 53.1% | +644.9 | +0.6 | +825.6 | +3.1 | 0 | 0 | 0 s, 84 s | passes |
+| `mch_regs` | 29,864 | 4,139.8 um² | 51.8% | +295.1 | +10.0 | +824.8 | +7.2 | 0 | 0 | 13 s, 554 s | passes |
+| `mch_error_log` | 33,437 | 4,360.3 um² | 49.2% | +375.1 | +9.5 | +698.4 | +4.4 | 0 | 0 | 4 s, 137 s | passes |
+| `mch_ingress` | 19,915 (28 macros) | 5,009.2 um² | 50.9% | +119.1 | +11.8 | +661.6 | +4.2 | 0 | 0 | 2 s, 118 s | passes |
+| `mch_host_arbiter` | 45,410 | 5,780.6 um² | 49.2% | +507.5 | +16.6 | +904.4 | +3.2 | 0 | 0 | 32 s, 596 s | passes |
+| `mch_subchannel` | 370,794 (37 macros) | 50,440.2 um² | 49.5% | +195.8 | -21.6 | +608.9 | +3.1 | 0 | 0 | 203 s, 1,363 s | fails hold at WC |
 
-The subchannel misses setup on exactly two end points, both outputs reached
-from an input in the same cycle: `sub_arb_wr_block_o` from
-`regs_sub_retry_limit_i` (-298.3 ps at WC) and `sub_arb_block_o` from the
-scrub settings (-105.6 ps at WC). Its next worst setup slack is +222.5 ps, and
-its register-to-register paths have +284.3 ps. This tree registers the retry
-limit with the other static configuration at the subchannel's inputs, which
-synthesis shows removes the first path, but that RTL has not been laid out.
-The scrub settings stay live (see the design document, section
-Configuration inputs), so the second path remains. In the response unit the
-worst hold is the reset's removal at +0.6 ps at WC, which is thin.
+The error log, the ingress and the response unit gave the same figures as
+on the earlier tree. Their FIFOs all have depths that are a power of two,
+where the FIFO's change leaves the logic as it was.
+
+The subchannel now meets setup at both corners, because its configuration
+inputs are registered and the two through paths that failed before are
+gone. Its worst setup slack is +195.8 ps at WC, on `sub_log_replay_event_o`.
+It misses hold at WC on one end point, `u_write_path.u_rmw_merge.held_mask_q[47]`,
+by 21.6 ps. Every other end point has at least +10 ps of hold slack at WC,
+and the worst at BC is +3.1 ps.
+
+The failing path starts at the read clock of a write-buffer macro
+(`u_write_path.u_write_buffer.u_ram.g_macros.g_bank[0].g_column[12].g_32x46.u_macro`)
+and reaches the register from `rdata_out[7]` through one AO32 gate. At WC
+the clock tree reaches the macro's clock pin at 197.6 ps and the register's
+at 463.9 ps. The 266.3 ps of skew, the 30 ps hold uncertainty and the
+register's hold time of 22.8 ps, less 4.0 ps of common clock path, come to
+315.1 ps. The macro's 218.0 ps from clock to data and the 75.5 ps of wire
+and gate after it cover only 293.5 ps of that. The macros have one timing
+view for both corners, so their delay stays the same at BC while the skew
+drops to 143 ps, and the same path has +101.0 ps there. The last hold
+repair runs after global routing, where by its own estimate it left every
+end point at +3.8 ps or more. The routed wires then took at least 25 ps
+from this path. Nothing in the RTL is at fault, so we propose a layout fix:
+
+- A hold repair margin of 10 ps (`HOLD_SLACK_MARGIN = 10` in
+  `syn/config.mk`), so that the repair leaves room for the routed wires. A
+  trial layout of this tree with that margin, on three cores, passed at
+  both corners with +253.3 and +7.8 ps at WC, +638.3 and +4.4 ps at BC, no
+  DRC and no unrouted net, for 2,999 more cells (373,793) and 0.6% more
+  area. A margin of 30 ps on four cores also passed (+23.5 ps of hold at
+  WC) but added 36,771 cells. Neither trial is a sign-off result, because
+  `syn/config.mk` was left as it is.
+- Balancing the macros' clock pins with the registers in the clock tree,
+  which removes the cause instead of padding the path. Every macro's clock
+  arrives early, by about 180 ps in the ingress and up to 288 ps in the
+  subchannel at WC. This has not been tried.
+
+In the response unit the worst hold is the reset's removal at +0.6 ps at
+WC, which is thin.
 
 `make equiv` proved the routed netlists of the response unit, the register
 file, the error log, the ingress and the host arbiter equal to their RTL
@@ -410,16 +439,15 @@ scrub-period targets are missed.
   extent after the old owner's `HOST_PENDING` reads zero, which the
   specification allows but does not describe as a reassignment.
 - Layout and sign-off: `make pnr` passes for five units and fails for the
-  subchannel (see Layout and sign-off). The subchannel misses setup at both
-  corners on two through paths, and its layout has not been repeated on this
-  tree's registered configuration inputs, which remove one of them. The
-  other, from the scrub settings to `sub_arb_block_o`, needs the register
-  file to send the settings' next value. `make equiv` gave no answer on the
-  routed subchannel. The reset's removal in the response unit has +0.6 ps.
-  The port delays count from a register picked by name, and the
-  register-file macros' clock pins arrive about 180 ps before the registers
-  in the ingress, which was not analysed further. The gate-level checks ran
-  on the small build only.
+  subchannel (see Layout and sign-off). The subchannel meets setup but
+  misses hold by 21.6 ps at WC on one end point, a write-buffer macro's read
+  data into the read-modify-write merge. The register-file macros' clock
+  pins arrive 180 to 288 ps before the registers' at WC, which causes it. A
+  10 ps hold repair margin passed in a trial layout but is not in
+  `syn/config.mk`. `make equiv` gave no answer on the routed subchannel. The
+  reset's removal in the response unit has +0.6 ps. The port delays count
+  from a register picked by name. The gate-level checks ran on the small
+  build only.
 - Row hammer: with a small `RH_LIMIT` the rows of ordinary streams become
   hot, and the reads of other hosts can then wait well past 2 us (2,470
   cycles at a limit of 4). The specification gives no floor for the limit. A
