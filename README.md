@@ -235,7 +235,9 @@ inputs are registered and the two through paths that failed before are
 gone. Its worst setup slack is +195.8 ps at WC, on `sub_log_replay_event_o`.
 It misses hold at WC on one end point, `u_write_path.u_rmw_merge.held_mask_q[47]`,
 by 21.6 ps. Every other end point has at least +10 ps of hold slack at WC,
-and the worst at BC is +3.1 ps.
+and the worst at BC is +3.1 ps. A second run of the subchannel on the same
+three cores gave the same figures, with 556 s of layout on a quieter
+machine.
 
 The failing path starts at the read clock of a write-buffer macro
 (`u_write_path.u_write_buffer.u_ram.g_macros.g_bank[0].g_column[12].g_32x46.u_macro`)
@@ -249,13 +251,14 @@ view for both corners, so their delay stays the same at BC while the skew
 drops to 143 ps, and the same path has +101.0 ps there. The last hold
 repair runs after global routing, where by its own estimate it left every
 end point at +3.8 ps or more. The routed wires then took at least 25 ps
-from this path. Nothing in the RTL is at fault, so we propose a layout fix:
+from this path. Nothing in the RTL is at fault, so we propose to fix it in
+the layout, in one of two ways:
 
 - A hold repair margin of 10 ps (`HOLD_SLACK_MARGIN = 10` in
   `syn/config.mk`), so that the repair leaves room for the routed wires. A
-  trial layout of this tree with that margin, on three cores, passed at
-  both corners with +253.3 and +7.8 ps at WC, +638.3 and +4.4 ps at BC, no
-  DRC and no unrouted net, for 2,999 more cells (373,793) and 0.6% more
+  trial layout of this tree with that margin, on three cores, passed with
+  setup and hold slacks of +253.3 and +7.8 ps at WC and +638.3 and +4.4 ps
+  at BC, no DRC and no unrouted net, for 2,999 more cells (373,793) and 0.6% more
   area. A margin of 30 ps on four cores also passed (+23.5 ps of hold at
   WC) but added 36,771 cells. Neither trial is a sign-off result, because
   `syn/config.mk` was left as it is.
