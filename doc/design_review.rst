@@ -1048,8 +1048,8 @@ the test or run that covers it, or says that none does yet.
      - The subchannel copies its static configuration at its inputs. The
        scrub and refresh settings stayed live (F-1 to F-3) until RF-3
        copied them too.
-     - ``top_*``, ``alert_*``, ``sub_failed_*``, ``arbiter_*``. The layout
-       has not been repeated on this RTL
+     - ``top_*``, ``alert_*``, ``sub_failed_*``, ``arbiter_*``. ``make pnr``
+       (worst setup +195.8 ps at WC on this RTL)
    * - F-15
      - medium
      - The scrub settings reach ``sub_arb_block_o`` through the scrubber in
@@ -1202,6 +1202,20 @@ the test or run that covers it, or says that none does yet.
        during a hold, and a drain is among the hold's exceptions.
      - ``refresh_hold_default``: ``test_forced_refresh_hold_all_bank`` and
        ``test_forced_refresh_hold_same_bank`` (listed as failing)
+   * - G-9
+     - medium
+     - ``make pnr``: the subchannel missed hold by 21.6 ps at WC on
+       ``u_write_path.u_rmw_merge.held_mask_q[47]``, which a write-buffer
+       macro's read data reaches through one gate. The clock tree reaches
+       the register-file macros' clock pins up to 288 ps before the
+       registers', and the last hold repair works from global-route
+       estimates, which the routed wires undercut by at least 25 ps on this
+       path.
+     - The layout repairs hold to a margin of 10 ps
+       (``HOLD_SLACK_MARGIN`` in the layout settings), which passed in a
+       trial layout at a cost of about 3,000 cells. Balancing the macros'
+       clocks with the registers' would remove the cause and was not tried.
+     - ``make pnr``
 
 Review of the release fixes
 ---------------------------
