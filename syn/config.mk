@@ -44,6 +44,12 @@ export TNS_END_PERCENT = 100
 # holds at this utilization, so pins take every track.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# Hold repair
+# The register-file macros' clock pins are reached well before the
+# registers', and the routed wires undercut the last repair's estimate, so
+# hold is repaired to a margin.
+export HOLD_SLACK_MARGIN = 10
+
 # Reset timing
 # The flow carries the SDC's cut of the reset on from synthesis and has no
 # variable that lifts it, so this hook does that as the clock tree is built.
