@@ -7,7 +7,7 @@ BUILD_DIR ?= build
 JOBS ?= $(shell nproc)
 
 .PHONY: all ci lint test elab mutants mutants-draw model formal synth clean \
-  pnr pnr-units equiv gate
+  pnr pnr-units equiv equiv-synth gate
 
 all: lint test elab
 
@@ -62,10 +62,22 @@ pnr-%:
 	cat $(BUILD_DIR)/pnr/$*.log
 
 # Each routed netlist against its RTL, at the parameters it was laid out at
+# The units of EQUIV_VIA_SYNTH go through the netlist that their layout
+# started from: that netlist against the RTL, then the routed one against it.
+EQUIV_VIA_SYNTH ?= mch_subchannel
+
 equiv:
 	status=0; for unit in $(PNR_UNITS); do \
-	  $(EQUIV_RUN) $(BUILD_DIR)/pnr/$$unit $(BUILD_DIR)/equiv/$$unit $$unit || { status=1; echo "FAIL equivalence: $$unit"; }; \
+	  case " $(EQUIV_VIA_SYNTH) " in *" $$unit "*) run=$(EQUIV_VIA_SYNTH_RUN) ;; *) run=$(EQUIV_RUN) ;; esac; \
+	  $$run $(BUILD_DIR)/pnr/$$unit $(BUILD_DIR)/equiv/$$unit $$unit || { status=1; echo "FAIL equivalence: $$unit"; }; \
 	done; exit $$status
+
+# Synthesis of each unit as its layout does it, and that netlist against its RTL
+equiv-synth: $(addprefix equiv-synth-,$(PNR_UNITS))
+
+equiv-synth-%:
+	$(EQUIV_SYNTH_RUN) $(BUILD_DIR)/equiv-synth/$* $* "$(PNR_PARAMS_$*)"
+	$(EQUIV_RUN) $(BUILD_DIR)/equiv-synth/$* $(BUILD_DIR)/equiv-synth/$*/equiv $* 1_2_yosys.v
 
 # Gate-level test and reset from X on the small top
 # The netlist is made again only when the RTL or the constraints change.

@@ -157,7 +157,8 @@ needs no new RTL and survives changes to the arbiter's ports.
 | Command | What it does |
 | --- | --- |
 | `make pnr` | Synthesis and layout of each unit on ASAP7 in the stock OpenROAD flow, two units at a time on `NUM_CORES` (3) cores each, then `scripts/pnr_report.py` |
-| `make equiv` | Each routed netlist against its RTL at the parameters it was laid out at |
+| `make equiv` | Each routed netlist against its RTL at the parameters it was laid out at, the subchannel in two steps |
+| `make equiv-synth` | The layout's synthesis of each unit alone, and that netlist against its RTL, before layout |
 | `make gate` | Synthesis of the small top, made again only when the RTL or the SDC changes, then the reset-from-X test and the stuck-chip test on the netlist (`GATE_CASES` picks the cases) |
 
 `make pnr PNR_UNITS=mch_response` lays out one unit, and
@@ -238,13 +239,46 @@ The scrub settings stay live (see the design document, section
 Configuration inputs), so the second path remains. In the response unit the
 worst hold is the reset's removal at +0.6 ps at WC, which is thin.
 
-`make equiv` proved the routed netlists of the response unit, the register
-file, the error log, the ingress and the host arbiter equal to their RTL
-(exit 0, in 23 s, 18 s, 48 s, 48 s and 24 s). The pass is in the
-equivalence tool's mode `replace` with registers free, so it holds for every
-power-up state of the netlist against some state of the RTL. On the routed
-subchannel it gave no answer after 1,562 s (exit 2, 1,254 registers without
-a partner), which counts as a failure.
+`make equiv` proved the routed netlist of every unit of this tree's layout
+equal to its RTL. The proof is in the equivalence tool's mode `replace` with
+registers free, so it holds for every power-up state of the netlist against
+some state of the RTL. Each job ran with `EQUIV_THREADS=1` on one core of a
+shared machine, and a pass is exit 0 alone. The proofs hold for the routed
+netlists of this tree's `make pnr` run, so a new layout, such as one that
+repairs the subchannel's hold, needs `make equiv` again.
+
+| Unit | Job | Exit | Wall | CPU | Register bits, golden and candidate |
+| --- | --- | --- | --- | --- | --- |
+| `mch_response` | one | 0 | 3 s | 3 s | 1,845 and 1,845 |
+| `mch_regs` | one | 0 | 23 s | 19 s | 5,018 and 5,018 |
+| `mch_error_log` | one | 0 | 9 s | 9 s | 6,376 and 6,328 |
+| `mch_ingress` | one | 0 | 8 s | 6 s | 2,089 and 2,089 |
+| `mch_host_arbiter` | one | 0 | 30 s | 22 s | 4,385 and 4,376 |
+| `mch_subchannel` | synthesized netlist against RTL | 0 | 362 s | 329 s | 45,360 and 44,072 |
+| `mch_subchannel` | routed against synthesized netlist | 0 | 40 s | 37 s | 44,072 and 44,072 |
+
+The subchannel is proved in two steps. `make equiv` proves the netlist that
+its layout started from against the RTL, with the synthesis stages as hints,
+and then the routed netlist against that netlist. Both steps are in mode
+`replace`, so together they claim what a single job would. The long first
+step depends on synthesis alone, so it can run before layout, and a failure
+shows whether synthesis or layout is at fault. Layout keeps every register
+under its own name, which makes the second step quick. A single job from the
+RTL to this tree's routed subchannel also passed (exit 0 after 491 s). On an
+earlier tree the single job gave no answer after 1,562 s (exit 2), and its
+report was not kept, so the cause of that is not known.
+
+The 1,288 register bits of the RTL without a partner in the subchannel's
+netlist are bits that synthesis removed or merged, and its lists give each
+one a reason. There are 559 constants (95 of them constant from any start
+state, most in the timing tracker's counters), 453 bits that nothing reads,
+275 merged with an equal bit and one read to no effect. No register holds
+its complement, because synthesis keeps every register's polarity, and
+none was retimed. These bits did not stop either proof of this tree.
+`tools/README.rst` lists the largest registers of each kind.
+`make equiv-synth PNR_UNITS=mch_subchannel` checks the first step before
+layout. There synthesis took 111 s and the proof 382 s (exit 0), on a
+netlist byte for byte equal to the one that the layout started from.
 
 The gate-level release checks run on the small build, because the stuck-chip
 case already takes about 1,400 CPU seconds there. The small top (one host,
@@ -332,7 +366,7 @@ bank that unrolls over 32 entries or 32 banks.
 
 Failing tests stay in the suite and are listed in `dv/known_failures.yaml`,
 so they are reported but do not fail `make test`. No release has been made:
-the subchannel's layout and equivalence have not passed, `make coverage`
+the subchannel's layout has not passed, `make coverage`
 fails on one case that cannot run in its build, and the timing and
 scrub-period targets are missed.
 
@@ -414,8 +448,8 @@ scrub-period targets are missed.
   corners on two through paths, and its layout has not been repeated on this
   tree's registered configuration inputs, which remove one of them. The
   other, from the scrub settings to `sub_arb_block_o`, needs the register
-  file to send the settings' next value. `make equiv` gave no answer on the
-  routed subchannel. The reset's removal in the response unit has +0.6 ps.
+  file to send the settings' next value.
+  The reset's removal in the response unit has +0.6 ps.
   The port delays count from a register picked by name, and the
   register-file macros' clock pins arrive about 180 ps before the registers
   in the ingress, which was not analysed further. The gate-level checks ran
