@@ -190,7 +190,9 @@ such path is registered in the RTL. On this tree the combinational fan-in of
 every output port, taken in Yosys with each unit flattened at its layout
 parameters and its memories mapped to registers, reaches no input port of any
 of the six units, and the synthesis timing report from all inputs to all
-outputs finds no path in any of them. Port delays count from the clock's
+outputs finds no path in any of them. Both checks found paths that we
+planted in a copy of a unit, and the subchannel's former path from the scrub
+settings to `sub_arb_block_o`. Port delays count from the clock's
 arrival at one register of the unit, which the timer takes per corner from
 the built tree, and from the ideal edge before the tree exists. The
 register-file macros are left out of that choice because their clock pins
@@ -223,81 +225,54 @@ neither corner (WC and BC) has negative setup or hold slack.
 
 Slacks are in ps. All six units were laid out from this tree, each with its
 own `make pnr-<unit>` target, and `scripts/pnr_report.py` then read the six
-folders together. The subchannel ran on three cores (`NUM_CORES=3`), and the
-five other units ran one after another on a fourth core (`NUM_CORES=1`)
-beside it. The machine was shared with other jobs, so the times follow its
-load.
+folders together and printed PASS. The subchannel ran on three cores
+(`NUM_CORES=3`), and the five other units ran one after another on a fourth
+core (`NUM_CORES=1`) beside it, on a machine shared with other jobs.
 
 | Unit | Cells | Area | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Synthesis and layout | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `mch_response` | 9,594 | 1,206.8 um² | 53.1% | +644.9 | +0.6 | +825.6 | +3.1 | 0 | 0 | 0 s, 84 s | passes |
-| `mch_regs` | 29,864 | 4,139.8 um² | 51.8% | +295.1 | +10.0 | +824.8 | +7.2 | 0 | 0 | 13 s, 554 s | passes |
-| `mch_error_log` | 33,437 | 4,360.3 um² | 49.2% | +375.1 | +9.5 | +698.4 | +4.4 | 0 | 0 | 4 s, 137 s | passes |
-| `mch_ingress` | 19,915 (28 macros) | 5,009.2 um² | 50.9% | +119.1 | +11.8 | +661.6 | +4.2 | 0 | 0 | 2 s, 118 s | passes |
-| `mch_host_arbiter` | 45,410 | 5,780.6 um² | 49.2% | +507.5 | +16.6 | +904.4 | +3.2 | 0 | 0 | 32 s, 596 s | passes |
-| `mch_subchannel` | 370,794 (37 macros) | 50,440.2 um² | 49.5% | +195.8 | -21.6 | +608.9 | +3.1 | 0 | 0 | 203 s, 1,363 s | fails hold at WC |
+| `mch_response` | 9,599 | 1,207.1 um² | 53.2% | +645.1 | +35.3 | +825.7 | +11.6 | 0 | 0 | 1 s, 78 s | passes |
+| `mch_regs` | 30,044 | 4,157.2 um² | 52.0% | +295.6 | +14.5 | +818.7 | +9.8 | 0 | 0 | 5 s, 135 s | passes |
+| `mch_error_log` | 33,878 | 4,399.9 um² | 49.7% | +377.0 | +11.7 | +695.7 | +9.7 | 0 | 0 | 4 s, 136 s | passes |
+| `mch_ingress` | 20,078 (28 macros) | 5,025.9 um² | 51.1% | +119.5 | +14.9 | +660.9 | +9.9 | 0 | 0 | 2 s, 108 s | passes |
+| `mch_host_arbiter` | 45,763 | 5,819.1 um² | 49.5% | +506.2 | +18.1 | +903.6 | +9.6 | 0 | 0 | 8 s, 183 s | passes |
+| `mch_subchannel` | 373,793 (37 macros) | 50,746.9 um² | 49.8% | +253.3 | +7.8 | +638.3 | +4.4 | 0 | 0 | 46 s, 548 s | passes |
 
-The error log, the ingress and the response unit gave the same figures as
-on the earlier tree. Their FIFOs all have depths that are a power of two,
-where the FIFO's change leaves the logic as it was.
-
-The subchannel now meets setup at both corners, because its configuration
-inputs are registered and the two through paths that failed before are
-gone. Its worst setup slack is +195.8 ps at WC, on `sub_log_replay_event_o`.
-It misses hold at WC on one end point, `u_write_path.u_rmw_merge.held_mask_q[47]`,
-by 21.6 ps. Every other end point has at least +10 ps of hold slack at WC,
-and the worst at BC is +3.1 ps. A second run of the subchannel on the same
-three cores gave the same figures, with 556 s of layout on a quieter
-machine.
-
-The failing path starts at the read clock of a write-buffer macro
-(`u_write_path.u_write_buffer.u_ram.g_macros.g_bank[0].g_column[12].g_32x46.u_macro`)
-and reaches the register from `rdata_out[7]` through one AO32 gate. At WC
-the clock tree reaches the macro's clock pin at 197.6 ps and the register's
-at 463.9 ps. The 266.3 ps of skew, the 30 ps hold uncertainty and the
-register's hold time of 22.8 ps, less 4.0 ps of common clock path, come to
-315.1 ps. The macro's 218.0 ps from clock to data and the 75.5 ps of wire
-and gate after it cover only 293.5 ps of that. The macros have one timing
-view for both corners, so their delay stays the same at BC while the skew
-drops to 143 ps, and the same path has +101.0 ps there. The last hold
-repair runs after global routing, where by its own estimate it left every
-end point at +3.8 ps or more. The routed wires then took at least 25 ps
-from this path. Nothing in the RTL is at fault, so we propose to fix it in
-the layout, in one of two ways:
-
-- A hold repair margin of 10 ps (`HOLD_SLACK_MARGIN = 10` in
-  `syn/config.mk`), so that the repair leaves room for the routed wires. A
-  trial layout of this tree with that margin, on three cores, passed with
-  setup and hold slacks of +253.3 and +7.8 ps at WC and +638.3 and +4.4 ps
-  at BC, no DRC and no unrouted net, for 2,999 more cells (373,793) and 0.6% more
-  area. A margin of 30 ps on four cores also passed (+23.5 ps of hold at
-  WC) but added 36,771 cells. Neither trial is a sign-off result, because
-  `syn/config.mk` was left as it is.
-- Balancing the macros' clock pins with the registers in the clock tree,
-  which removes the cause instead of padding the path. Every macro's clock
-  arrives early, by about 180 ps in the ingress and up to 288 ps in the
-  subchannel at WC. This has not been tried.
-
-In the response unit the worst hold is the reset's removal at +0.6 ps at
-WC, which is thin.
+The subchannel meets setup at both corners because its configuration inputs
+are registered, which removed the two paths from an input to an output that
+failed before. Without a hold margin, the same tree missed hold by 21.6 ps
+at WC on one end point, `u_write_path.u_rmw_merge.held_mask_q[47]`, twice.
+That path starts at the read clock of a write-buffer macro and reaches the
+register through one AO32 gate. At WC the clock tree reaches the macro's
+clock pin at 197.6 ps and the register's at 463.9 ps, and the macro's
+218.0 ps from clock to data and 75.5 ps of wire and gate after it did not
+cover the 266.3 ps of skew with the hold uncertainty and the register's hold
+time. The last hold repair works from global-route estimates, and the routed
+wires took at least 25 ps from this path. The layout now repairs hold to a
+margin of 10 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`), which cost the
+subchannel about 3,000 cells. The macros have one timing view for both
+corners, so their delay stays the same at BC, where the skew is smaller.
+Balancing the macros' clock pins with the registers in the clock tree would
+remove the cause and was not tried. Every macro's clock arrives early, by
+about 180 ps in the ingress and up to 288 ps in the subchannel at WC.
 
 `make equiv` proved the routed netlist of every unit of this tree's layout
-equal to its RTL. The proof is in the equivalence tool's mode `replace` with
-registers free, so it holds for every power-up state of the netlist against
-some state of the RTL. Each job ran with `EQUIV_THREADS=1` on one core of a
-shared machine, and a pass is exit 0 alone. The proofs hold for the routed
-netlists of this tree's `make pnr` run, so a new layout, such as one that
-repairs the subchannel's hold, needs `make equiv` again.
+equal to its RTL (exit 0 for each). The proof is in the equivalence tool's
+mode `replace` with registers free, so it holds for every power-up state of
+the netlist against some state of the RTL. The run below used
+`EQUIV_THREADS=4` on four cores of a shared machine and took 177 s in all,
+and a pass is exit 0 alone. An earlier run on the layout made without the
+hold margin passed for every unit as well.
 
-| Unit | Job | Exit | Wall | CPU | Register bits, golden and candidate |
-| --- | --- | --- | --- | --- | --- |
-| `mch_response` | one | 0 | 3 s | 3 s | 1,845 and 1,845 |
-| `mch_regs` | one | 0 | 23 s | 19 s | 5,018 and 5,018 |
-| `mch_error_log` | one | 0 | 9 s | 9 s | 6,376 and 6,328 |
-| `mch_ingress` | one | 0 | 8 s | 6 s | 2,089 and 2,089 |
-| `mch_host_arbiter` | one | 0 | 30 s | 22 s | 4,385 and 4,376 |
-| `mch_subchannel` | synthesized netlist against RTL | 0 | 362 s | 329 s | 45,360 and 44,072 |
-| `mch_subchannel` | routed against synthesized netlist | 0 | 40 s | 37 s | 44,072 and 44,072 |
+| Unit | Job | Exit | Wall | CPU |
+| --- | --- | --- | --- | --- |
+| `mch_response` | one | 0 | 1 s | 3 s |
+| `mch_regs` | one | 0 | 8 s | 20 s |
+| `mch_error_log` | one | 0 | 4 s | 9 s |
+| `mch_ingress` | one | 0 | 2 s | 6 s |
+| `mch_host_arbiter` | one | 0 | 10 s | 24 s |
+| `mch_subchannel` | synthesized netlist against RTL | 0 | 130 s | 335 s |
+| `mch_subchannel` | routed against synthesized netlist | 0 | 17 s | 45 s |
 
 The subchannel is proved in two steps. `make equiv` proves the netlist that
 its layout started from against the RTL, with the synthesis stages as hints,
@@ -306,7 +281,8 @@ and then the routed netlist against that netlist. Both steps are in mode
 step depends on synthesis alone, so it can run before layout, and a failure
 shows whether synthesis or layout is at fault. Layout keeps every register
 under its own name, which makes the second step quick. A single job from the
-RTL to this tree's routed subchannel also passed (exit 0 after 491 s). On an
+RTL to the subchannel laid out without the hold margin also passed (exit 0
+after 491 s). On an
 earlier tree the single job gave no answer after 1,562 s (exit 2), and its
 report was not kept, so the cause of that is not known.
 
