@@ -1216,6 +1216,18 @@ the test or run that covers it, or says that none does yet.
        trial layout at a cost of about 3,000 cells. Balancing the macros'
        clocks with the registers' would remove the cause and was not tried.
      - ``make pnr``
+   * - G-10
+     - medium
+     - ``make equiv`` gave no answer on the routed subchannel of an earlier
+       tree (exit 2 after 1,562 s, with 1,254 RTL register bits without a
+       partner), and an undecided proof counts as a failure.
+     - The subchannel is proved in two steps, the netlist that its layout
+       starts from against the RTL with the synthesis stages as hints, then
+       the routed netlist against that netlist. Synthesis's own lists give a
+       reason for every register bit without a partner (constants, bits that
+       nothing reads, merged bits), and none is inverted or retimed.
+     - ``make equiv`` (exit 0 for all six units, see the README's Layout and
+       sign-off)
 
 Review of the release fixes
 ---------------------------
