@@ -23,8 +23,9 @@ three changes before their RTL (a register stage on the subchannel's
 configuration inputs, one read bound for a failed subchannel, and registers
 on the paths that ran from a unit's input straight to its output), and from
 the tests, traces and timing runs of the work beside them. The G-cases come
-from the timing closure before the release and from the places where the
-RTL and the Interface Specification still differed. Each
+from the timing closure before the release, from the places where the RTL
+and the Interface Specification still differed, and from the tests, layout
+and equivalence runs of the release checks. Each
 finding below held for the plan or change, and its fix
 is in the design or, for a part not built yet, in the Interface
 Specification, except where the row says it is open. The last column names
