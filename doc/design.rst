@@ -922,9 +922,9 @@ cycles) per refresh. With both changes and the hold's lead taken from
 ``test_failed_by_retry_limit`` (``make test``, entry ``sub_failed_default``),
 inside the budget of 794.
 
-Until the PHY sequencer reports ACTs itself, the subchannel builds
-``phy_act`` from the scheduler's lane-1 ACT, registered to the cycle in which
-the sequencer drives it, with the host of the ACT.
+The PHY sequencer reports every ACT that it drives, with its host, as
+``phy_act``, which feeds the refresh engine's activation counts and the
+row-hammer tracker.
 
 Row-hammer tracker
 ~~~~~~~~~~~~~~~~~~

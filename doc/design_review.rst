@@ -209,7 +209,7 @@ the test or run that covers it, or says that none does yet.
        scheduler's flight tracking did not (the return slot and the column
        spacing) and were fixed. No assertion on the PHY sequencer side checks
        it yet.
-     - Scheduler testbench (20 cases, both depths) and the top-level tests
+     - Scheduler testbench (22 cases, both depths) and the top-level tests
    * - T-1
      - medium
      - Registering the grant at the ingress leaves about 0.1 ns for the wire
@@ -224,8 +224,8 @@ the test or run that covers it, or says that none does yet.
        parity error on the second both fall due during recovery and retire
        in one cycle, but the retirement output carries one, so a read is
        never answered or a write entry never released.
-     - The window retires in order, up to two entries a cycle, of which at
-       most one is a column command. A second column command that falls due
+     - The window retires in order, up to two entries a cycle (E-12 later
+       raised this to four), of which at most one is a column command. A second column command that falls due
        in the same cycle retires in the next, and everything behind it
        waits. Retiring late only holds an entry longer.
      - ``alert_default`` and ``alert_small``: ``test_alert_two_column_retirements``
@@ -332,7 +332,8 @@ the test or run that covers it, or says that none does yet.
        without bound.
      - A recovery whose last replayed command is a closing PREab uses it as
        its close and pushes no new one. Normal traffic stops while more than
-       56 commands are in the window, so it never holds more than 63.
+       56 commands are in the window, so it never holds more than 61 (see
+       C-2).
      - ``phy_alert_default.test_replayed_close_is_the_close`` for the reused
        close. The stall of normal traffic above 56 entries is covered under
        C-2
@@ -658,8 +659,8 @@ the test or run that covers it, or says that none does yet.
        uncertainty, so every path between two units is checked by the pair.
        The port clock keeps the built tree's latency.
      - ``make pnr`` at both corners for every unit, with the figures and
-       their reasons in the README's layout section. Not passing yet (see
-       E-16 and E-17)
+       their reasons in the README's layout section. All six units pass at
+       both corners
    * - D-4
      - medium
      - Holding the ACT ahead of a forced refresh saves only the wasted ACT's
@@ -669,7 +670,7 @@ the test or run that covers it, or says that none does yet.
        alone (1,060 cycles at 16 hosts) is over 800.
      - The worst-read budget of those cases is written term by term in the
        design document and closes at 794 cycles with ``SCHED_AGE_CAP`` reset
-       to 160 (at most 166 by the budget, and the utilization target fell
+       to 160 (at most 165 by the budget, and the utilization target fell
        to 74.5% at 128). The arbiter term holds only for a read that is its
        host's oldest for its subchannel; behind older requests of the same
        host the specification gives no bound under 800 cycles.
@@ -700,7 +701,8 @@ the test or run that covers it, or says that none does yet.
      - As D-2, and a placed scrub counts as aged in the write queue from its
        placement, so scrubs end at similar delays after their due points.
      - As D-2 (40, 39, 40 and 39 scrubs at the default build, 40 and 39 at
-       the small build)
+       the small build, when this row was written, and 39, 39, 40 and 39,
+       and 39 and 39, on the current design)
    * - E-3
      - high
      - A forced refresh closed a row just opened for an aged read before its
@@ -880,7 +882,8 @@ the test or run that covers it, or says that none does yet.
      - Port delays count from one register's clock pin per corner, with the
        macros left out (in the ingress at WC a macro's clock arrives at
        144.7 ps, a register's at 322.2 ps).
-     - ``make pnr``, ``mch_ingress`` (+11.8 and +4.2 ps hold)
+     - ``make pnr``, ``mch_ingress`` (+11.8 and +4.2 ps hold when this row
+       was written, +14.9 and +9.9 ps on the current layout)
    * - E-18
      - medium
      - The scheduler's lookups decoded each entry's bank from its address
@@ -1050,7 +1053,8 @@ the test or run that covers it, or says that none does yet.
        scrub and refresh settings stayed live (F-1 to F-3) until RF-3
        copied them too.
      - ``top_*``, ``alert_*``, ``sub_failed_*``, ``arbiter_*``. ``make pnr``
-       (worst setup +195.8 ps at WC on this RTL)
+       (the subchannel's worst setup is +253.3 ps at WC on the current
+       layout)
    * - F-15
      - medium
      - The scrub settings reach ``sub_arb_block_o`` through the scrubber in
@@ -1059,7 +1063,7 @@ the test or run that covers it, or says that none does yet.
      - The subchannel copies the scrub and refresh settings at its inputs
        (RF-3).
      - ``make synth`` of the subchannel alone (RF-3). ``make pnr`` of the
-       subchannel has not been repeated on this RTL
+       subchannel passes at both corners
    * - G-1
      - medium
      - ``make synth``: the read aligner's record FIFO missed by 39.9 ps. The
@@ -1213,8 +1217,9 @@ the test or run that covers it, or says that none does yet.
        estimates, which the routed wires undercut by at least 25 ps on this
        path.
      - The layout repairs hold to a margin of 10 ps
-       (``HOLD_SLACK_MARGIN`` in the layout settings), which passed in a
-       trial layout at a cost of about 3,000 cells. Balancing the macros'
+       (``HOLD_SLACK_MARGIN`` in the layout settings), at a cost of about
+       3,000 cells in the subchannel. With it every unit passes hold at both
+       corners. Balancing the macros'
        clocks with the registers' would remove the cause and was not tried.
      - ``make pnr``
    * - G-10
@@ -1323,8 +1328,9 @@ Interface Specification states that every access completes without one.
        ``test_forced_refresh_hold_paced_same_bank`` at a ``T_RCD`` of 80
        nCK, where no row is closed unused. Its two full-queue cases
        (listed as failing) close rows whose column command was kept back
-       past the force, most often in a write drain, which a hold sized by
-       ``T_RCD`` does not cover
+       past the force, most often while an aged WR at the head held the
+       scheduler in write mode (G-8), which a hold sized by ``T_RCD`` does
+       not cover
    * - RF-5
      - medium
      - ``make synth``: the register file's pool extents missed by 66.6 ps on

@@ -1092,7 +1092,7 @@ each run (its build folder cannot be shared by runs that load cocotb) and
 the testbench is imported again. The cases of an entry marked ``split`` are
 therefore packed into runs of up to about 240 CPU seconds, by the costs
 recorded in ``dv/test_costs.tsv``. A case with no recorded cost, a longer
-one, and one listed under ``alone`` run by themselves. For example, the 32
+one, and one listed under ``alone`` run by themselves. For example, the 37
 cases of ``top_default`` share about ten runs, and the runs of all
 entries spread over the cores, longest first.
 
@@ -1115,8 +1115,8 @@ The planted faults of ``dv/mutants.tsv`` each name one test case,
 and names the first that fails. ``make mutants`` applies each enabled row to
 a copy of the RTL and runs its case alone.
 
-Not covered
------------
+Cases covered elsewhere
+-----------------------
 
 The case of an alert during a write drain is covered by
 ``alert_default.test_alert_mid_write_drain``. The case of a partial write, a read and
@@ -1255,11 +1255,11 @@ timing or bank-state error, that ``STATUS.PHY_ERROR`` stays clear, and that
        a parity error on a RD of another line fail the subchannel. After
        ``STATUS.SUBCH_FAILED`` reads set, a read of X returns POISON, a write
        of X is completed ERROR, and a later read of X still returns POISON.
-   * - None yet (the window hold is not built)
+   * - ``replay_hold_*``: ``test_replay_window_hold`` (see Lost read beats)
      - ``REPLAY_WINDOW`` at 24 and ``REPLAY_RETRY_LIMIT`` at 15. A stream
        that alternates an ACT and a PRE with a RD and a PRE fills the window,
        then parity errors hit the last replayed command and every closing
-       PREab after it. The window never holds more than 63 entries, a
+       PREab after it. The window never holds more than 61 entries, a
        recovery whose last replayed command is a closing PREab drives no
        further one, and every request is answered once. Repeated with a
        retirement between the alerts, where normal traffic stops while more

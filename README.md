@@ -130,13 +130,13 @@ that measured each. `make test` runs them all.
 | Full refresh debt during a read burst from all hosts | worst read under 2 us | 596 cycles (1.49 us) | `make test`, `top_default.test_dr12_refresh_debt_read_burst` |
 | One host hammering one row (limit 8) while the others stream | every other host at least 90% of its weighted bandwidth, worst read under 2 us | 98.6%, 298 cycles, at most 8 ACTs to the row between RFMs | `make test`, `rowhammer_default.test_one_host_hammers_one_row` |
 | Failed subchannel (stuck alert, retry limit), forced refreshes every 400 cycles | worst read of the serving subchannels under 800 cycles | 639 (stuck alert) and 705 (retry limit) cycles, 278 and 277 at the small build | `make test`, `sub_failed_default` and `sub_failed_small`: `test_failed_by_stuck_alert`, `test_failed_by_retry_limit` |
-| Read bound of a failed subchannel, queue full at F and reads still arriving | every read within `QUEUE_DEPTH` + 39 counted cycles of F or of its grant (71 at depth 32, 47 at depth 8) | 54 (default build), 30 (small build) | `make test`, `sub_failed_default`, `sub_failed_small` |
+| Read bound of a failed subchannel, queue full at F and reads still arriving | every read within `QUEUE_DEPTH` + 39 counted cycles of F or of its grant (71 at depth 32, 47 at depth 8) | 53 for reads queued at F and 54 for reads arriving after it (default build), 29 and 30 (small build) | `make test`, `sub_failed_default`, `sub_failed_small` |
 | Host arbiter age bound, `ARB_AGE_LIMIT` 8, with the conditions of the Interface Specification held | grant within `ARB_AGE_LIMIT` + 4 + 2 x `NUM_HOSTS` cycles of acceptance (44 at 16 hosts, 20 at 4 hosts) | granted at most 21 cycles after acceptance at 16 hosts, 7 at 4 hosts, and proved at two hosts and four slots | `make test`, `arbiter_default.test_arb_age_bound`, `arbiter_d8.test_arb_age_bound`; `make formal`, `arbiter_age_prove` |
 | Patrol scrub at a period of 64 under 16 streaming hosts | at least 2,500 / 64 - 1 scrubs per subchannel in 2,500 cycles | 39, 39, 40 and 39 (met with no margin); 39 and 39 at the small build | `make test`, `scrub_log_default.test_scrub_period_under_load`, `scrub_log_small.test_scrub_period_under_load` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
 | Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | worst slack +47.1 ps (met), from the recovery's state into the write queue's merge pick | `make synth` |
 | Line and branch coverage of `rtl/` | 90% each | 98.3% of lines and 98.4% of branches, 64 of 64 cover points; the run fails on one case that cannot run in the coverage build (see Coverage) | `make coverage` |
-| Layout at both corners | every net routed, no DRC, no negative slack | five units pass, the subchannel misses hold by 21.6 ps at WC on one end point (see Layout and sign-off) | `make pnr` |
+| Layout at both corners | every net routed, no DRC, no negative slack | all six units pass at WC and BC, worst setup +119.5 ps and worst hold +4.4 ps (see Layout and sign-off) | `make pnr` |
 | CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 94.6 minutes | `.ci/run` under `taskset -c 0,1` |
 
 The `make test` figures and the CI time come from one run of `.ci/run` on
@@ -257,9 +257,9 @@ remove the cause and was not tried. Every macro's clock arrives early, by
 about 180 ps in the ingress and up to 288 ps in the subchannel at WC.
 
 `make equiv` proved the routed netlist of every unit of this tree's layout
-equal to its RTL (exit 0 for each). The proof is in the equivalence tool's
-mode `replace` with registers free, so it holds for every power-up state of
-the netlist against some state of the RTL. The run below used
+equal to its RTL (exit 0 for each). The registers are left free in the
+proof, so it holds for every power-up state of the netlist against some
+state of the RTL (`tools/README.rst` names the mode). The run below used
 `EQUIV_THREADS=4` on four cores of a shared machine and took 177 s in all,
 and a pass is exit 0 alone. An earlier run on the layout made without the
 hold margin passed for every unit as well.
@@ -276,8 +276,9 @@ hold margin passed for every unit as well.
 
 The subchannel is proved in two steps. `make equiv` proves the netlist that
 its layout started from against the RTL, with the synthesis stages as hints,
-and then the routed netlist against that netlist. Both steps are in mode
-`replace`, so together they claim what a single job would. The long first
+and then the routed netlist against that netlist. Both steps leave the
+registers free in the same way, so together they claim what a single job
+would. The long first
 step depends on synthesis alone, so it can run before layout, and a failure
 shows whether synthesis or layout is at fault. Layout keeps every register
 under its own name, which makes the second step quick. A single job from the
@@ -406,8 +407,8 @@ scrub-period targets are missed.
   subchannels count 39, 39, 40 and 39 scrubs in the case's window, and the
   small build 39 and 39 (`scrub_log_default.test_scrub_period_under_load`,
   `scrub_log_small.test_scrub_period_under_load`). The target of 39 is met
-  with no margin. Every scrub is placed within four cycles of its due point
-  and none is skipped, but a scrub still ends a load-dependent time after
+  with no margin. Every late scrub is placed within four cycles of becoming
+  late and none is skipped, but a scrub still ends a load-dependent time after
   its due point, and a window of W cycles is only sure to count
   floor((W - spread) / period) scrubs. Before the scrub settings were
   registered at the subchannel's inputs, subchannel 0 counted 38 in the same
@@ -469,8 +470,8 @@ scrub-period targets are missed.
   `make formal` passed every task in 553 s of wall time and 362 s of CPU
   time, two tasks at a time at a machine load of about 40. The CI run of
   365 s was made before the merged read queue and refresh changes. The
-  debt proofs assume the debt limit's range of 1 to 8, which only the
-  register file's checker asserts in simulation.
+  debt proofs assume the debt limit's range of 1 to 8, which the register
+  file's and the refresh engine's checkers assert in simulation.
 - Coverage: `make coverage` is outside CI. A full run takes about 13,500
   CPU seconds, some 115 minutes on two cores, which does not fit beside the
   rest of CI. The last full run failed only on a stall case that has since
