@@ -479,16 +479,14 @@ scrub-period targets are missed.
   `c_granule_reassigned` is reached only by a one-write handover of an
   extent after the old owner's `HOST_PENDING` reads zero, which the
   specification allows but does not describe as a reassignment.
-- Layout and sign-off: `make pnr` passes for five units and fails for the
-  subchannel (see Layout and sign-off). The subchannel meets setup but
-  misses hold by 21.6 ps at WC on one end point, a write-buffer macro's read
-  data into the read-modify-write merge. The register-file macros' clock
-  pins arrive 180 to 288 ps before the registers' at WC, which causes it. A
-  10 ps hold repair margin passed in a trial layout but is not in
-  `syn/config.mk`. `make equiv` gave no answer on the routed subchannel. The
-  reset's removal in the response unit has +0.6 ps. The port delays count
-  from a register picked by name. The gate-level checks ran on the small
-  build only.
+- Layout and sign-off: every unit passes `make pnr` at WC and BC only with
+  the hold repair margin of 10 ps, because the register-file macros' clock
+  pins are reached 180 to 288 ps before the registers' at WC. The worst hold
+  slacks are +7.8 ps at WC and +4.4 ps at BC in the subchannel, which is
+  thin. Balancing the macros' clocks in the clock tree was not tried. The
+  port delays count from a register picked by name. The gate-level checks
+  run on the small build only, and synthesis's own estimate of the layout
+  misses the clock by 73 ps on the small top, which has not been laid out.
 - Row hammer: with a small `RH_LIMIT` the rows of ordinary streams become
   hot, and the reads of other hosts can then wait well past 2 us (2,470
   cycles at a limit of 4). The specification gives no floor for the limit. A
