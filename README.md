@@ -120,14 +120,14 @@ that measured each. `make test` runs them all.
 | Target | Requirement | Measured | Make target and test |
 | --- | --- | --- | --- |
 | Data-bus utilization, 2:1 sequential traffic from 16 hosts, refresh and row-hammer tracking on, one bank per stream (the test plan's map) | at least 80% | 90.8% | `make test`, `top_default.test_target_utilization` |
-| The same with patrol scrub on at its reset period of 128 | at least 80% | 87.5%, 127 scrubs in 4,000 cycles | `make test`, `top_default.test_target_utilization_scrub` |
-| The same traffic under the reset address map | none, for comparison | 41.2% | `make test`, `top_default.test_target_utilization_reset_map` |
+| The same with patrol scrub on at its reset period of 128 | at least 80% | 87.4%, 128 scrubs in 4,000 cycles | `make test`, `top_default.test_target_utilization_scrub` |
+| The same traffic under the reset address map | none, for comparison | 41.3% | `make test`, `top_default.test_target_utilization_reset_map` |
 | Fairness, one host offering eight times its share, row-hammer tracking on | every other host at least 90% of its weighted bandwidth, worst read under 2 us (800 cycles) | 98.4%, worst read 267 cycles (0.67 us) | `make test`, `top_default.test_target_fairness` |
-| The same with patrol scrub on at its reset period | as above | 98.8%, worst read 465 cycles (1.16 us) | `make test`, `top_default.test_target_fairness_scrub` |
+| The same with patrol scrub on at its reset period | as above | 98.6%, worst read 465 cycles (1.16 us) | `make test`, `top_default.test_target_fairness_scrub` |
 | Correction cost | at most 8 cycles, no stall | 0 cycles (median 33 cycles clean and corrected) | `make test`, `top_default.test_stuck_chip_correction` |
 | Two-chip detection, model, 100,000 bursts | at least 99.9% uncorrectable | 100.000% | `make test`, `two_chip_campaign` |
 | Two-chip detection, decoder RTL, 1,000 bursts | at least 99.9% uncorrectable | 100.0% (1,000 of 1,000) | `make test`, `rs_decoder.test_two_chip_detection` |
-| Full refresh debt during a read burst from all hosts | worst read under 2 us | 596 cycles (1.49 us) | `make test`, `top_default.test_dr12_refresh_debt_read_burst` |
+| Full refresh debt during a read burst from all hosts | worst read under 2 us | 577 cycles (1.44 us) | `make test`, `top_default.test_dr12_refresh_debt_read_burst` |
 | One host hammering one row (limit 8) while the others stream | every other host at least 90% of its weighted bandwidth, worst read under 2 us | 98.6%, 298 cycles, at most 8 ACTs to the row between RFMs | `make test`, `rowhammer_default.test_one_host_hammers_one_row` |
 | Failed subchannel (stuck alert, retry limit), forced refreshes every 400 cycles | worst read of the serving subchannels under 800 cycles | 639 (stuck alert) and 705 (retry limit) cycles, 278 and 277 at the small build | `make test`, `sub_failed_default` and `sub_failed_small`: `test_failed_by_stuck_alert`, `test_failed_by_retry_limit` |
 | Read bound of a failed subchannel, queue full at F and reads still arriving | every read within `QUEUE_DEPTH` + 39 counted cycles of F or of its grant (71 at depth 32, 47 at depth 8) | 53 for reads queued at F and 54 for reads arriving after it (default build), 29 and 30 (small build) | `make test`, `sub_failed_default`, `sub_failed_small` |
@@ -137,17 +137,20 @@ that measured each. `make test` runs them all.
 | Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | worst slack +47.1 ps (met), from the recovery's state into the write queue's merge pick | `make synth` |
 | Line and branch coverage of `rtl/` | 90% each | 98.3% of lines and 98.4% of branches, 64 of 64 cover points; the run fails on one case that cannot run in the coverage build (see Coverage) | `make coverage` |
 | Layout at both corners | every net routed, no DRC, no negative slack | all six units pass at WC and BC, worst setup +119.5 ps and worst hold +4.4 ps (see Layout and sign-off) | `make pnr` |
-| CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 94.6 minutes | `.ci/run` under `taskset -c 0,1` |
+| CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 44.1 minutes | `.ci/run` under `taskset -c 0,1` |
 
 The `make test` figures and the CI time come from one run of `.ci/run` on
-this tree, under `taskset -c 0,1` on a fresh clone with an empty `HOME`:
-525 cases passed and the listed scrub-period case failed, in 271 jobs. Of
-its 94.6 minutes, lint, elab and mutants took 713 s, the formal proofs
-365 s and the tests 4,592 s. The two failed-subchannel rows come
-from a later run of `sub_failed_default` and `sub_failed_small` alone on
-this tree, in which all 14 of their cases passed. Each case has a fixed
-start state and stimulus, and a second run of the two default-build cases
-gave the same figures. The RAM wrapper builds the ingress copies and
+this tree, under `taskset -c 0,1` on a fresh clone with an empty `HOME`,
+while layouts and coverage ran on the machine's other cores: 545 cases
+passed and the two listed refresh-hold cases failed, in 284 jobs. Of its
+44.1 minutes, lint, elab and mutants took 357 s, the formal proofs 134 s
+and the tests 2,152 s. Commits after that run change only documents, the
+layout settings and the equivalence scripts, none of which CI runs. An
+earlier CI run on another machine's load took 94.6 minutes, so the time
+depends on what else the machine is doing. The two failed-subchannel rows
+also came out the same in a run of `sub_failed_default` and
+`sub_failed_small` alone, in which all 14 of their cases passed. Each case
+has a fixed start state and stimulus. The RAM wrapper builds the ingress copies and
 the write buffers from the PDK's 1R1W register-file macros.
 
 ## Layout and sign-off
@@ -468,8 +471,8 @@ scrub-period targets are missed.
 - Formal: the timed refresh properties are checked in simulation only while
   no tick has overrun, as `formal/README.rst` explains. On this tree
   `make formal` passed every task in 553 s of wall time and 362 s of CPU
-  time, two tasks at a time at a machine load of about 40. The CI run of
-  365 s was made before the merged read queue and refresh changes. The
+  time, two tasks at a time at a machine load of about 40, and 134 s in
+  the CI run. The
   debt proofs assume the debt limit's range of 1 to 8, which the register
   file's and the refresh engine's checkers assert in simulation.
 - Coverage: `make coverage` is outside CI. A full run takes about 13,500
@@ -544,10 +547,11 @@ scrub-period targets are missed.
   the large build keeps them. Synthesis writes no netlist of the
   default build, so we have not found out why. Dropping the flags from the
   read queue's instance would need a change in the RTL.
-- CI took 94.6 minutes on two cores, close to its 100-minute limit. The
-  two scrub-row cases of the small build scrub a whole row each (about
-  111,000 cycles and 220 CPU seconds apiece), and the failed-subchannel
-  cases now keep the queue full through the failure.
+- CI took 44.1 minutes on two cores in the run of this tree, and 94.6
+  minutes in an earlier run under another load, close to its 100-minute
+  limit. The two scrub-row cases of the small build scrub a whole row each
+  (about 111,000 cycles and 220 CPU seconds apiece), and the
+  failed-subchannel cases keep the queue full through the failure.
 - Linting the default build with Verilator takes about five minutes of one
   core. Every top-level case runs in a simulator run of its own, because the
   random start state is drawn once per run.
