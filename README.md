@@ -144,8 +144,7 @@ this tree, under `taskset -c 0,1` on a fresh clone with an empty `HOME`,
 while layouts and coverage ran on the machine's other cores: 545 cases
 passed and the two listed refresh-hold cases failed, in 284 jobs. Of its
 44.1 minutes, lint, elab and mutants took 357 s, the formal proofs 134 s
-and the tests 2,152 s. Commits after that run change only documents, the
-layout settings and the equivalence scripts, none of which CI runs. An
+and the tests 2,152 s. Commits after that run change only documents. An
 earlier CI run on another machine's load took 94.6 minutes, so the time
 depends on what else the machine is doing. The two failed-subchannel rows
 also came out the same in a run of `sub_failed_default` and
