@@ -349,21 +349,31 @@ def main():
                     finished.append(collect(job, BUILD / config["name"] / "runs" / job["name"]))
 
     # Test outcome
-    failed = []
+    failed, known_failed, known_passed = [], [], []
     for job in finished:
         for name, state in job["outcome"].items():
-            if state == "fail" and name not in known:
-                fired = f", {', '.join(job['fired'][:3])}" if job["fired"] else ""
-                failed.append(f"{name} (status {job['status']}{fired}, "
-                              f"{job['folder'].relative_to(ROOT)})")
+            if state == "pass":
+                if name in known:
+                    known_passed.append(name)
+                continue
+            fired = f", {', '.join(job['fired'][:3])}" if job["fired"] else ""
+            text = f"{name} (status {job['status']}{fired}, {job['folder'].relative_to(ROOT)})"
+            (known_failed if name in known else failed).append(text)
     missing = [job["folder"] / "coverage.dat" for job in finished
                if not (job["folder"] / "coverage.dat").is_file()]
     data_files = [job["folder"] / "coverage.dat" for job in finished if job["folder"] / "coverage.dat" not in missing]
     say(f"{len(finished)} simulator runs in {len(configs)} builds, "
         f"{sum(len(j['outcome']) for j in finished)} cases, {len(failed)} failed, "
+        f"{len(known_failed)} listed known failures failed, "
         f"{sum(j['cpu'] for j in finished):.0f} CPU s in the runs")
     for name in failed:
         say(f"FAIL {name}")
+
+    # Known failures, shown but not counted
+    for name in known_failed:
+        say(f"known failure {name}")
+    for name in known_passed:
+        say(f"listed as a known failure but passed: {name}")
     for path in missing:
         say(f"FAIL no coverage data: {path.relative_to(ROOT)}")
     if not data_files:
