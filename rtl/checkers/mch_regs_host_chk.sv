@@ -42,18 +42,30 @@ module mch_regs_host_chk
       age_limit_write
   ));
 
-  for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_host
-    logic quantum_write;
-    logic cap_write;
-    logic credits_write;
+  // The write strobes are module-level vectors, because Verilator's $past of
+  // a net declared inside a generate block reads the net of another iteration.
+  logic [   NUM_HOSTS-1:0] quantum_write;
+  logic [   NUM_HOSTS-1:0] cap_write;
+  logic [   NUM_HOSTS-1:0] credits_write;
+  logic [POOL_EXTENTS-1:0] extent_write;
+  mch_extent_t             written;
 
-    assign quantum_write = apb_write_i && (apb_word_i == WORD_W'(QUANTUM_BASE + host));
-    assign cap_write = apb_write_i && (apb_word_i == WORD_W'(CAP_BASE + host));
-    assign credits_write = apb_write_i && (apb_word_i == WORD_W'(CREDITS_BASE + host));
+  assign written = '{
+          valid: apb_wdata_i[31],
+          read_only: apb_wdata_i[30],
+          host: apb_wdata_i[24+:HOST_W],
+          limit: apb_wdata_i[12+:GRANULE_W],
+          base: apb_wdata_i[0+:GRANULE_W]
+      };
+
+  for (genvar host = 0; host < NUM_HOSTS; host++) begin : g_host
+    assign quantum_write[host] = apb_write_i && (apb_word_i == WORD_W'(QUANTUM_BASE + host));
+    assign cap_write[host] = apb_write_i && (apb_word_i == WORD_W'(CAP_BASE + host));
+    assign credits_write[host] = apb_write_i && (apb_word_i == WORD_W'(CREDITS_BASE + host));
 
     quantum_written_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      quantum_write |=> regs_arb_o.quantum[host] == $past(
+      quantum_write[host] |=> regs_arb_o.quantum[host] == $past(
         apb_wdata_i[7:0]
     ));
 
@@ -61,19 +73,19 @@ module mch_regs_host_chk
     assert property (@(posedge clk) disable iff (!rst_n) $changed(
         regs_arb_o.quantum[host]
     ) |-> $past(
-        quantum_write
+        quantum_write[host]
     ));
 
     cap_by_write_a :
     assert property (@(posedge clk) disable iff (!rst_n) $changed(
         {regs_arb_o.cap_rd[host], regs_arb_o.cap_wr[host]}
     ) |-> $past(
-        cap_write
+        cap_write[host]
     ));
 
     credits_written_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      credits_write |=> regs_ingress_o.credits[host] == $past(
+      credits_write[host] |=> regs_ingress_o.credits[host] == $past(
         apb_wdata_i[CREDIT_W-1:0]
     ));
 
@@ -81,26 +93,16 @@ module mch_regs_host_chk
     assert property (@(posedge clk) disable iff (!rst_n) $changed(
         regs_ingress_o.credits[host]
     ) |-> $past(
-        credits_write
+        credits_write[host]
     ));
   end
 
   for (genvar extent = 0; extent < POOL_EXTENTS; extent++) begin : g_pool
-    logic        extent_write;
-    mch_extent_t written;
-
-    assign extent_write = apb_write_i && (apb_word_i == WORD_W'(POOL_BASE + extent));
-    assign written = '{
-            valid: apb_wdata_i[31],
-            read_only: apb_wdata_i[30],
-            host: apb_wdata_i[24+:HOST_W],
-            limit: apb_wdata_i[12+:GRANULE_W],
-            base: apb_wdata_i[0+:GRANULE_W]
-        };
+    assign extent_write[extent] = apb_write_i && (apb_word_i == WORD_W'(POOL_BASE + extent));
 
     extent_written_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      extent_write |=> regs_pool_o[extent] == $past(
+      extent_write[extent] |=> regs_pool_o[extent] == $past(
         written
     ));
 
@@ -108,7 +110,7 @@ module mch_regs_host_chk
     assert property (@(posedge clk) disable iff (!rst_n) $changed(
         regs_pool_o[extent]
     ) |-> $past(
-        extent_write
+        extent_write[extent]
     ));
   end
 
