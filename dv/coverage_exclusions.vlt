@@ -13,10 +13,11 @@ coverage_off -file "*/rtl/macros/*"
 // subchannel, so no simulation can count its body
 coverage_off -file "*/rtl/mch_pkg.sv" -lines 642-648
 
-// timing_cfg only maps the timing registers onto the struct's fields. Its one
-// call is the register file's continuous assignment of its timing output,
-// which the coverage build inlines without line points, although every
-// top-level case runs it
+// timing_cfg only maps the timing registers onto the struct's fields. It is
+// not dead code, because the register file's timing output calls it in every
+// top-level case. Verilator gives the body one line point in the package but
+// inlines each call (that one, and the subchannel's reset value at
+// elaboration) without counting it, so the point can never be hit
 coverage_off -file "*/rtl/mch_pkg.sv" -lines 651-677
 
 // The cover modules (rtl/checkers/*_cov.sv) and the unit testbench tops
