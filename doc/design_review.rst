@@ -1234,6 +1234,18 @@ the test or run that covers it, or says that none does yet.
        nothing reads, merged bits), and none is inverted or retimed.
      - ``make equiv`` (exit 0 for all six units, see the README's Layout and
        sign-off)
+   * - G-11
+     - low
+     - The host register checker took ``$past`` of write strobes declared in
+       its generate blocks. In the coverage build Verilator reads such a net
+       from another iteration, so every write to a pool extent, a quantum, a
+       cap or a credit register fired the assertions of the other entries,
+       and 258 top-level cases failed on a correct design.
+     - The strobes are vectors declared at module level, as for every other
+       checker. Run alone on the host register block, the new checker stays
+       quiet in both simulators and catches a write that also lands in the
+       next extent or the next host's quantum.
+     - ``make coverage`` (no failed case) and ``make test``
 
 Review of the release fixes
 ---------------------------
