@@ -408,7 +408,7 @@ no margin.
   recovery's state into the write queue's merge pick. The next worst end
   points are the timing tracker's precharge counters (+48.1 ps) and the
   register file's read data from the APB address (+52.0 ps), so the margin
-  is thin across several groups. Two runs of `make synth` on this tree gave
+  is thin across several groups. Three runs of `make synth` on this tree gave
   the same figure. On earlier trees, where one path missed by far, slacks
   moved by up to about 400 ps from run to run, so a change that makes one
   path miss can move the others too. Synthesis also estimates the layout
