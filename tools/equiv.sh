@@ -23,14 +23,6 @@ cp "$RESULTS_DIR/$netlist" "$work/routed/netlist.v"
 cp -r "$pnr/stages" "$work/hints"
 
 # eqcheck refuses inputs in its own folder, so they sit one folder below
-libs=$(printf "'%s', " $LIB_FILES)
-sed -e "s|@TOP@|$top|g" -e "s|@LIBS@|${libs%, }|" -e "s|@WALL@|${EQUIV_WALL_S:-3600}|" \
-  "$repo/tools/equiv_job.yaml" > "$work/job.yaml"
-[ -n "${EQUIV_THREADS:-}" ] && echo "threads: $EQUIV_THREADS" >> "$work/job.yaml"
-cd "$work"
-status=0
-start=$(date +%s)
-eqcheck --config job.yaml > eqcheck.log 2>&1 || status=$?
-echo "eqcheck $top: exit $status after $(( $(date +%s) - start )) s"
-tail -5 eqcheck.log
-exit $status
+# shellcheck source=tools/equiv_run.sh
+source "$repo/tools/equiv_run.sh"
+run_eqcheck "$repo/tools/equiv_job.yaml" "$work" "$top"
