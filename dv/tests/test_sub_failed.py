@@ -147,6 +147,17 @@ def failure_cycle(env, dimm, stuck, since):
     return max([decided + 3] + reads), decided
 
 
+def partner_reads(env, hosts, stream_host, partner):
+    """Reads of four preloaded lines each, two at a time, from every host but
+    the streaming one to the partner subchannel."""
+    partner_hosts = [host for host in hosts if host != stream_host]
+    partner_lines = {host: lines_on_sub(env, host, partner, 4) for host in partner_hosts}
+    for addr in [a for lines in partner_lines.values() for a in lines]:
+        env.preload(addr)
+    return Feeder(env, partner_hosts,
+                  lambda host: env.request(host, Op.READ, env.rng.choice(partner_lines[host])), depth=2)
+
+
 async def scrub_counts(env):
     return [await env.read(REG_SCRUB_COUNT + 4 * sub) for sub in range(env.num_subch)]
 
@@ -261,12 +272,7 @@ async def failed_subchannel(dut, stuck):
     # The data channel goes on with back-pressure, and where there are other
     # hosts, they read from the other subchannel of the port meanwhile
     partner = sub ^ 1
-    partner_hosts = [host for host in hosts if host != stream_host]
-    partner_lines = {host: lines_on_sub(env, host, partner, 4) for host in partner_hosts}
-    for addr in [a for lines in partner_lines.values() for a in lines]:
-        env.preload(addr)
-    partner_feeder = Feeder(env, partner_hosts,
-                            lambda host: env.request(host, Op.READ, env.rng.choice(partner_lines[host])), depth=2)
+    partner_feeder = partner_reads(env, hosts, stream_host, partner)
     env.link.set_backpressure(STREAM_READY, kinds=("data",), ports=[port])
     env.link.hold.discard(("data", port))
     free_cycles = env.queue_depth + FREE_MARGIN
@@ -442,12 +448,7 @@ async def failed_with_full_queue(dut):
     # the hold is dropped.
     await env.wait_for(lambda: env.cycle >= expected_failure - 2, 2 * STUCK_CYCLES, "the failure")
     env.link.hold.discard(("data", port))
-    partner_hosts = [host for host in hosts if host != stream_host]
-    partner_lines = {host: lines_on_sub(env, host, partner, 4) for host in partner_hosts}
-    for addr in [a for lines in partner_lines.values() for a in lines]:
-        env.preload(addr)
-    partner_feeder = Feeder(env, partner_hosts,
-                            lambda host: env.request(host, Op.READ, env.rng.choice(partner_lines[host])), depth=2)
+    partner_feeder = partner_reads(env, hosts, stream_host, partner)
 
     failed_reads = before + stream
     await env.wait_for(lambda: all(r.response_cycle is not None for r in failed_reads), 20 * read_bound,
