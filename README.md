@@ -162,8 +162,12 @@ this tree, under `taskset -c 0,1` on a fresh clone with an empty `HOME`,
 while coverage ran on four of the machine's other cores: 545 cases passed
 and the two listed refresh-hold cases failed, in 284 jobs. Of its 49.9
 minutes, lint, elab and mutants took 365 s, the formal proofs 194 s and the
-tests 2,431 s. Commits after that run change only documents and a comment
-of the coverage exclusions. An earlier CI run of the same tests beside
+tests 2,431 s. Commits after that run change documents and a comment of
+the coverage exclusions, and make two pieces of shared code serve two
+callers each: the equivalence scripts, after which `make equiv` was run
+again (exit 0 for all six units), and the failed-subchannel cases, after
+which `sub_failed_default` and `sub_failed_small` were run again (14 passed,
+with the same figures). An earlier CI run of the same tests beside
 lighter work took 44.1 minutes, and one on an older tree under another
 load 94.6 minutes, so the time depends on what else the machine is doing.
 The two failed-subchannel rows also came out the same in a run of
