@@ -42,7 +42,7 @@ module mch_regs_chk
     if (offset >= 'h080 && offset <= 'h088) return 1'b1;
     if (offset >= 'h090 && offset < 'h090 + 4 * NUM_SUBCH) return 1'b1;
     if (offset >= 'h0D0 && offset <= 'h0E4) return 1'b1;
-    if (offset == 'h0C0 || offset == 'h0C4) return 1'b1;
+    if (offset >= 'h0C0 && offset <= 'h0C8) return 1'b1;
     for (int sub = 0; sub < NUM_SUBCH; sub++) begin
       if (offset >= 'h400 + 'h40 * sub && offset < 'h400 + 'h40 * sub + 4 * NUM_CHIPS) return 1'b1;
     end
