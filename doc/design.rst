@@ -2192,11 +2192,12 @@ registered decode is the decode of the access phase's address. The checkers
 of the three modules compare the writes and the register changes with that
 address.
 
-The selects load whenever the next cycle completes an access. That is the
-setup phase, and also an access phase in the first cycle out of reset, which
-``PREADY`` holds for a cycle because its setup phase fell in reset and loaded
-nothing. Between transfers the selects keep their value, which does no harm
-because a write needs the strobe of an access phase. When an access phase is
+The selects load whenever the next cycle completes an access, which is the
+setup phase. No setup phase falls while ``rst_n`` is low, because the APB
+master is in the same reset, so the first setup phase is in the first cycle
+out of reset, while ``PREADY`` is still low. Between transfers the selects
+keep their value, which does no harm because a write needs the strobe of an
+access phase. When an access phase is
 directly followed by the next setup phase, the first transfer's write uses
 its selects in its access phase, and the second transfer's selects load at
 the end of its setup phase, a cycle later, so the two never mix.

@@ -50,8 +50,8 @@ DRAM state, so software must run the init table again before traffic.
 While ``rst_n`` is low no port accepts a transfer: no credit is returned, no
 response is valid, and ``apb_pready_o`` is low. The setup phase of an APB
 access may be in the first cycle after ``rst_n`` rises, so the earliest access
-phase is in the second. The first credits are returned in the second cycle
-after ``rst_n`` rises.
+phase is in the second. No APB setup phase falls while ``rst_n`` is low. The
+first credits are returned in the second cycle after ``rst_n`` rises.
 
 Ports
 -----
@@ -244,8 +244,10 @@ Its slot is freed when the response is taken.
 A change to an extent applies to every request that is accepted in or after
 the cycle of the APB write's access phase. Requests accepted earlier finish
 normally.
-``HOST_PENDING[h]`` counts host *h*'s requests that have been accepted on
-either port and not yet granted into a subchannel or answered with ERROR.
+``HOST_PENDING[h]`` counts host *h*'s requests from the cycle after their
+acceptance on either port until they have entered a subchannel queue, through
+the fourth cycle after the grant, or through the cycle after their ERROR
+response is taken.
 When an extent is removed from host A and its addresses are given to host B,
 software must wait for ``HOST_PENDING[A]`` to read zero after removing the
 extent and before it creates B's extent. Otherwise a write of A that was
@@ -847,9 +849,10 @@ back debt. After each REF or RFM the subchannel asks for no RFM for five
 cycles. RFMab keeps every bank busy for ``T_RFC`` and RFMsb the banks of its
 index for ``T_RFCSB``, see Timing.
 
-Clearing ``RH_CTRL.ENABLE`` sets every count to 0 and ends the holds for
-counts at the maximum. Rows that were hot still get their RFM. The row-hammer
-and RAA registers must be changed only while the controller is idle or
+Clearing ``RH_CTRL.ENABLE`` sets every rolling activation count to 0 and
+leaves the row tables as they are. It ends the holds for counts at the
+maximum. Rows that were hot still get their RFM. The row-hammer and RAA
+registers must be changed only while the controller is idle or
 ``RH_CTRL.ENABLE`` is clear. ``RAA_THRESHOLDS.INITIAL`` must be at least 1
 and ``MAX`` at least ``INITIAL``.
 
@@ -986,8 +989,10 @@ An event that finds its FIFO full is dropped and counted in the
 subchannel's field of ``EVENT_OVERFLOW``, whichever FIFO it was. The log takes
 at most one event per cycle from the FIFOs of all subchannels, in round-robin
 order, and stores it as a record in the record queue of 32 entries. The
-order between a read event and a command event of one subchannel is free. A record that finds the queue full is lost and counted in
-``RECORD_STATUS``. Each record that enters the queue sets
+order between a read event and a command event of one subchannel is free.
+A record that finds the queue full is lost and counted in ``RECORD_STATUS``.
+A ``RECORD_POP`` in the cycle in which a record arrives does not make room
+for it. Each record that enters the queue sets
 ``IRQ_STATUS.RECORD``.
 
 A record holds the kind, the source, the subchannel, the DRAM address, the
@@ -1155,7 +1160,9 @@ subchannel then goes through these steps:
    distance that the Timing table requires from a command already driven to
    any later command has passed. After a beat error (see Lost read beats) it
    also waits until cycle E + ``REPLAY_WINDOW`` + 1 of the last one has
-   passed.
+   passed. Settle sees ``phy_mc_alert_n_i`` of the cycle before, so the PREab
+   of step 3 can fall in the first low cycle of a new alert, which the DIMM
+   drops and which starts the recovery again.
 #. Precharge. A PREab in slot 0.
 #. Reopen. An ACT in slot 0 to every bank that was open when the oldest
    unretired command was last driven, to the row it had then, in order of
@@ -1165,13 +1172,15 @@ subchannel then goes through these steps:
    ``T_FAW``/4 after the one before, each rounded up to whole cycles.
 #. Replay. Every unretired command, oldest first, each in the slot in which
    it was last driven and at the same number of cycles after its predecessor
-   as when it was last driven. The first goes in the first cycle in which the
-   settle condition on timing holds again. A replayed WR sends its data
+   as when it was last driven. The first goes in the first cycle, two or
+   more cycles after the last command of steps 3 and 4, in which the settle
+   condition on timing holds again. A replayed WR sends its data
    ``T_CWL`` later as usual, and the line of a replayed RD replaces that of
    its earlier run.
-#. Close. A PREab in slot 0 in the first cycle after the last replayed
-   command in which the settle condition on timing holds again. It does not
-   wait for the beats of a replayed RD, which can still arrive after it.
+#. Close. A PREab in slot 0 in the first cycle, two or more cycles after the
+   last replayed command, in which the settle condition on timing holds
+   again. It does not wait for the beats of a replayed RD, which can still
+   arrive after it.
    This PREab enters the replay window like any command. When the last
    replayed command is itself the closing PREab of an earlier recovery, it
    serves as the close, and no further PREab is driven.
@@ -1271,8 +1280,8 @@ error has these effects:
   that of the RD of the first beat error since the last PREab of step 3, with
   the row that its bank had open when the RD was driven. For a missing beat
   that is the RD whose beat was missing. For an unexpected beat it is the
-  oldest RD whose burst had not yet arrived whole, and the address is 0 when
-  there was none.
+  oldest RD driven in cycle E or earlier whose burst had not arrived whole
+  by then, and the address is 0 when there was none.
 
 When the PHY data error reaches the retry limit, no PREab is driven and the
 subchannel fails instead (see Retry limit and failed subchannel). The status
@@ -1425,6 +1434,8 @@ shows for the registers that may be written while requests are served:
 ``SCRUB_CTRL.ENABLE`` is cleared in cycle *t*, a due scrub can still be
 placed in *t* + 1, and after ``CTRL.REFRESH_EN`` is cleared, a refresh tick
 in *t* + 1 is still added to the debt or counted in ``REFRESH_LOST``.
+From *t* + 2 every command keeps the new distance from every earlier command,
+also from one driven before the write.
 
 .. list-table::
    :header-rows: 1
@@ -1647,7 +1658,7 @@ in *t* + 1 is still added to the debt or counted in ``REFRESH_LOST``.
    * - 0x03C0 + 4h
      - ``HOST_PENDING[h]``
      - RO
-     - bits 6:0, requests accepted and not yet granted or rejected
+     - bits 6:0, requests accepted and not yet queued or answered with ERROR
    * - 0x0800 + 4e
      - ``POOL_EXTENT[e]``, e = 0 to 63
      - RW
