@@ -81,7 +81,6 @@ module mch_phy_rd_align
   logic           [         BEATS_PER_CYCLE-1:0]             current_used;
   logic           [         BEATS_PER_CYCLE-1:0]             previous_used;
   logic                                                      missing;
-  logic                                                      drop;
   logic                                                      drop_half;
 
   // Issue stage
@@ -211,10 +210,11 @@ module mch_phy_rd_align
     previous_q <= dfi_align_rddata_i[BEATS_PER_CYCLE-1:2];
   end
 
-  // Dropped halves
+  // Dropped halves. The second half of a dropped burst is reported only for
+  // beats of its own that are missing, because each report is a beat error
+  // of its own and settle waits for the last one.
   assign missing = assemble && (|((current_used & ~dfi_align_rddata_valid_i)
                                   | (previous_used & ~previous_valid_q)));
-  assign drop = missing || (assemble && second_half_q && drop_burst_q);
   assign drop_half = assemble && (second_half_q ? drop_burst_q : missing);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -261,9 +261,10 @@ module mch_phy_rd_align
   assign align_seq_overflow_o = issue_q && !push_ready;
   assign align_seq_unexpected_o = |(previous_valid_q & ~previous_taken_q
                                     & ~(assemble ? previous_used : '0));
-  assign align_seq_drop_o = drop;
+  assign align_seq_drop_o = missing;
   assign align_seq_drop_slot_o = head.ret_slot;
-  assign align_seq_whole_o = assemble && second_half_q && !drop && !align_seq_unexpected_o;
+  assign align_seq_whole_o = assemble && second_half_q && !missing && !drop_burst_q
+                             && !align_seq_unexpected_o;
 
   // Address of the oldest RD whose burst has not been cut whole
   always_comb begin
