@@ -77,6 +77,7 @@ module mch_phy_recovery
   logic                                alert_seen_q;
   logic                                beat_seen_q;
   logic            [              7:0] beat_wait_q;
+  logic            [              7:0] beat_start_q;
   logic                                beat_armed_q;
   mch_dram_addr_t                      beat_dram_q;
 
@@ -87,6 +88,7 @@ module mch_phy_recovery
   logic                                retry_failed;
   logic                                beat_error;
   logic                                beat_fire;
+  logic                                beat_due;
   logic                                decide;
   logic                                phy_data;
   logic                                phy_failed;
@@ -138,8 +140,7 @@ module mch_phy_recovery
 
   // Causes seen since the last precharge. A RD that a parity error dropped
   // loses its beats before the alert can arrive, so a beat error acts only a
-  // replay window later and settle waits as long, and an alert seen by then
-  // takes the blame.
+  // replay window later, and an alert seen by then takes the blame.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alert_seen_q <= 1'b0;
@@ -157,6 +158,9 @@ module mch_phy_recovery
     end
   end
 
+  // The recovery starts a replay window after the first beat error, and a
+  // later one must not push that back. Settle waits a replay window after the
+  // last one, so the two counts are kept apart.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_wait_q <= '0;
@@ -164,6 +168,16 @@ module mch_phy_recovery
       beat_wait_q <= regs_recovery_window_i;
     end else if (beat_wait_q != '0) begin
       beat_wait_q <= beat_wait_q - 8'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_start_q <= '0;
+    end else if (beat_error && !beat_armed_q) begin
+      beat_start_q <= regs_recovery_window_i;
+    end else if (beat_start_q != '0) begin
+      beat_start_q <= beat_start_q - 8'd1;
     end
   end
 
@@ -177,8 +191,12 @@ module mch_phy_recovery
     end
   end
 
-  assign beat_fire = beat_armed_q && (beat_wait_q == '0) && (state_q != REC_FAILING)
+  assign beat_fire = beat_armed_q && (beat_start_q == '0) && (state_q != REC_FAILING)
                      && (state_q != REC_FAILED);
+
+  // Cycle A of a beat error, the cycle before it fires. Retirement stops here,
+  // as the raw alert pin stops it in cycle A of an alert.
+  assign beat_due = beat_armed_q && (beat_start_q == 8'd1);
 
   always_ff @(posedge clk) begin
     if (beat_error && !beat_seen_q) begin
@@ -384,7 +402,7 @@ module mch_phy_recovery
   logic resume_ends;
 
   assign resume_ends = (state_q == REC_RESUME) && (state_next == REC_RUN);
-  assign recovery_window_stop_o = recovery_sched_hold_o && !resume_ends;
+  assign recovery_window_stop_o = (recovery_sched_hold_o && !resume_ends) || beat_due;
 
   // Failure and alert reports
   assign recovery_seq_failed_o = (state_q == REC_FAILED) || fail_now;

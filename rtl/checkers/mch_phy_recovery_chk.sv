@@ -4,6 +4,7 @@ module mch_phy_recovery_chk
 (
     input logic                               clk,
     input logic                               rst_n,
+    input logic           [              7:0] regs_recovery_window_i,
     input logic                               seq_recovery_alert_n_i,
     input logic                               guard_recovery_clear_i,
     input logic                               align_recovery_idle_i,
@@ -12,6 +13,7 @@ module mch_phy_recovery_chk
     input logic                               recovery_seq_active_o,
     input logic                               recovery_sched_hold_o,
     input logic                               recovery_seq_failed_o,
+    input logic                               recovery_window_stop_o,
     input mch_event_t                         recovery_log_event_o,
     input logic           [              2:0] state_q,
     input logic           [RETRY_LIMIT_W-1:0] retries_q,
@@ -23,9 +25,13 @@ module mch_phy_recovery_chk
     input logic                               fail_now,
     input logic                               phy_data,
     input logic                               beat_error,
-    input logic                               beat_fire
+    input logic                               beat_fire,
+    input logic                               beat_armed_q,
+    input logic           [              7:0] beat_start_q,
+    input logic           [              7:0] beat_wait_q
 );
 
+  localparam logic [2:0] RUN = 3'd0;
   localparam logic [2:0] SETTLE = 3'd1;
   localparam logic [2:0] FAILING = 3'd6;
   localparam logic [2:0] FAILED = 3'd7;
@@ -95,6 +101,22 @@ module mch_phy_recovery_chk
 
   no_precharge_on_fresh_beat_error :
   assert property (@(posedge clk) disable iff (!rst_n) beat_error |-> !precharge);
+
+  // A beat error starts the recovery from the first one, and settle waits
+  // for the last one
+  later_beat_error_keeps_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (beat_armed_q && (beat_start_q != '0)) |=> (beat_start_q == $past(beat_start_q) - 8'd1));
+
+  settle_not_before_start :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_armed_q |-> (beat_wait_q >= beat_start_q));
+
+  // Retirement stops in cycle A, one cycle before the beat error fires
+  beat_stop_in_cycle_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (beat_fire && (state_q == RUN) && (regs_recovery_window_i != '0)) |-> $past(
+      recovery_window_stop_o
+  ));
 
 endmodule
 
