@@ -74,6 +74,7 @@ module mch_phy_rd_align
   logic                                                      half_valid_q;
   logic           [               RET_IDX_W-1:0]             half_ret_slot_q;
   logic                                                      half_second_q;
+  logic                                                      half_straddles_q;
   mch_dfi_beats_t                                            half_beats_q;
 
   logic                                                      assemble;
@@ -235,11 +236,13 @@ module mch_phy_rd_align
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      half_ret_slot_q <= '0;
-      half_second_q   <= 1'b0;
+      half_ret_slot_q  <= '0;
+      half_second_q    <= 1'b0;
+      half_straddles_q <= 1'b0;
     end else if (assemble) begin
-      half_ret_slot_q <= head.ret_slot;
-      half_second_q   <= second_half_q;
+      half_ret_slot_q  <= head.ret_slot;
+      half_second_q    <= second_half_q;
+      half_straddles_q <= head.offset != 2'd0;
     end
   end
 
@@ -253,6 +256,7 @@ module mch_phy_rd_align
           valid: half_valid_q,
           ret_slot: half_ret_slot_q,
           half: half_second_q,
+          straddles: half_straddles_q,
           beats: half_beats_q
       };
 

@@ -580,6 +580,7 @@ package mch_pkg;
     logic                 valid;
     logic [RET_IDX_W-1:0] ret_slot;
     logic                 half;
+    logic                 straddles;  // first beat came the cycle before the cut
     mch_dfi_beats_t       beats;
   } mch_rd_half_t;
 

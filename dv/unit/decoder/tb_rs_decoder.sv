@@ -11,6 +11,7 @@ module tb_rs_decoder
     input logic                              tb_half_valid_i,
     input logic [             RET_IDX_W-1:0] tb_half_ret_slot_i,
     input logic                              tb_half_index_i,
+    input logic                              tb_half_straddles_i,
     input logic [BEATS_PER_CYCLE*BEAT_W-1:0] tb_half_beats_i,
 
     output logic                                  syn_tb_valid_o,
@@ -37,6 +38,7 @@ module tb_rs_decoder
   assign phy_syn_half.valid         = tb_half_valid_i;
   assign phy_syn_half.ret_slot      = tb_half_ret_slot_i;
   assign phy_syn_half.half          = tb_half_index_i;
+  assign phy_syn_half.straddles     = tb_half_straddles_i;
   assign phy_syn_half.beats         = tb_half_beats_i;
 
   mch_rs_syndrome u_syndrome (

@@ -22,6 +22,7 @@ class Burst:
     failed_chip: int | None
     label: str
     ret_slot: int | None = None
+    straddles: int = 0
     expected: rs.Decoded = None
     sent: list = field(default_factory=list)
 
@@ -75,6 +76,7 @@ class DecoderBench:
         dut.tb_half_valid_i.value = 0
         dut.tb_half_ret_slot_i.value = 0
         dut.tb_half_index_i.value = 0
+        dut.tb_half_straddles_i.value = 0
         dut.tb_half_beats_i.value = 0
         self.reset_cycles.update(range(1, reset_cycles + 1))
         cocotb.start_soon(self._run())
@@ -101,12 +103,14 @@ class DecoderBench:
             # Idle halves carry junk to show that beats without valid are ignored
             dut.tb_half_valid_i.value = 0
             dut.tb_half_index_i.value = self.rng.getrandbits(1)
+            dut.tb_half_straddles_i.value = self.rng.getrandbits(1)
             dut.tb_half_beats_i.value = self.rng.getrandbits(BEATS_PER_CYCLE * 40)
             return
         burst, half = scheduled
         dut.tb_half_valid_i.value = 1
         dut.tb_half_ret_slot_i.value = burst.ret_slot
         dut.tb_half_index_i.value = half
+        dut.tb_half_straddles_i.value = burst.straddles
         dut.tb_half_beats_i.value = pack_beats(burst.beats[half * BEATS_PER_CYCLE : (half + 1) * BEATS_PER_CYCLE])
 
     def _sample(self, cycle):
@@ -425,6 +429,45 @@ async def test_failed_chip_change(dut):
     await bench.drain()
     assert {burst.expected.status for burst in bursts} == {LineStatus.CORRECTED, LineStatus.UNCORRECTABLE}
     bench.finish(bursts, "failed chip change")
+
+
+@cocotb.test()
+async def test_failed_chip_from_first_beat(dut):
+    """A FAILED_CHIP change applies to the bursts whose first beat arrives
+    after the write. A value driven from cycle c stands for a write whose
+    access phase is in c - 1, so a burst uses it when its first beat comes in
+    c or later. Half 0 reaches the syndrome input one cycle after the
+    aligner cuts it, and the cut comes a cycle after the first beat when the
+    half straddles two cycles of lanes, so the first beat came 1 + straddles
+    cycles before half 0 at the input."""
+    bench = await bench_for(dut)
+    rng = bench.rng
+
+    # Each change with an error chip that tells the two modes apart
+    changes = [(None, 3, 5), (3, None, 5), (3, 7, 3)]
+    bursts = []
+    for before, after, error_chip in changes:
+        for straddles in (0, 1):
+            for offset in (-3, -2, -1, 0, 1):
+                mode = after if offset >= 0 else before
+                errors = [0] * rs.CODEWORDS
+                errors[rng.randrange(rs.CODEWORDS)] = rng.randrange(1, 256)
+                beats = rs.chip_error(rs.encode_line(random_line(rng)), error_chip, errors)
+                label = (f"FAILED_CHIP {before} to {after}, first beat {offset:+d} cycles from the change, "
+                         f"straddles {straddles}")
+                burst = Burst(beats, mode, label, straddles=straddles)
+                other = rs.decode_burst(beats, before if mode == after else after)
+                assert (other.status, other.chip) != (burst.expected.status, burst.expected.chip), label
+
+                start = bench.next_free() + 4
+                bench.set_failed(before, start)
+                change = start + 6
+                bench.set_failed(after, change)
+                bench.send(burst, change + offset + 1 + straddles)
+                bursts.append(burst)
+    bench.set_failed(None, bench.next_free() + 4)
+    await bench.drain()
+    bench.finish(bursts, "failed chip from the first beat")
 
 
 def mixed_burst(rng):
