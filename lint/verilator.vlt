@@ -12,6 +12,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/mch_write_buffer.sv" -match "*sched_wbuf_is
 lint_off -rule UNUSEDSIGNAL -file "*/mch_write_buffer.sv" -match "*merge_wbuf_wb_index_i*"
 // The decoder latency is read by the bound checker and the testbenches only.
 lint_off -rule UNUSEDPARAM -file "*/mch_rs_decoder.sv" -match "*DECODER_LATENCY*"
+// The decoder gets its failed chip from the syndrome stage, which has already
+// used the straddle mark of each half.
+lint_off -rule UNUSEDSIGNAL -file "*/mch_rs_decoder.sv" -match "*syn_dec_half_i*"
 // The read return buffer keys slots by return slot, so the located chip, the
 // retired entry index and the read queue index pass it by.
 lint_off -rule UNUSEDSIGNAL -file "*/mch_read_return.sv" -match "*dec_ret_half_i*"

@@ -42,23 +42,26 @@ module mch_read_path
 
   mch_rd_half_t       syn_dec_half;
   mch_half_syndrome_t syn_dec_syndrome;
+  mch_failed_chip_t   syn_dec_failed_chip;
   mch_dec_half_t      dec_ret_half;
 
   mch_rs_syndrome u_rs_syndrome (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .phy_syn_half_i    (phy_rdp_half_i),
-      .syn_dec_half_o    (syn_dec_half),
-      .syn_dec_syndrome_o(syn_dec_syndrome)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .regs_syn_failed_chip_i(regs_rdp_failed_chip_i),
+      .phy_syn_half_i        (phy_rdp_half_i),
+      .syn_dec_half_o        (syn_dec_half),
+      .syn_dec_syndrome_o    (syn_dec_syndrome),
+      .syn_dec_failed_chip_o (syn_dec_failed_chip)
   );
 
   mch_rs_decoder u_rs_decoder (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .regs_dec_failed_chip_i(regs_rdp_failed_chip_i),
-      .syn_dec_half_i        (syn_dec_half),
-      .syn_dec_syndrome_i    (syn_dec_syndrome),
-      .dec_ret_half_o        (dec_ret_half)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .syn_dec_half_i       (syn_dec_half),
+      .syn_dec_syndrome_i   (syn_dec_syndrome),
+      .syn_dec_failed_chip_i(syn_dec_failed_chip),
+      .dec_ret_half_o       (dec_ret_half)
   );
 
   mch_read_return u_read_return (

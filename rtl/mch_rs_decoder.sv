@@ -10,9 +10,9 @@ module mch_rs_decoder
 (
     input  logic               clk,
     input  logic               rst_n,
-    input  mch_failed_chip_t   regs_dec_failed_chip_i,
     input  mch_rd_half_t       syn_dec_half_i,
     input  mch_half_syndrome_t syn_dec_syndrome_i,
+    input  mch_failed_chip_t   syn_dec_failed_chip_i,
     output mch_dec_half_t      dec_ret_half_o
 );
 
@@ -46,21 +46,12 @@ module mch_rs_decoder
     logic [SYM_W-1:0]     s0;
   } first_error_t;
 
-  // Failed chip, sampled with half 0
-  mch_failed_chip_t failed_burst_q;
+  // Failed chip of the burst, taken at its first beat. A chip number past
+  // the last chip marks nothing.
   mch_failed_chip_t failed_chip;
   logic             erasure;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      failed_burst_q <= '0;
-    end else if (syn_dec_half_i.valid && !syn_dec_half_i.half) begin
-      failed_burst_q <= regs_dec_failed_chip_i;
-    end
-  end
-
-  // A chip number past the last chip marks nothing
-  assign failed_chip = syn_dec_half_i.half ? failed_burst_q : regs_dec_failed_chip_i;
+  assign failed_chip = syn_dec_failed_chip_i;
   assign erasure = failed_chip.valid && (failed_chip.chip < CHIP_IDX_W'(NUM_CHIPS));
 
   // Locate and correct

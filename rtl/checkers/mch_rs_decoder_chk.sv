@@ -6,7 +6,7 @@ module mch_rs_decoder_chk
 ) (
     input logic             clk,
     input logic             rst_n,
-    input mch_failed_chip_t regs_dec_failed_chip_i,
+    input mch_failed_chip_t syn_dec_failed_chip_i,
     input mch_rd_half_t     syn_dec_half_i,
     input mch_dec_half_t    dec_ret_half_o
 );
@@ -56,16 +56,23 @@ module mch_rs_decoder_chk
     dec_ret_half_o.valid && dec_ret_half_o.status != LINE_CLEAN
     |-> (dec_ret_half_o.syndrome.s0 != '0) || (dec_ret_half_o.syndrome.s1 != '0));
 
-  // The failed chip must name the same chip for the whole burst it decodes
+  // Both halves of a burst come with the same failed chip, and a corrected
+  // line with a failed chip names that chip
+  mode_kept_for_half_one_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    syn_dec_half_i.valid && syn_dec_half_i.half |-> syn_dec_failed_chip_i == $past(
+      syn_dec_failed_chip_i
+  ));
+
   erasure_names_failed_chip_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     dec_ret_half_o.valid && dec_ret_half_o.status == LINE_CORRECTED
     && $past(
-      regs_dec_failed_chip_i.valid && syn_dec_half_i.valid && !syn_dec_half_i.half, LATENCY + 1
+      syn_dec_failed_chip_i.valid && syn_dec_half_i.valid && !syn_dec_half_i.half, LATENCY + 1
   ) && $past(
-      regs_dec_failed_chip_i.chip < CHIP_IDX_W'(NUM_CHIPS), LATENCY + 1
+      syn_dec_failed_chip_i.chip < CHIP_IDX_W'(NUM_CHIPS), LATENCY + 1
   ) |-> dec_ret_half_o.chip == $past(
-      regs_dec_failed_chip_i.chip, LATENCY + 1
+      syn_dec_failed_chip_i.chip, LATENCY + 1
   ));
 
 endmodule

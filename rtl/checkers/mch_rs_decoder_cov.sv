@@ -4,7 +4,7 @@ module mch_rs_decoder_cov
 (
     input logic             clk,
     input logic             rst_n,
-    input mch_failed_chip_t regs_dec_failed_chip_i,
+    input mch_failed_chip_t syn_dec_failed_chip_i,
     input mch_dec_half_t    dec_ret_half_o
 );
 
@@ -21,11 +21,11 @@ module mch_rs_decoder_cov
 
   c_line_uncorrectable :
   cover property (@(posedge clk) disable iff (!rst_n)
-      decoded && (dec_ret_half_o.status == LINE_UNCORRECTABLE) && !regs_dec_failed_chip_i.valid);
+      decoded && (dec_ret_half_o.status == LINE_UNCORRECTABLE) && !dec_ret_half_o.erasure);
 
   c_second_chip_with_erasure :
   cover property (@(posedge clk) disable iff (!rst_n)
-      decoded && (dec_ret_half_o.status == LINE_UNCORRECTABLE) && regs_dec_failed_chip_i.valid);
+      decoded && (dec_ret_half_o.status == LINE_UNCORRECTABLE) && dec_ret_half_o.erasure);
 
   c_line_poison_pattern :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -26,15 +26,16 @@ module tb_rs_decoder
     output logic [ CHIP_IDX_W-1:0] dec_tb_chip_o
 );
 
-  mch_failed_chip_t   regs_dec_failed_chip;
+  mch_failed_chip_t   regs_syn_failed_chip;
   mch_rd_half_t       phy_syn_half;
   mch_rd_half_t       syn_dec_half;
   mch_half_syndrome_t syn_dec_syndrome;
+  mch_failed_chip_t   syn_dec_failed_chip;
   mch_dec_half_t      dec_ret_half;
 
   // Inputs
-  assign regs_dec_failed_chip.valid = tb_failed_valid_i;
-  assign regs_dec_failed_chip.chip  = tb_failed_chip_i;
+  assign regs_syn_failed_chip.valid = tb_failed_valid_i;
+  assign regs_syn_failed_chip.chip  = tb_failed_chip_i;
   assign phy_syn_half.valid         = tb_half_valid_i;
   assign phy_syn_half.ret_slot      = tb_half_ret_slot_i;
   assign phy_syn_half.half          = tb_half_index_i;
@@ -42,20 +43,22 @@ module tb_rs_decoder
   assign phy_syn_half.beats         = tb_half_beats_i;
 
   mch_rs_syndrome u_syndrome (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .phy_syn_half_i    (phy_syn_half),
-      .syn_dec_half_o    (syn_dec_half),
-      .syn_dec_syndrome_o(syn_dec_syndrome)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .regs_syn_failed_chip_i(regs_syn_failed_chip),
+      .phy_syn_half_i        (phy_syn_half),
+      .syn_dec_half_o        (syn_dec_half),
+      .syn_dec_syndrome_o    (syn_dec_syndrome),
+      .syn_dec_failed_chip_o (syn_dec_failed_chip)
   );
 
   mch_rs_decoder u_decoder (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .regs_dec_failed_chip_i(regs_dec_failed_chip),
-      .syn_dec_half_i        (syn_dec_half),
-      .syn_dec_syndrome_i    (syn_dec_syndrome),
-      .dec_ret_half_o        (dec_ret_half)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .syn_dec_half_i       (syn_dec_half),
+      .syn_dec_syndrome_i   (syn_dec_syndrome),
+      .syn_dec_failed_chip_i(syn_dec_failed_chip),
+      .dec_ret_half_o       (dec_ret_half)
   );
 
   // Outputs
