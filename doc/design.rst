@@ -1487,7 +1487,10 @@ from the next cycle on, and the lost flag is set when either half misses
 beats. The aligner drops a burst whose first half
 misses beats, but a second half with missing beats still follows its first
 half to the decoder, which expects pairs. The lost flag keeps that line from
-being used. Because the window
+being used. Each half reports only the beats that it misses itself, because
+every report is a beat error of its own and settle waits for the last one.
+The second half of a dropped burst that arrives complete is therefore not
+reported, and it does not make the burst whole. Because the window
 retires in order, a lost RD holds back everything driven after it, so no
 later read can be consumed with beats that slipped into its place.
 
@@ -1521,10 +1524,22 @@ returns its beats about 9 cycles after it is driven, and the DIMM model
 raises the alert of a faulty command 10 cycles after it, so the RDs that a
 parity error drops are missed before the alert comes. Reacting at once would
 stop traffic a cycle or two before the alert and change which commands are
-replayed. Instead a counter is loaded with ``REPLAY_WINDOW`` on each beat
-error, and when it runs out with no alert seen since, the beat error starts
-the recovery exactly as a registered alert would. Settle also waits for the
-counter. Two flags record whether an alert or a beat error came since the
+replayed. Instead we keep two counters. The start counter is loaded with
+``REPLAY_WINDOW`` by the first beat error after the last start, precharge or
+alert, and later beat errors leave it alone. When it runs out with no alert
+seen since, the beat error starts the recovery exactly as a registered alert
+would, so the stop of normal traffic follows the first beat error. The
+settle counter is loaded by every beat error, and settle waits for it, so
+the precharge follows the last one. For example, a burst that slips by a
+cycle gives a missing beat and then unexpected beats, and only the missing
+beat dates the stop.
+
+The recovery sees a beat error in cycle E + 1, as it sees an alert one cycle
+late, so the start counter runs out in cycle A + 1 with A = E +
+``REPLAY_WINDOW`` + 1, and the hold rises then. The window's retirement must
+stop in cycle A itself, as the raw alert pin stops it for an alert, so the
+recovery also raises the window's stop in the cycle in which the start
+counter is at 1. Two flags record whether an alert or a beat error came since the
 last precharge, and at the end of settle a beat error without an alert is a
 PHY data error. It sets ``phy_error_o``, counts as a retry and pulses
 ``phy_log_event_o`` with kind 4 and the captured address. If that retry
@@ -1550,8 +1565,8 @@ pulses ``phy_regs_alert_o``. The window's retirement is registered, so the raw
 alert input also stops it in cycle A itself, and nothing leaves the window in
 A + 1. The scheduler's commands of cycles A + 1 and A + 2
 are still driven, and none after. Settle waits for the alert to be high, for
-the guard, for the read aligner to hold no record and for the beat error
-counter. Reopen picks the lowest
+the guard, for the read aligner to hold no record and for the settle
+counter of the beat errors. Reopen picks the lowest
 open bank of the head state each time the ACT spacing allows, with the row and
 host of that bank. Replay walks the window from its head with a pointer and a
 gap counter. The two entries at the pointer are kept in read-ahead registers,
@@ -2014,13 +2029,29 @@ Read path
 ``mch_read_path`` holds the syndrome stage, the decoder and the read return
 buffer of ``RET_SLOTS`` (16) lines. Each half burst's syndromes are computed as
 it arrives, and the decoder is a fixed-latency pipeline at four codewords per
-cycle. The failed chip is latched at half 0 of each burst. A return slot is
+cycle. A return slot is
 consumed only after its RD has retired: a host read leaves as a data response,
 a merge line goes to the write path. Forwards take a free slot, read the write
 buffer through ``rdp_wrp_fwd_rd_o`` and report ``rdp_queue_fwd_done_o`` once
 the line is in the slot. A slot used for a forward is removed from
 ``rdp_sched_ret_free_o`` at least three cycles before the write buffer read,
 so it can never meet an RD issue.
+
+Each burst decodes in the mode of the cycle in which its first beat arrived,
+because ``FAILED_CHIP`` applies to bursts whose first beat arrives after the
+write. ``FAILED_CHIP`` stays live from the register file, so a write (or an
+error-log mark) whose access phase is in cycle *t* is seen from *t* + 1, and
+a burst whose first beat arrives in *t* + 1 or later takes the new mode. Half
+0 reaches the syndrome stage one cycle after the aligner cuts it, and the cut
+comes in the cycle of the first beat, or one cycle later when the half
+straddles two cycles of lanes (a RD whose ``T_CL`` plus slot is not a
+multiple of four). The aligner marks such a half (``straddles``), and the
+syndrome stage keeps ``FAILED_CHIP`` of the last two cycles and takes the
+older value for a straddling half. Half 1 keeps the mode of half 0, and the
+mode goes to the decoder beside the syndromes. For example, with
+``FAILED_CHIP`` written in access phase 831, a straddling burst whose first
+beat came in 831 reaches the syndrome stage in 833 and takes the value of
+831, the old mode, while one whose first beat came in 832 takes the new one.
 
 Consumed lines go through two output FIFOs of three entries, one for data
 responses and one for merge lines. A slot is picked only while its FIFO has
