@@ -14,47 +14,82 @@ set hold_uncertainty 30
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
 set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
 
+# Top-level wire
+# Neighbouring units must be placed so that every wire between two of their
+# pins is at most 100 um long. A longer one needs a repeater or a register at
+# the top, which these budgets do not cover. At the flow's signal RC for
+# ASAP7 (0.0323 kohm and 0.173 fF per um) such a wire has 17.3 fF and an
+# Elmore delay of 30 ps into the next pin.
+set top_wire_length 100
+set top_wire_delay 30
+set top_wire_load [expr {$top_wire_length * 0.173}]
+
 # Port budgets
 # A path from a register of one unit into a register of its neighbour is cut
-# in two at the port, and each unit checks its own part. The output maximum
-# delay of one unit and the input maximum delay of the next add up to the
-# cycle less the setup uncertainty, so the two parts together never take more
-# than that. Inputs get the larger share because they reach deeper logic
-# (the pool check, the arbiter's deficits), while nearly every output leaves
-# a register. A path from an input straight to an output has no time left in
+# in two at the port, and each unit checks its own part. The top-level wire
+# belongs to neither unit, so its delay is taken out of the split. The output
+# maximum delay of one unit and the input maximum delay of the next add up to
+# the cycle less the setup uncertainty plus the wire. For example, the
+# 1,000 ps before a neighbour's input pin hold our 970 ps and the wire's 30 ps.
+# Inputs get the larger share because they reach deeper logic (the pool
+# check, the arbiter's deficits), while nearly every output leaves a
+# register. A path from an input straight to an output has no time left in
 # this split, so such a path must be registered in the RTL.
 #
 # For hold a unit keeps each output for 45 ps after the edge, and its
 # neighbour counts on those 45 ps at its inputs. The output and input minimum
 # delays then add up to the hold uncertainty, so the pair covers the whole
-# path here as well.
+# path here as well. The wire can only lengthen a hold path, so it is left out.
 set path_budget [expr {$clock_period - $setup_uncertainty}]
 set input_delay_max 1000
-set output_delay_max [expr {$path_budget - $input_delay_max}]
+set output_delay_max [expr {$path_budget - $input_delay_max + $top_wire_delay}]
 set port_hold 45
 set input_delay_min $port_hold
 set output_delay_min [expr {$hold_uncertainty - $port_hold}]
+
+# Reset budget
+# The system releases rst_n from a register on clk, and a buffer tree at the
+# top carries it to the rst_n pin of each of the 13 units. Every unit builds
+# its own tree inside, so the top's tree reaches only those pins, but they
+# are spread over the whole die. We give that tree 1,000 ps, twelve stages of
+# a BUFx12 and 100 um of wire at about 80 ps each at the slow corner, on top
+# of the release register's 150 ps from clock to output. The unit keeps
+# 1,250 ps for its own tree and the recovery time. The minimum stays at the
+# data inputs' 45 ps, far below any real tree, so removal is checked with
+# margin to spare.
+set reset_delay_max 1150
+set reset_delay_min $port_hold
 
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 proc mch_port_delays {args} {
   set rst_n [get_ports rst_n]
   set_input_delay -clock clk -max $::input_delay_max {*}$args $::data_inputs
   set_input_delay -clock clk -min $::input_delay_min {*}$args $::data_inputs
-  set_input_delay -clock clk -max $::input_delay_max {*}$args $rst_n
-  set_input_delay -clock clk -min $::input_delay_min {*}$args $rst_n
+  set_input_delay -clock clk -max $::reset_delay_max {*}$args $rst_n
+  set_input_delay -clock clk -min $::reset_delay_min {*}$args $rst_n
   set_output_delay -clock clk -max $::output_delay_max {*}$args [all_outputs]
   set_output_delay -clock clk -min $::output_delay_min {*}$args [all_outputs]
 }
 mch_port_delays
 
-# Reset
-# The system releases rst_n from a register on clk, so the release has the
-# budget of a data input. Before placement only data pins are timed, because
-# rst_n is still one unbuffered net to every register. The reset is cut here,
-# and the layout lifts the cut as the clock tree stage starts, once the reset
-# tree has been built. The flow reads this file only once, before placement,
-# and carries its own written copy on, so the cut cannot depend on a test in
-# this file. Synthesis never times the reset.
+# Port loads and drivers
+# The flow buffers every port with a BUFx2, so each output drives a
+# neighbour's BUFx2 through the top-level wire, and each data input is driven
+# by the neighbour's BUFx2. That driver's delay into our own input net is
+# counted once more on top of the input delay, which we accept as margin.
+# The last BUFx12 of the top's reset tree drives rst_n.
+set port_load [expr {$top_wire_load + 0.51}]
+set_load $port_load [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_driving_cell -lib_cell BUFx12_ASAP7_75t_R -pin Y [get_ports rst_n]
+
+# Reset cut before the tree
+# Before placement only data pins are timed, because rst_n is still one
+# unbuffered net to every register. The reset is cut here, and the layout
+# lifts the cut as the clock tree stage starts, once the reset tree has been
+# built. The flow reads this file only once, before placement, and carries
+# its own written copy on, so the cut cannot depend on a test in this file.
+# Synthesis never times the reset.
 set_false_path -from [get_ports rst_n]
 
 # Port clock
