@@ -45,7 +45,8 @@ synth:
 
 # Layout unit by unit, two at a time, each on NUM_CORES cores
 # PNR_PARAMS_<unit> gives a unit's parameters as "NAME VALUE ..." pairs.
-PNR_UNITS ?= mch_subchannel mch_ingress mch_host_arbiter mch_response mch_regs mch_error_log
+PNR_UNITS ?= mch_subchannel mch_ingress mch_host_arbiter mch_response mch_regs mch_error_log \
+  mch_refresh_tick
 NUM_CORES ?= 3
 export NUM_CORES
 
