@@ -112,6 +112,8 @@ def check_unit(unit_dir):
         raise ReportError(f"{reports}: the DRC report lists {figures['drc']} violations "
                           f"and the router's log {logged}")
 
+    worst = {kind: worst_path(reports / "6_finish.rpt", kind) for kind in KINDS}
+
     failures = []
     if figures["unrouted_nets"]:
         failures.append(f"{figures['unrouted_nets']:.0f} unrouted nets")
@@ -120,7 +122,7 @@ def check_unit(unit_dir):
     for kind in KINDS:
         negative = [c for c in CORNERS if figures[f"{kind}_{c}"] < 0]
         if negative:
-            start, end, corner = worst_path(reports / "6_finish.rpt", kind)
+            start, end, corner = worst[kind]
             slacks = ", ".join(f"{c} {figures[f'{kind}_{c}']:.1f} ps" for c in negative)
             failures.append(f"{kind} slack {slacks}, worst path from {start} to {end} at {corner}")
     return figures, failures
