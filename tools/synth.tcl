@@ -1,5 +1,6 @@
 # Synthesis of mch_top at the slow corner for timing
 # usage: gatesyn tools/synth.tcl OUTPUT_DIR [NAME=VALUE parameters...]
+# SYNTH_THREADS sets the threads (8 by default). The netlist is the same at any count.
 set out [lindex $argv 0]
 set params [lrange $argv 1 end]
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -28,7 +29,11 @@ foreach line [split [read [open rtl/mch.f]] "\n"] {
 read_slang -top mch_top -I rtl {*}$overrides {*}$sources
 link_design mch_top
 read_sdc syn/mch_top.sdc
-set_thread_count 8
+if {[info exists ::env(SYNTH_THREADS)]} {
+  set_thread_count $::env(SYNTH_THREADS)
+} else {
+  set_thread_count 8
+}
 synthesize -removed $out/removed.txt
 report_checks -path_count 400 -format end > $out/timing.rpt
 report_checks > $out/worst_path.rpt
