@@ -72,16 +72,24 @@ proc mch_port_delays {args} {
 }
 mch_port_delays
 
-# Port loads and drivers
+# Port loads and transitions
 # The flow buffers every port with a BUFx2, so each output drives a
-# neighbour's BUFx2 through the top-level wire, and each data input is driven
-# by the neighbour's BUFx2. That driver's delay into our own input net is
-# counted once more on top of the input delay, which we accept as margin.
-# The last BUFx12 of the top's reset tree drives rst_n.
+# neighbour's BUFx2 through the top-level wire, and each data input sees the
+# edge that a neighbour's BUFx2 gives at the far end of that wire. The
+# driver's delay is already in the neighbour's part of the path, so the
+# inputs get a transition and no driving cell. A BUFx2 into this load gives
+# 131 ps at the slow corner and 47 ps at the fast one, and the wire's own
+# 0.9 RC adds about 50 ps. The maximum adds the two as a root sum of squares
+# (140 ps), and the minimum leaves the wire out and rounds down (45 ps),
+# since a sharper edge is the worse case for hold. rst_n comes from a BUFx12
+# through the same wire (33 ps and 15 ps at the two corners), which gives
+# 60 ps and 15 ps.
 set port_load [expr {$top_wire_load + 0.51}]
 set_load $port_load [all_outputs]
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
-set_driving_cell -lib_cell BUFx12_ASAP7_75t_R -pin Y [get_ports rst_n]
+set_input_transition -max 140 $data_inputs
+set_input_transition -min 45 $data_inputs
+set_input_transition -max 60 [get_ports rst_n]
+set_input_transition -min 15 [get_ports rst_n]
 
 # Reset cut before the tree
 # Before placement only data pins are timed, because rst_n is still one
