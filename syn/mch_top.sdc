@@ -1,5 +1,6 @@
 # Machala-MC timing constraints, for the top and for each unit laid out alone
-# Times are in picoseconds, the unit of the ASAP7 libraries.
+# Times are in picoseconds and loads in femtofarads, the units of the ASAP7
+# libraries.
 
 set clock_period 2500
 create_clock -name clk -period $clock_period [get_ports clk]
@@ -74,9 +75,9 @@ mch_port_delays
 
 # Port loads and transitions
 # The flow buffers every port with a BUFx2, so each output drives a
-# neighbour's BUFx2 through the top-level wire, and each data input sees the
-# edge that a neighbour's BUFx2 gives at the far end of that wire. The
-# driver's delay is already in the neighbour's part of the path, so the
+# neighbour's BUFx2 (0.51 fF) through the top-level wire, and each data input
+# sees the edge that a neighbour's BUFx2 gives at the far end of that wire.
+# The driver's delay is already in the neighbour's part of the path, so the
 # inputs get a transition and no driving cell. A BUFx2 into this load gives
 # 131 ps at the slow corner and 47 ps at the fast one, and the wire's own
 # 0.9 RC adds about 50 ps. The maximum adds the two as a root sum of squares
