@@ -3,8 +3,8 @@
 // of its channel, and is judged by the pool check in stage 2. A request that
 // passes is announced to the arbiters, one that fails waits in the error queue
 // for its ERROR response. The slot is freed when the arbiter's registered grant
-// reads it out or its response is taken, and the freed slot turns into a
-// credit for its host.
+// reads it out or when the link takes its ERROR response, and the freed slot
+// turns into a credit for its host.
 module mch_ingress
   import mch_pkg::*;
 #(
@@ -37,6 +37,7 @@ module mch_ingress
     output logic     ingress_rsp_err_valid_o,
     output mch_rsp_t ingress_rsp_err_o,
     input  logic     rsp_ingress_err_ready_i,
+    input  logic     rsp_ingress_err_taken_i,
 
     // Status
     output logic [MAX_HOSTS-1:0][CREDIT_W-1:0] ingress_regs_pending_o
@@ -49,6 +50,9 @@ module mch_ingress
   localparam int FREE_W = $clog2(NUM_FREES + 1);
   localparam int ERR_FREE = NUM_CHANNELS;
   localparam int ERR_COUNT_W = $clog2(INGRESS_SLOTS + 1);
+  localparam int SENT_W = SLOT_W + HOST_W;
+  localparam int SENT_DEPTH = 3;
+  localparam int SENT_COUNT_W = $clog2(SENT_DEPTH + 1);
 
   // Request registers
   logic                  req_valid_s1;
@@ -240,7 +244,7 @@ module mch_ingress
   logic [     SLOT_W-1:0] err_slot;
   logic [     HOST_W-1:0] err_host;
   logic [      TAG_W-1:0] err_tag;
-  logic                   err_taken;
+  logic                   err_handed;
 
   assign err_push = req_valid_s2 && !pass_s2;
 
@@ -260,27 +264,42 @@ module mch_ingress
   );
 
   assign {err_slot, err_host, err_tag} = err_pop_data;
-  assign err_taken                     = err_pop_valid && rsp_ingress_err_ready_i;
+  assign err_handed                    = err_pop_valid && rsp_ingress_err_ready_i;
 
   assign ingress_rsp_err_valid_o       = err_pop_valid;
   assign ingress_rsp_err_o             = '{host: err_host, tag: err_tag, status: RSP_ERROR};
 
+  // Errors handed to the response unit. They wait in its output queue, in
+  // order, until the link takes them, and each slot is freed in the cycle of
+  // the registered taken pulse. Two can wait there, and a third is handed
+  // over in the cycle in which the pulse of an earlier one arrives.
+  logic                    unused_sent_push_ready;
+  logic                    sent_valid;
+  logic [      SLOT_W-1:0] sent_slot;
+  logic [      HOST_W-1:0] sent_host;
+  logic [SENT_COUNT_W-1:0] unused_sent_count;
+  mch_slot_sel_t           err_free;
+
+  mch_fifo #(
+      .WIDTH(SENT_W),
+      .DEPTH(SENT_DEPTH)
+  ) u_sent_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(err_handed),
+      .push_data_i ({err_slot, err_host}),
+      .push_ready_o(unused_sent_push_ready),
+      .pop_valid_o (sent_valid),
+      .pop_data_o  ({sent_slot, sent_host}),
+      .pop_ready_i (rsp_ingress_err_taken_i),
+      .count_o     (unused_sent_count)
+  );
+
+  assign err_free = '{valid: rsp_ingress_err_taken_i && sent_valid, slot: sent_slot};
+
   // Slot release. The arbiters register their grants, so a grant arrives here
   // one cycle after it was made, in the cycle of its RAM read, and the slot
-  // can be written again from the next cycle on. A taken error response
-  // releases its slot one cycle later.
-  mch_slot_sel_t              err_free_q;
-  logic          [HOST_W-1:0] err_free_host_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_free_q      <= '0;
-      err_free_host_q <= '0;
-    end else if (err_free_q.valid || err_taken) begin
-      err_free_q      <= '{valid: err_taken, slot: err_slot};
-      err_free_host_q <= err_host;
-    end
-  end
+  // can be written again from the next cycle on.
 
   logic [       HOST_W-1:0]             slot_host_q   [INGRESS_SLOTS];
   logic [    NUM_FREES-1:0]             release_valid;
@@ -294,9 +313,9 @@ module mch_ingress
       release_slot[channel]  = arb_ingress_grant_i[channel].slot;
       release_host[channel]  = slot_host_q[arb_ingress_grant_i[channel].slot];
     end
-    release_valid[ERR_FREE] = err_free_q.valid;
-    release_slot[ERR_FREE] = err_free_q.slot;
-    release_host[ERR_FREE] = err_free_host_q;
+    release_valid[ERR_FREE] = err_free.valid;
+    release_slot[ERR_FREE] = err_free.slot;
+    release_host[ERR_FREE] = sent_host;
 
     release_mask = '0;
     for (int free = 0; free < NUM_FREES; free++) begin
@@ -390,7 +409,7 @@ module mch_ingress
       assign accepted = host_ingress_valid_i && int'(host_ingress_req_i.host) == host;
 
       always_comb begin
-        done = FREE_W'(err_free_q.valid && int'(err_free_host_q) == host);
+        done = FREE_W'(err_free.valid && int'(sent_host) == host);
         for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
           done = done + FREE_W'(grant_lag_valid_q[GRANT_LAG-1][channel]
                                 && int'(grant_lag_host_q[GRANT_LAG-1][channel]) == host);

@@ -4,7 +4,8 @@
 // NODATA_POOL entries that the arbiter reserves at the grant, with the port's
 // error responses, also round robin. Each channel leaves through a two-entry
 // output queue, so the link sees valid and payload straight from flops and a
-// held response never changes.
+// held response never changes. The ingress learns from a registered pulse when
+// the link has taken one of its errors, since only then may the slot go.
 module mch_response
   import mch_pkg::*;
 (
@@ -26,6 +27,7 @@ module mch_response
     input  logic     ingress_rsp_err_valid_i,
     input  mch_rsp_t ingress_rsp_err_i,
     output logic     rsp_ingress_err_ready_o,
+    output logic     rsp_ingress_err_taken_o,
 
     // Link
     output logic                  rsp_host_data_valid_o,
@@ -164,6 +166,9 @@ module mch_response
   logic                       error_offered;
   logic                       prefer_error_q;
   mch_rsp_t                   nodata_rsp;
+  logic                       nodata_head_error;
+  logic                       error_taken;
+  logic                       error_taken_q;
   logic     [OUT_COUNT_W-1:0] unused_nodata_count;
 
   assign error_offered            = prefer_error_q || !cpl_valid;
@@ -185,19 +190,33 @@ module mch_response
   assign rsp_ingress_err_ready_o = nodata_push_ready && error_offered;
   assign nodata_rsp              = (nodata_index == 1'(SOURCE_ERR)) ? ingress_rsp_err_i : cpl_head;
 
+  // A failed write also completes with ERROR, so each entry keeps its source
   mch_fifo #(
-      .WIDTH(RSP_W),
+      .WIDTH(RSP_W + 1),
       .DEPTH(OUT_DEPTH)
   ) u_nodata_out (
       .clk         (clk),
       .rst_n       (rst_n),
       .push_valid_i(nodata_grant_valid),
-      .push_data_i (nodata_rsp),
+      .push_data_i ({nodata_index, nodata_rsp}),
       .push_ready_o(nodata_push_ready),
       .pop_valid_o (rsp_host_nodata_valid_o),
-      .pop_data_o  (rsp_host_nodata_o),
+      .pop_data_o  ({nodata_head_error, rsp_host_nodata_o}),
       .pop_ready_i (host_rsp_nodata_ready_i),
       .count_o     (unused_nodata_count)
   );
+
+  // Error taken by the link
+  assign error_taken = rsp_host_nodata_valid_o && host_rsp_nodata_ready_i && nodata_head_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_taken_q <= 1'b0;
+    end else if (error_taken_q || error_taken) begin
+      error_taken_q <= error_taken;
+    end
+  end
+
+  assign rsp_ingress_err_taken_o = error_taken_q;
 
 endmodule

@@ -110,6 +110,7 @@ module mch_top
   logic [NUM_PORTS-1:0] ingress_rsp_err_valid;
   mch_rsp_t [NUM_PORTS-1:0] ingress_rsp_err;
   logic [NUM_PORTS-1:0] rsp_ingress_err_ready;
+  logic [NUM_PORTS-1:0] rsp_ingress_err_taken;
 
   // Arbiters to subchannels and responses
   mch_insert_t [NUM_SUBCH-1:0] arb_sub_insert;
@@ -241,6 +242,7 @@ module mch_top
         .ingress_rsp_err_valid_o(ingress_rsp_err_valid[port]),
         .ingress_rsp_err_o      (ingress_rsp_err[port]),
         .rsp_ingress_err_ready_i(rsp_ingress_err_ready[port]),
+        .rsp_ingress_err_taken_i(rsp_ingress_err_taken[port]),
         .ingress_regs_pending_o (ingress_regs_pending[port])
     );
   end
@@ -345,6 +347,7 @@ module mch_top
         .ingress_rsp_err_valid_i(ingress_rsp_err_valid[channel]),
         .ingress_rsp_err_i      (ingress_rsp_err[channel]),
         .rsp_ingress_err_ready_o(rsp_ingress_err_ready[channel]),
+        .rsp_ingress_err_taken_o(rsp_ingress_err_taken[channel]),
         .rsp_host_data_valid_o  (mc_host_rsp_data_valid_o[channel]),
         .rsp_host_data_o        (mc_host_rsp_data_o[channel]),
         .rsp_host_data_line_o   (mc_host_rsp_data_line_o[channel]),

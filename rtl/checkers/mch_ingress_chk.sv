@@ -16,6 +16,7 @@ module mch_ingress_chk
     input logic                                              ingress_rsp_err_valid_o,
     input mch_rsp_t                                          ingress_rsp_err_o,
     input logic                                              rsp_ingress_err_ready_i,
+    input logic                                              rsp_ingress_err_taken_i,
     input logic             [   MAX_HOSTS-1:0][CREDIT_W-1:0] ingress_regs_pending_o,
 
     // Internal
@@ -26,7 +27,9 @@ module mch_ingress_chk
     input logic [   NUM_CHANNELS:0]             release_valid,
     input logic [   NUM_CHANNELS:0][SLOT_W-1:0] release_slot,
     input logic                                 err_push,
-    input logic                                 unused_err_push_ready
+    input logic                                 unused_err_push_ready,
+    input logic [       SLOT_W-1:0]             err_slot,
+    input logic                                 unused_sent_push_ready
 );
 
   // Credits and slots rebuilt from the ports
@@ -35,9 +38,28 @@ module mch_ingress_chk
   logic              announced_q        [INGRESS_SLOTS];
   logic              announced_channel_q[INGRESS_SLOTS];
   logic [HOST_W-1:0] announced_host_q   [INGRESS_SLOTS];
-  logic              err_taken;
+  logic              err_handed;
+  logic [SLOT_W-1:0] handed_slot_q      [$];
+  logic [HOST_W-1:0] handed_host_q      [$];
 
-  assign err_taken = ingress_rsp_err_valid_o && rsp_ingress_err_ready_i;
+  assign err_handed = ingress_rsp_err_valid_o && rsp_ingress_err_ready_i;
+
+  // Errors handed to the response unit, until the link has taken them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handed_slot_q.delete();
+      handed_host_q.delete();
+    end else begin
+      if (rsp_ingress_err_taken_i && handed_slot_q.size() != 0) begin
+        void'(handed_slot_q.pop_front());
+        void'(handed_host_q.pop_front());
+      end
+      if (err_handed) begin
+        handed_slot_q.push_back(err_slot);
+        handed_host_q.push_back(ingress_rsp_err_o.host);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -56,7 +78,8 @@ module mch_ingress_chk
           credit_change -= 1;
           held_change += 1;
         end
-        if (err_taken && int'(ingress_rsp_err_o.host) == host) begin
+        if (rsp_ingress_err_taken_i && handed_host_q.size() != 0
+            && int'(handed_host_q[0]) == host) begin
           held_change -= 1;
         end
         for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
@@ -174,6 +197,24 @@ module mch_ingress_chk
         ingress_rsp_err_valid_o && $stable(
       ingress_rsp_err_o
   ));
+
+  sent_queue_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) err_handed |-> unused_sent_push_ready);
+
+  err_taken_after_handed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_ingress_err_taken_i |-> handed_slot_q.size() != 0);
+
+  // A failed request keeps its slot until the link has taken its ERROR
+  failed_slot_freed_when_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid[NUM_CHANNELS] |->
+        rsp_ingress_err_taken_i && handed_slot_q.size() != 0
+        && release_slot[NUM_CHANNELS] == handed_slot_q[0]);
+
+  failed_slot_freed_on_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_ingress_err_taken_i |-> release_valid[NUM_CHANNELS]);
 
   err_quiet_in_reset_a :
   assert property (@(posedge clk) !rst_n |->

@@ -14,6 +14,7 @@ module mch_response_chk
     input logic                                         ingress_rsp_err_valid_i,
     input mch_rsp_t                                     ingress_rsp_err_i,
     input logic                                         rsp_ingress_err_ready_o,
+    input logic                                         rsp_ingress_err_taken_o,
     input logic                                         rsp_host_data_valid_o,
     input mch_rsp_t                                     rsp_host_data_o,
     input logic     [           LINE_W-1:0]             rsp_host_data_line_o,
@@ -154,6 +155,15 @@ module mch_response_chk
 
   nodata_from_a_source_a :
   assert property (@(posedge clk) disable iff (!rst_n) nodata_out |-> cpl_match || err_match);
+
+  // The ingress frees an error's slot on this pulse, so it must follow the
+  // link taking that error and nothing else
+  err_taken_reported_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rsp_ingress_err_taken_o == $past(nodata_out && err_match && !cpl_match));
+
+  err_taken_quiet_in_reset_a :
+  assert property (@(posedge clk) !rst_n |-> rsp_ingress_err_taken_o !== 1'b1);
 
 endmodule
 
