@@ -5,7 +5,8 @@
 // read is forwarded from it. Entries are released once their WR has retired
 // and no forward or merge still counts on them. In a failed subchannel no
 // insert links or becomes a tail, waiting merges are dropped once no read
-// counts on their entry, and entries are released without their WR.
+// counts on their entry, entries are released without their WR, and the
+// entries queued before the failure are released ahead of later ones.
 module mch_write_queue
   import mch_pkg::*;
 #(
@@ -86,6 +87,7 @@ module mch_write_queue
   merge_state_e   [QUEUE_DEPTH-1:0] merge_q;
   merge_state_e   [QUEUE_DEPTH-1:0] merge_next;
   logic           [QUEUE_DEPTH-1:0] tail_q;
+  logic           [QUEUE_DEPTH-1:0] before_failure_q;
   logic           [QUEUE_DEPTH-1:0] predecessor_wait_q;
   logic           [     QIDX_W-1:0] predecessor_q          [QUEUE_DEPTH];
   logic           [QUEUE_DEPTH-1:0] wait_read_q            [QUEUE_DEPTH];
@@ -142,6 +144,8 @@ module mch_write_queue
   logic                             merge_load;
   logic                             merge_launch;
   logic           [QUEUE_DEPTH-1:0] release_request;
+  logic           [QUEUE_DEPTH-1:0] release_first;
+  logic           [QUEUE_DEPTH-1:0] release_pick_request;
   logic           [QUEUE_DEPTH-1:0] release_grant;
   logic                             release_grant_valid;
   mch_merge_req_t                   merge_request_q;
@@ -303,7 +307,11 @@ module mch_write_queue
 
   // Release queue for host entries. The scrub entry is freed on its own.
   // Once failed, an entry whose WR never retired is released as soon as no
-  // merge of its own is in flight and nothing counts on it.
+  // merge of its own is in flight and nothing counts on it. A merge RD that
+  // was out at the failure still brings its line to the write buffer, so that
+  // entry is held until the merge is done, and it must not wait behind the
+  // writes that keep arriving after the failure. Entries inserted before the
+  // failure therefore go first.
   for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_release_request
     assign failed_release[k] = failed_settled_i && (merge_q[k] == MG_FULL)
         && ((state_q[k] == WQ_WAIT) || (state_q[k] == WQ_ISSUED));
@@ -311,12 +319,15 @@ module mch_write_queue
         && ((state_q[k] == WQ_RETIRED) || failed_release[k]);
   end
 
+  assign release_first = release_request & before_failure_q;
+  assign release_pick_request = (release_first != '0) ? release_first : release_request;
+
   mch_queue_release #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
   ) u_release (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .entry_release_i      (release_request),
+      .entry_release_i      (release_pick_request),
       .entry_host_i         (host_q),
       .release_grant_o      (release_grant),
       .release_grant_valid_o(release_grant_valid),
@@ -478,6 +489,14 @@ module mch_write_queue
       end else if (insert_onehot[k] || retire_here || (host_write && tail_hit[k])
                    || release_grant[k]) begin
         tail_q[k] <= insert_onehot[k] && (k != SCRUB) && !phy_queue_failed_i;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        before_failure_q[k] <= 1'b0;
+      end else if (insert_onehot[k]) begin
+        before_failure_q[k] <= !phy_queue_failed_i;
       end
     end
 

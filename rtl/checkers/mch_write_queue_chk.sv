@@ -67,7 +67,9 @@ module mch_write_queue_chk
     input logic merge_grant_valid,
     input logic [INDEX_W-1:0] merge_grant_index,
     input logic merge_launch,
-    input logic wq_host_idle_o
+    input logic wq_host_idle_o,
+    input logic [QUEUE_DEPTH-1:0] before_failure_q,
+    input logic [QUEUE_DEPTH-1:0] release_request
 );
 
   // Encodings of the queue's entry and merge states
@@ -289,6 +291,12 @@ module mch_write_queue_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       (phy_queue_failed_i && valid[k]) |-> ##[0:QUEUE_DEPTH+16] !valid[k]);
   end
+
+  // Entries queued before the failure are released ahead of later ones, so
+  // that a merge finishing late is not held up by the writes arriving after F
+  before_failure_released_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (release_grant & ~before_failure_q) != '0 |-> (release_request & before_failure_q) == '0);
 
   // Scrub entry
   scrub_offered_when_free_a :
