@@ -85,6 +85,22 @@ same slot twice.
      - ``arb_sub_insert_o`` and, for a write, ``arb_rsp_cpl_o``
      -
 
+A request that fails the pool check, or carries opcode 3, is never announced.
+It waits in the ingress error queue, keeps its slot, and is handed to the
+response unit of its port, which places it in the two-entry output queue of
+the no-data channel. That queue also holds write completions, and a failed
+write completes with ERROR too, so each of its entries carries a bit that
+says whether it came from the ingress. When the link takes an ingress error
+in cycle *e*, the response unit raises ``rsp_ingress_err_taken_o`` from a
+flop in *e* + 1. The ingress keeps the slot and host of every error it has
+handed over in a queue of three places. Two errors can wait in the output
+queue, and a third can be handed over in the cycle in which the pulse of an
+earlier one arrives. On the pulse the ingress frees the oldest slot and takes
+the request off ``HOST_PENDING``, so the slot is free from *e* + 2 and the
+credit can follow in *e* + 3 at the earliest. For example, with ``HOST_CREDITS[h]`` at 2 and the no-data ready
+held low, host *h* gets no credit back while both of its ERROR responses
+wait at the port.
+
 Arbiter to subchannel
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -508,7 +524,11 @@ the queues answer in the same cycle with ``queue_rdp_ret_alloc_o``
 
 A read entry is released when its RD retires or its forward is done. A write
 entry is released when its WR has retired and no forward or merge still
-depends on its line (DR-4).
+depends on its line (DR-4). Write entries are released one per cycle in round
+robin. Each write entry records whether it was inserted before its
+subchannel failed, and in a failed subchannel the entries that were queued
+at F are picked ahead of the writes inserted later. Before a failure every
+entry carries the mark, so the order is plain round robin.
 
 Forwards and merges from the write buffer are each picked by round robin, one
 per cycle, from a registered vector of the entries that were eligible in the
@@ -1737,11 +1757,14 @@ A read that is not yet forwarding gives up its count on a write entry when the
 queues take it for its POISON answer, one read per cycle from F and oldest
 first, and not when the answer leaves. The answer never reads the write
 buffer, and a return slot for it may have to wait for the port's data channel,
-which must not hold the write entries. Write entries are released as soon as
-no forward or merge counts on them, so they are all free within
-``QUEUE_DEPTH`` + 16 cycles of F. The return slot of a merge RD or scrub RD
-that was driven but has not retired is freed at F along with its merge or
-scrub, because no line can land after F.
+which must not hold the write entries. A merge RD or scrub RD that was driven
+before F still leaves its return slot, with a poisoned line when its RD had
+not retired, and the write queue holds the entry until that line has been
+taken. We never free such an entry early, because a merge line that arrived
+after the entry was reused would be written into the new occupant's buffer
+line. Write entries are released as soon as no forward or merge counts on
+them, and the entries queued at F go ahead of the writes inserted later, so
+they are all free within ``QUEUE_DEPTH`` + 16 cycles of F.
 
 From F an insert is not compared with the queued writes and never becomes a
 tail. A read inserted then is answered POISON through a free slot, with no
