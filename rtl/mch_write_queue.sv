@@ -144,7 +144,8 @@ module mch_write_queue
   logic                             merge_load;
   logic                             merge_launch;
   logic           [QUEUE_DEPTH-1:0] release_request;
-  logic           [QUEUE_DEPTH-1:0] release_first;
+  logic                             release_first_q;
+  logic                             release_first_next;
   logic           [QUEUE_DEPTH-1:0] release_pick_request;
   logic           [QUEUE_DEPTH-1:0] release_grant;
   logic                             release_grant_valid;
@@ -311,7 +312,9 @@ module mch_write_queue
   // was out at the failure still brings its line to the write buffer, so that
   // entry is held until the merge is done, and it must not wait behind the
   // writes that keep arriving after the failure. Entries inserted before the
-  // failure therefore go first.
+  // failure therefore go first. The choice is taken from a register of the
+  // cycle before to keep it off the release pick, so a cycle can pass with
+  // no release right after the last of those entries has gone.
   for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_release_request
     assign failed_release[k] = failed_settled_i && (merge_q[k] == MG_FULL)
         && ((state_q[k] == WQ_WAIT) || (state_q[k] == WQ_ISSUED));
@@ -319,8 +322,18 @@ module mch_write_queue
         && ((state_q[k] == WQ_RETIRED) || failed_release[k]);
   end
 
-  assign release_first = release_request & before_failure_q;
-  assign release_pick_request = (release_first != '0) ? release_first : release_request;
+  assign release_first_next = (release_request & before_failure_q) != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_first_q <= 1'b0;
+    end else if (release_first_q != release_first_next) begin
+      release_first_q <= release_first_next;
+    end
+  end
+
+  assign release_pick_request = release_first_q ? (release_request & before_failure_q)
+                                                : release_request;
 
   mch_queue_release #(
       .QUEUE_DEPTH(QUEUE_DEPTH)

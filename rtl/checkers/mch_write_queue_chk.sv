@@ -293,10 +293,17 @@ module mch_write_queue_chk
   end
 
   // Entries queued before the failure are released ahead of later ones, so
-  // that a merge finishing late is not held up by the writes arriving after F
+  // that a merge finishing late is not held up by the writes arriving after F.
+  // A later entry may pass only in the cycle in which such an entry first asks.
   before_failure_released_first_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (release_grant & ~before_failure_q) != '0 |-> (release_request & before_failure_q) == '0);
+    (release_grant & ~before_failure_q) != '0 |->
+        ($past(release_request & before_failure_q) == '0));
+
+  before_failure_request_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    failed_settled_i && $past(failed_settled_i) |->
+        (($past(release_request & before_failure_q & ~release_grant) & ~release_request) == '0));
 
   // Scrub entry
   scrub_offered_when_free_a :
