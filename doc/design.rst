@@ -527,8 +527,10 @@ entry is released when its WR has retired and no forward or merge still
 depends on its line (DR-4). Write entries are released one per cycle in round
 robin. Each write entry records whether it was inserted before its
 subchannel failed, and in a failed subchannel the entries that were queued
-at F are picked ahead of the writes inserted later. Before a failure every
-entry carries the mark, so the order is plain round robin.
+at F are picked ahead of the writes inserted later. The choice between the
+two groups is registered for timing, so a later write can still pass in the
+first cycle in which such an entry asks. Before a failure every entry
+carries the mark, so the order is plain round robin.
 
 Forwards and merges from the write buffer are each picked by round robin, one
 per cycle, from a registered vector of the entries that were eligible in the
