@@ -95,9 +95,10 @@ in cycle *e*, the response unit raises ``rsp_ingress_err_taken_o`` from a
 flop in *e* + 1. The ingress keeps the slot and host of every error it has
 handed over in a queue of three places. Two errors can wait in the output
 queue, and a third can be handed over in the cycle in which the pulse of an
-earlier one arrives. On the pulse the ingress frees the oldest slot and takes
-the request off ``HOST_PENDING``, so the slot is free from *e* + 2 and the
-credit can follow in *e* + 3 at the earliest. For example, with ``HOST_CREDITS[h]`` at 2 and the no-data ready
+earlier one arrives. On the pulse the ingress takes the oldest of them off
+``HOST_PENDING`` and registers its slot, which is freed in *e* + 2. The slot
+can then be taken from *e* + 3, and the credit follows in *e* + 4 at the
+earliest. For example, with ``HOST_CREDITS[h]`` at 2 and the no-data ready
 held low, host *h* gets no credit back while both of its ERROR responses
 wait at the port.
 

@@ -270,15 +270,15 @@ module mch_ingress
   assign ingress_rsp_err_o             = '{host: err_host, tag: err_tag, status: RSP_ERROR};
 
   // Errors handed to the response unit. They wait in its output queue, in
-  // order, until the link takes them, and each slot is freed in the cycle of
-  // the registered taken pulse. Two can wait there, and a third is handed
-  // over in the cycle in which the pulse of an earlier one arrives.
+  // order, until the link takes them. The taken pulse comes from a flop of
+  // the response unit. Two can wait there, and a third is handed over in the
+  // cycle in which the pulse of an earlier one arrives.
   logic                    unused_sent_push_ready;
   logic                    sent_valid;
   logic [      SLOT_W-1:0] sent_slot;
   logic [      HOST_W-1:0] sent_host;
   logic [SENT_COUNT_W-1:0] unused_sent_count;
-  mch_slot_sel_t           err_free;
+  logic                    err_taken;
 
   mch_fifo #(
       .WIDTH(SENT_W),
@@ -295,11 +295,24 @@ module mch_ingress
       .count_o     (unused_sent_count)
   );
 
-  assign err_free = '{valid: rsp_ingress_err_taken_i && sent_valid, slot: sent_slot};
+  assign err_taken = rsp_ingress_err_taken_i && sent_valid;
 
   // Slot release. The arbiters register their grants, so a grant arrives here
   // one cycle after it was made, in the cycle of its RAM read, and the slot
-  // can be written again from the next cycle on.
+  // can be written again from the next cycle on. A taken error response
+  // releases its slot one cycle after the pulse.
+  mch_slot_sel_t              err_free_q;
+  logic          [HOST_W-1:0] err_free_host_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_free_q      <= '0;
+      err_free_host_q <= '0;
+    end else if (err_free_q.valid || err_taken) begin
+      err_free_q      <= '{valid: err_taken, slot: sent_slot};
+      err_free_host_q <= sent_host;
+    end
+  end
 
   logic [       HOST_W-1:0]             slot_host_q   [INGRESS_SLOTS];
   logic [    NUM_FREES-1:0]             release_valid;
@@ -313,9 +326,9 @@ module mch_ingress
       release_slot[channel]  = arb_ingress_grant_i[channel].slot;
       release_host[channel]  = slot_host_q[arb_ingress_grant_i[channel].slot];
     end
-    release_valid[ERR_FREE] = err_free.valid;
-    release_slot[ERR_FREE] = err_free.slot;
-    release_host[ERR_FREE] = sent_host;
+    release_valid[ERR_FREE] = err_free_q.valid;
+    release_slot[ERR_FREE] = err_free_q.slot;
+    release_host[ERR_FREE] = err_free_host_q;
 
     release_mask = '0;
     for (int free = 0; free < NUM_FREES; free++) begin
@@ -409,7 +422,7 @@ module mch_ingress
       assign accepted = host_ingress_valid_i && int'(host_ingress_req_i.host) == host;
 
       always_comb begin
-        done = FREE_W'(err_free.valid && int'(sent_host) == host);
+        done = FREE_W'(err_taken && int'(sent_host) == host);
         for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
           done = done + FREE_W'(grant_lag_valid_q[GRANT_LAG-1][channel]
                                 && int'(grant_lag_host_q[GRANT_LAG-1][channel]) == host);

@@ -41,6 +41,8 @@ module mch_ingress_chk
   logic              err_handed;
   logic [SLOT_W-1:0] handed_slot_q      [$];
   logic [HOST_W-1:0] handed_host_q      [$];
+  logic              taken_q;
+  logic [SLOT_W-1:0] taken_slot_q;
 
   assign err_handed = ingress_rsp_err_valid_o && rsp_ingress_err_ready_i;
 
@@ -49,7 +51,12 @@ module mch_ingress_chk
     if (!rst_n) begin
       handed_slot_q.delete();
       handed_host_q.delete();
+      taken_q <= 1'b0;
     end else begin
+      taken_q <= rsp_ingress_err_taken_i;
+      if (handed_slot_q.size() != 0) begin
+        taken_slot_q <= handed_slot_q[0];
+      end
       if (rsp_ingress_err_taken_i && handed_slot_q.size() != 0) begin
         void'(handed_slot_q.pop_front());
         void'(handed_host_q.pop_front());
@@ -205,16 +212,14 @@ module mch_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     rsp_ingress_err_taken_i |-> handed_slot_q.size() != 0);
 
-  // A failed request keeps its slot until the link has taken its ERROR
+  // A failed request keeps its slot until the link has taken its ERROR, and
+  // the slot is freed in the cycle after the taken pulse
   failed_slot_freed_when_taken_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    release_valid[NUM_CHANNELS] |->
-        rsp_ingress_err_taken_i && handed_slot_q.size() != 0
-        && release_slot[NUM_CHANNELS] == handed_slot_q[0]);
+    release_valid[NUM_CHANNELS] |-> taken_q && release_slot[NUM_CHANNELS] == taken_slot_q);
 
-  failed_slot_freed_on_taken_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rsp_ingress_err_taken_i |-> release_valid[NUM_CHANNELS]);
+  failed_slot_freed_after_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n) taken_q |-> release_valid[NUM_CHANNELS]);
 
   err_quiet_in_reset_a :
   assert property (@(posedge clk) !rst_n |->
