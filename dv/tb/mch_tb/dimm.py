@@ -164,6 +164,7 @@ class DimmCore:
         self.ignored_writes = set()
         self.read_faults = []
         self.read_losses = []
+        self.timing_changes = []
         self.clear_stats()
         self.reset()
 
@@ -183,6 +184,21 @@ class DimmCore:
         self.slipped_beats = set()
         self.second_clock_of = None
         self.refresh_armed = False
+
+    def schedule_timing(self, name, value, first_cycle):
+        """Take value for name from the commands of first_cycle on. Every
+        distance ending at such a command is then checked against it, also
+        from a command driven before the change."""
+        if name not in TIMING_REGISTERS:
+            raise ValueError(f"unknown timing register {name}")
+        self.timing_changes.append((first_cycle, name, value))
+
+    def _apply_timing_changes(self, cycle):
+        due = [change for change in self.timing_changes if change[0] <= cycle]
+        if due:
+            self.timing_changes = [change for change in self.timing_changes if change[0] > cycle]
+            for _, name, value in sorted(due, key=lambda change: change[0]):
+                self.timing[name] = value
 
     def clear_stats(self):
         self.stats = dict.fromkeys(("ACT", "RD", "WR", "PRE", "REF", "RFM", "MRW", "busy_clocks", "clocks"), 0)
@@ -443,6 +459,8 @@ class DimmCore:
     def observe(self, cycle, slots, wrdata=None, wrdata_en=0):
         """Take the commands and write beats that the controller drove in `cycle`."""
         self.stats["clocks"] += SLOTS_PER_CYCLE
+        if self.timing_changes:
+            self._apply_timing_changes(cycle)
         self._capture_writes(cycle, wrdata or [0] * BEATS_PER_CYCLE, wrdata_en)
         self._decode(cycle, slots)
         self._check_refresh(SLOTS_PER_CYCLE * cycle + SLOTS_PER_CYCLE - 1)

@@ -30,7 +30,9 @@ from .model import (
     REG_REFRESH_DEBT_LIMIT,
     REG_REFRESH_LOST,
     REG_STATUS,
+    REG_TIMING,
     STATUS_IDLE,
+    TIMING_NAMES,
     TIMING_RESET,
     ReferenceModel,
     Request,
@@ -147,6 +149,7 @@ class MchEnv:
         self.model.refresh.reset(self.refreshes_done())
         self.timing = dict(TIMING_RESET)
         for dimm in self.dimms:
+            dimm.timing_changes.clear()
             dimm.timing.update(TIMING_RESET)
             dimm.disarm_refresh_check()
         self.model.faults = [[] for _ in range(self.num_subch)]
@@ -230,6 +233,19 @@ class MchEnv:
             self.model.register_write(access.offset, access.wdata, access.done_cycle)
             if access.offset & ~3 == REG_CTRL:
                 self.model.refresh.ctrl_write(access.wdata, access.done_cycle, self.refreshes_done())
+            index = ((access.offset & 0xFFFC) - REG_TIMING) // 4
+            if 0 <= index < len(TIMING_NAMES):
+                self._timing_written(TIMING_NAMES[index], access.wdata)
+
+    def _timing_written(self, name, value):
+        """A timing write acts in the subchannels from the second cycle after
+        its access phase. The listener runs in that access phase, and each
+        DIMM model has already taken the commands of that cycle, so its next
+        cycle but one is the first to check against the new value."""
+        value &= 0xFFFF if name == "T_REFI" else 0x3FF
+        self.timing[name] = value
+        for dimm in self.dimms:
+            dimm.schedule_timing(name, value, dimm.cycle + 1)
 
     async def write(self, offset, value):
         access = await self.apb.write(offset, value)
@@ -244,10 +260,7 @@ class MchEnv:
         return access.rdata
 
     async def write_timing(self, name, value):
-        self.timing[name] = value
         await self.write(timing_offset(name), value)
-        for dimm in self.dimms:
-            dimm.timing[name] = value
 
     async def set_extent(self, index, base, limit, host, read_only=False, valid=True):
         await self.write(REG_POOL_EXTENT + 4 * index, extent_word(base, limit, host, read_only, valid))
