@@ -26,6 +26,7 @@ REG_REFRESH_LOST = 0x0030
 REG_FAILED_CHIP = 0x0040
 REG_REPLAY_RETRY_LIMIT = 0x00C0
 REG_ALERT_COUNT = 0x00C4
+REG_READ_MARGIN = 0x00C8
 REG_TIMING = 0x0100
 REG_MAP_SEL = 0x0200
 REG_HOST_QUANTUM = 0x0300
@@ -47,6 +48,7 @@ STATUS_PHY_ERROR_SHIFT = 12
 STATUS_SUBCH_FAILED_SHIFT = 16
 IRQ_SUBCH_FAILED = 1 << 3
 RETRY_LIMIT_RESET = 4
+READ_MARGIN_RESET = 4
 # A HOST_CAP field written below this stores it
 HOST_CAP_MIN = 2
 ALERT_COUNT_MAX = 255
@@ -153,6 +155,8 @@ class RegisterModel:
         self._add(REG_ALERT_COUNT, 0, 0, "RO")
         for offset in (REG_REPLAY_RETRY_LIMIT, REG_ALERT_COUNT):
             self.alert_table[offset] = self.table[offset]
+
+        self._add(REG_READ_MARGIN, READ_MARGIN_RESET, 0xFF)
 
     def _entry(self, offset):
         offset &= ~3
