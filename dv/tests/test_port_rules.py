@@ -1,0 +1,540 @@
+"""Register, credit, chip-marking, failed-subchannel and timing-write rules seen at the ports."""
+
+import cocotb
+
+from mch_tb import cases, rs
+from mch_tb.env import SHARED_GRANULE
+from mch_tb.errlog import FAILED_VALID, REG_CHIP_ERRORS, REG_ERROR_THRESHOLD, REG_SCRUB_CTRL, REG_SCRUB_PERIOD
+from mch_tb.host_fields import LINE_BYTES, Op, Status
+from mch_tb.model import (
+    READ_MARGIN_RESET,
+    REG_FAILED_CHIP,
+    REG_HOST_CAP,
+    REG_HOST_CREDITS,
+    REG_READ_MARGIN,
+    REG_STATUS,
+    STATUS_IDLE,
+    timing_offset,
+)
+from mch_tb.dimm import NUM_BANK_GROUPS
+from mch_tb.phy_fields import Cmd
+from test_alert import STUCK_CYCLES, bring_up, find_lines, start_env, wait_failed
+from test_sub_failed import failure_cycle
+from test_top import Feeder, lines_on_sub, some_hosts
+
+CREDIT_LIMIT = 2
+# Cycles that the no-data channel holds the ERROR responses back
+HOLD_CYCLES = 60
+# Cycles from the last ERROR taken to the last credit back
+CREDIT_RETURN_BOUND = 20
+# An error-log event reaches the counters within this many cycles of its data
+EVENT_DELAY = 100
+STREAM_LINES = 256
+MARK_AFTER_BURSTS = 60
+FREE_MARGIN = 16
+FAILED_SUB = 1
+PARTIAL_BANK = 1
+ROW_STRIDE = 1 << 14
+MERGE_READS_BEFORE_FAULT = 3
+REFRESH_PERIOD = cases.timing("refresh_rewrite")
+REWRITTEN = cases.timing("refresh_rewrite_values")
+REFRESHES = frozenset({Cmd.REFAB, Cmd.REFSB})
+PRECHARGES = frozenset({Cmd.PRE, Cmd.PREAB, Cmd.PRESB})
+# Three ticks of traffic leave a debt of about three to pay back
+DEBT_TICKS = 3
+DEBT_WANTED = 2
+REFRESHES_AFTER_WRITE = 3
+
+
+# READ_MARGIN
+
+async def read_margin(dut):
+    env = await start_env(dut)
+    access = await env.apb.read(REG_READ_MARGIN)
+    assert not access.slverr, "pslverr on a read of READ_MARGIN"
+    assert access.rdata == READ_MARGIN_RESET, \
+        f"READ_MARGIN reads 0x{access.rdata:08x} after reset, expected {READ_MARGIN_RESET}"
+
+    for value in (0xA5, 0xFFFFFFFF, 0x00000100, 0x3C):
+        access = await env.apb.write(REG_READ_MARGIN, value)
+        assert not access.slverr, f"pslverr on a write of 0x{value:08x} to READ_MARGIN"
+        access = await env.apb.read(REG_READ_MARGIN)
+        assert not access.slverr, "pslverr on a read of READ_MARGIN"
+        assert access.rdata == value & 0xFF, \
+            f"READ_MARGIN written 0x{value:08x} reads 0x{access.rdata:08x}, expected 0x{value & 0xFF:02x}"
+
+    await env.apb.write(REG_READ_MARGIN, READ_MARGIN_RESET)
+    env.check_dimms()
+    env.scoreboard.raise_if_errors()
+
+
+@cocotb.test()
+async def test_read_margin_register(dut):
+    """READ_MARGIN resets to 4 and keeps bits 7:0 of a write, with no pslverr."""
+    await read_margin(dut)
+
+
+# Credits while an ERROR response waits
+
+class OwnedCredits:
+    """Each cycle, the credits that one host owns on one port: those the link
+    holds, plus the slots of its requests that are not freed yet."""
+
+    def __init__(self, env, host, port, limit):
+        self.env = env
+        self.host = host
+        self.port = port
+        self.limit = limit
+        self.requests = []
+        self.over = []
+        self.last = None
+        env.sample_hooks.append(self)
+
+    def held(self):
+        return sum(1 for r in self.requests if r.accept is not None and r.response_cycle is None)
+
+    def __call__(self, edge):
+        owned = self.env.link.credits[self.port][self.host] + self.held()
+        self.last = owned
+        if owned > self.limit:
+            self.over.append((edge, owned, self.held()))
+
+
+async def credits_down_to(env, host, port, limit):
+    """Lower HOST_CREDITS[host] to limit, and spend whatever the link holds
+    above it on reads so that the host owns exactly limit."""
+    await env.write(REG_HOST_CREDITS + 4 * host, limit)
+    extra = env.link.credits[port][host] - limit
+    line = env.line_address(host, 0)
+    env.preload(line)
+    for _ in range(extra):
+        env.request(host, Op.READ, line, port=port)
+    await env.drain()
+    await env.wait_cycles(20)
+    held = env.link.credits[port][host]
+    assert held == limit, f"host {host} holds {held} credits on port {port} with HOST_CREDITS {limit}"
+
+
+async def error_slot_held(dut):
+    env = await bring_up(dut, refresh=False)
+    host = env.num_hosts - 1
+    port = env.num_ports - 1
+    await credits_down_to(env, host, port, CREDIT_LIMIT)
+
+    owned = OwnedCredits(env, host, port, CREDIT_LIMIT)
+    env.link.hold.add(("nodata", port))
+    line = env.line_address(host, 1)
+    owned.requests = [env.request(host, Op.RESERVED, line, port=port) for _ in range(CREDIT_LIMIT)]
+    await env.wait_for(lambda: all(r.accept is not None for r in owned.requests), 50, "both requests taken")
+    await env.wait_cycles(HOLD_CYCLES)
+    assert all(r.response_cycle is None for r in owned.requests), "an ERROR was taken while ready was low"
+    assert not owned.over, \
+        f"host {host} owns {owned.over[0][1]} credits on port {port} in cycle {owned.over[0][0]}, " \
+        f"{owned.over[0][2]} of them slots of ERROR responses not yet taken, HOST_CREDITS {CREDIT_LIMIT}"
+
+    env.link.hold.discard(("nodata", port))
+    await env.wait_for(lambda: all(r.response_cycle is not None for r in owned.requests), 50,
+                       "the ERROR responses taken")
+    for request in owned.requests:
+        assert request.status == Status.ERROR, f"{request} answered {request.status}"
+    taken = max(r.response_cycle for r in owned.requests)
+    await env.wait_for(lambda: env.link.credits[port][host] == CREDIT_LIMIT, CREDIT_RETURN_BOUND,
+                       f"host {host} holding {CREDIT_LIMIT} credits again after cycle {taken}")
+    await env.wait_cycles(CREDIT_RETURN_BOUND)
+    assert not owned.over, \
+        f"host {host} owns {owned.over[0][1]} credits on port {port} in cycle {owned.over[0][0]}"
+    assert owned.last == CREDIT_LIMIT, f"host {host} ends with {owned.last} credits, HOST_CREDITS {CREDIT_LIMIT}"
+
+    # The credits work again
+    env.preload(line)
+    env.request(host, Op.READ, line, port=port)
+    env.request(host, Op.RESERVED, line, port=port)
+    await env.drain()
+    await env.wait_cycles(CREDIT_RETURN_BOUND)
+    assert owned.last == CREDIT_LIMIT and not owned.over, \
+        f"host {host} owns {owned.last} credits after a read and an error"
+    await env.finish()
+
+
+@cocotb.test()
+async def test_error_slot_held_until_taken(dut):
+    """Two opcode-3 requests of the last host on the last port, with
+    HOST_CREDITS at 2 and the no-data channel not ready. The slots stay held
+    until the ERROR responses are taken, so no credit comes back before, and
+    both come back after."""
+    await error_slot_held(dut)
+
+
+# FAILED_CHIP written while bursts are in flight
+
+class BeatClock:
+    """The environment's cycle of a DIMM model's cycle, measured once a read
+    beat has been seen on the PHY inputs."""
+
+    def __init__(self, env, sub):
+        self.env = env
+        self.sub = sub
+        self.offset = None
+        self.first_valid = None
+        env.sample_hooks.append(self)
+
+    def __call__(self, edge):
+        if self.first_valid is not None:
+            return
+        valid = self.env.dut.phy_mc_rddata_valid_i.value.to_unsigned() >> (8 * self.sub) & 0xFF
+        if valid:
+            self.first_valid = edge
+
+    def settle(self, dimm, since):
+        reads = [r for r in dimm.commands if r.executed and r.command.cmd == Cmd.RD and r.cycle >= since]
+        assert reads and self.first_valid is not None, "no read burst seen"
+        first = (reads[0].clock + dimm.timing["T_CL"]) // 4
+        self.offset = self.first_valid - first
+
+
+def first_beat_cycles(env, dimm, clock, since):
+    """For each RD executed from since on, its (bg, bank, col) and the cycle
+    in which its first beat reaches the controller."""
+    found = []
+    for record in dimm.commands:
+        if record.executed and record.command.cmd == Cmd.RD and record.cycle >= since:
+            beat = (record.clock + dimm.timing["T_CL"]) // 4 + clock.offset
+            found.append(((record.command.bg, record.command.bank, record.command.col), beat))
+    return found
+
+
+async def failed_chip_write(dut, marked_stuck):
+    env = await bring_up(dut, refresh=False)
+    sub = 0
+    fault = cases.faults("failed_chip_ordering")
+    stuck, value = fault["chip"], fault["value"]
+    marked = stuck if marked_stuck else fault["other"]
+    dimm = env.dimms[sub]
+    hosts = some_hosts(env)
+    # Hardware marking would mark the stuck chip at the sixteenth error
+    await env.write(REG_ERROR_THRESHOLD, 0)
+    for chip in (stuck, marked):
+        await env.write(REG_CHIP_ERRORS + 64 * sub + 4 * chip, 0)
+
+    # One row, each line at its own bank group and column, with an error in
+    # the stuck chip
+    lines = lines_on_sub(env, SHARED_GRANULE, sub, STREAM_LINES)
+    place_of = {}
+    for addr in lines:
+        data = bytearray(env.random_line())
+        data[stuck] = 0x5A
+        env.preload(addr, data)
+        burst = rs.encode_line(bytes(data))
+        assert rs.stuck_chip(burst, stuck, value) != burst
+        where = env.location(addr)
+        place_of[(where.bg, where.bank, where.col)] = addr
+    assert len(place_of) == len(lines), "two lines share a bank group, bank and column"
+
+    clock = BeatClock(env, sub)
+    dimm.inject_stuck_chip(stuck, value)
+    start = env.cycle
+    requests = {addr: env.request(hosts[index % len(hosts)], Op.READ, addr) for index, addr in enumerate(lines)}
+
+    def executed_reads():
+        return sum(1 for r in dimm.commands if r.executed and r.command.cmd == Cmd.RD and r.cycle >= start)
+
+    await env.wait_for(lambda: executed_reads() >= MARK_AFTER_BURSTS, 3000, "the read stream")
+    access = await env.write(REG_FAILED_CHIP + 4 * sub, FAILED_VALID | marked)
+    marked_at = access.done_cycle
+    if not marked_stuck:
+        env.model.fault_start(sub, marked_at)
+    await env.drain()
+    await env.wait_cycles(EVENT_DELAY)
+    clock.settle(dimm, start)
+
+    bursts = first_beat_cycles(env, dimm, clock, start)
+    before = [place for place, beat in bursts if beat <= marked_at]
+    after = [place for place, beat in bursts if beat > marked_at]
+    assert len(bursts) == len(lines), f"{len(bursts)} RDs for {len(lines)} reads"
+    assert before and after, \
+        f"FAILED_CHIP written in cycle {marked_at} with {len(before)} bursts before it and {len(after)} after"
+
+    counted = await env.read(REG_CHIP_ERRORS + 64 * sub + 4 * stuck)
+    problems = []
+    if counted != len(before):
+        last = sorted(beat for _, beat in bursts if beat <= marked_at)[-2:]
+        problems.append(f"CHIP_ERRORS[{sub}][{stuck}] reads {counted}, expected {len(before)}: the bursts "
+                        f"with a single error in chip {stuck} whose first beat came by cycle {marked_at}, "
+                        f"the access phase of the FAILED_CHIP write (the last ones in cycles {last})")
+    if not marked_stuck:
+        other = await env.read(REG_CHIP_ERRORS + 64 * sub + 4 * marked)
+        if other:
+            problems.append(f"CHIP_ERRORS[{sub}][{marked}] of the marked chip reads {other}")
+        for place in before:
+            request = requests[place_of[place]]
+            if request.status != Status.OK:
+                beat = dict(bursts)[place]
+                problems.append(f"{request} answered {Status(request.status).name}, its first beat came in "
+                                f"cycle {beat}, before FAILED_CHIP marked chip {marked} in cycle {marked_at}")
+        poisoned = sum(1 for place in after if requests[place_of[place]].status == Status.POISON)
+        env.log.info(f"{poisoned} of {len(after)} reads after the mark answered POISON")
+    dimm.clear_faults()
+    env.model.fault_end(sub, env.cycle)
+    await env.write(REG_FAILED_CHIP + 4 * sub, 0)
+    env.log.info(f"FAILED_CHIP written in cycle {marked_at}, {len(before)} bursts before and {len(after)} after")
+    for problem in problems[:8]:
+        env.log.error(problem)
+    assert not problems, problems[0]
+    await env.finish()
+
+
+@cocotb.test()
+async def test_failed_chip_counts_earlier_bursts(dut):
+    """The stuck chip is marked while reads stream from its subchannel.
+    CHIP_ERRORS counts exactly the bursts that came by the write's access phase."""
+    await failed_chip_write(dut, marked_stuck=True)
+
+
+@cocotb.test()
+async def test_failed_chip_other_chip_earlier_bursts(dut):
+    """Another chip than the stuck one is marked while reads stream. Bursts
+    that came by the write's access phase are corrected and leave OK."""
+    await failed_chip_write(dut, marked_stuck=False)
+
+
+# Write entries of a failed subchannel
+
+class AfterMergeRead:
+    """Parity predicate: the first command other than a RD after the given
+    number of merge RDs, then its every replay."""
+
+    def __init__(self, reads):
+        self.reads = reads
+        self.seen = 0
+        self.command = None
+
+    def __call__(self, command, cycle, slot):
+        if self.command is None:
+            if merge_read(command):
+                self.seen += 1
+            elif self.seen >= self.reads and command.cmd != Cmd.RD:
+                self.command = command
+        return self.command is not None and command == self.command
+
+
+def merge_read(command):
+    return command.cmd == Cmd.RD and command.bank == PARTIAL_BANK
+
+
+class MergeReadAlert:
+    """Holds the alert low for good from the cycle after the first merge RD."""
+
+    def __init__(self, env, dimm):
+        self.env = env
+        self.dimm = dimm
+        self.read = None
+        self.seen = 0
+        env.sample_hooks.append(self)
+
+    def __call__(self, edge):
+        if self.read is not None:
+            return
+        for record in self.dimm.commands[self.seen:]:
+            if record.executed and merge_read(record.command):
+                self.read = record
+                self.dimm.hold_alert(record.cycle + 1)
+                return
+        self.seen = len(self.dimm.commands)
+
+
+def lines_over_rows(env, sub, bank, count, first):
+    """Lines of one bank index of sub over every bank group, each in a row of its own."""
+    found = []
+    for index in range(first, first + count):
+        base = env.line_address(SHARED_GRANULE, index * ROW_STRIDE)
+        wanted = (sub, index % NUM_BANK_GROUPS, bank)
+
+        def fits(addr):
+            place = env.location(addr)
+            return (place.sub, place.bg, place.bank) == wanted
+
+        found.append(next(base + offset for offset in range(ROW_STRIDE) if fits(base + offset)))
+    return found
+
+
+async def failed_write_entries(dut, stuck):
+    env = await bring_up(dut, refresh=True, retry_limit=2)
+    sub = FAILED_SUB
+    dimm = env.dimms[sub]
+    hosts = some_hosts(env)
+    depth = env.queue_depth
+    for host in hosts:
+        await env.write(REG_HOST_CAP + 4 * host, depth | depth << 8)
+    if stuck:
+        await env.write(REG_SCRUB_PERIOD, 32)
+        await env.write(REG_SCRUB_CTRL, 1)
+
+    # Partial writes alone use bank 1, so a RD there is a merge RD
+    per_host = max(4, 4 * depth // len(hosts))
+    partial = lines_over_rows(env, sub, PARTIAL_BANK, per_host * len(hosts), 0)
+    plain = lines_over_rows(env, sub, 0, 2 * per_host * len(hosts), 0)
+    for addr in partial + plain:
+        env.preload(addr)
+
+    env.model.may_fail(sub, env.cycle)
+    start = env.cycle
+    if stuck:
+        trigger = MergeReadAlert(env, dimm)
+    else:
+        faulty = AfterMergeRead(MERGE_READS_BEFORE_FAULT)
+        dimm.inject_parity_error(faulty, count=env.retry_limit)
+    for index in range(per_host):
+        for number, host in enumerate(hosts):
+            slot = index * len(hosts) + number
+            env.request(host, Op.READ, plain[2 * slot])
+            env.request(host, Op.WRITE, plain[2 * slot + 1])
+            env.request(host, Op.WRITE_PARTIAL, partial[slot], byte_en=env.rng.getrandbits(LINE_BYTES))
+
+    env.watchdog_limit = 2 * STUCK_CYCLES + 2000
+    await wait_failed(env, sub, STUCK_CYCLES + 2000)
+    failed_at, decided = failure_cycle(env, dimm, stuck, start)
+    dimm.disarm_refresh_check()
+    if stuck:
+        assert trigger.read is not None, "no merge RD was driven"
+        dimm.release_alert(env.cycle)
+    else:
+        runs = [r for r in dimm.commands if r.cycle >= start and r.command == faulty.command]
+        assert faulty.command is not None and len(runs) >= env.retry_limit, \
+            f"{faulty.command} with a parity error was driven {len(runs)} times"
+
+    # A merge RD still in the replay window when the first alert fell
+    first_fall = min(f for f in dimm.alert_falls() if f >= start)
+    unretired = [r for r in dimm.commands
+                 if first_fall - env.window <= r.cycle < failed_at and merge_read(r.command)]
+    assert unretired, f"no merge RD driven from cycle {first_fall - env.window} up to F in cycle {failed_at}"
+    merge = unretired[-1]
+
+    # Nothing more is sent, so once every request is answered and the write
+    # bound has passed, no slot or queue holds a request
+    await env.drain(limit=4000)
+    bound = failed_at + depth + FREE_MARGIN
+    if env.cycle < bound:
+        await env.wait_cycles(bound - env.cycle)
+    checked = env.cycle + 1
+    status = await env.read(REG_STATUS)
+    env.log.info(f"merge RD in cycle {merge.cycle}, failure decided in cycle {decided}, F in cycle {failed_at}")
+    assert status & STATUS_IDLE, \
+        f"STATUS 0x{status:08x} in cycle {checked}: IDLE clear with every request answered, " \
+        f"{checked - failed_at} cycles after F (cycle {failed_at}), write bound {depth + FREE_MARGIN}, " \
+        f"after a merge RD in cycle {merge.cycle}"
+    if stuck:
+        await env.write(REG_SCRUB_CTRL, 0)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_failed_write_entries_free(dut):
+    """Every host sends reads, full and partial writes to one subchannel. The
+    first command after the third merge RD meets a parity error on its run
+    and on its replay, which reaches the retry limit of 2 with merge RDs in
+    the window. Once all is answered and QUEUE_DEPTH + 16 cycles have passed
+    since F, STATUS.IDLE is set."""
+    await failed_write_entries(dut, stuck=False)
+
+
+@cocotb.test()
+async def test_failed_write_entries_free_stuck(dut):
+    """As above, with patrol scrub on and the alert held low for good from the
+    cycle after the first merge RD."""
+    await failed_write_entries(dut, stuck=True)
+
+
+# Timing writes while refresh runs
+
+class TriggeredWrite:
+    """Sends one APB write in the cycle after the first command of sub that
+    want accepts, seen from cycle since on."""
+
+    def __init__(self, env, sub, want, offset, value, since):
+        self.env = env
+        self.dimm = env.dimms[sub]
+        self.want = want
+        self.offset = offset
+        self.value = value
+        self.since = since
+        self.seen = 0
+        self.trigger = None
+        self.access = None
+        env.sample_hooks.append(self)
+
+    def __call__(self, edge):
+        if self.access is not None:
+            return
+        for record in self.dimm.commands[self.seen:]:
+            if record.executed and record.cycle >= self.since and self.want(record.command):
+                self.trigger = record
+                self.access = self.env.apb.submit(self.offset, True, self.value)
+                return
+        self.seen = len(self.dimm.commands)
+
+
+def trigger_for(name, same_bank):
+    if name == "T_RP":
+        return lambda command: command.cmd in PRECHARGES
+    refresh = Cmd.REFSB if same_bank else Cmd.REFAB
+    return lambda command: command.cmd == refresh
+
+
+async def build_debt(env, hosts, lines):
+    """Keep every queue busy for a few refresh intervals so that refresh
+    debt builds up, then drain."""
+    feeder = Feeder(env, hosts, lambda host: env.request(host, Op.READ, env.rng.choice(lines[host])), depth=4)
+    await env.wait_cycles(DEBT_TICKS * REFRESH_PERIOD["T_REFI"] // 4)
+    debts = await env.refresh_debts()
+    feeder.stop()
+    await env.drain()
+    return debts
+
+
+async def timing_writes(dut, same_bank):
+    env = await bring_up(dut, refresh=True, same_bank=same_bank, timing=REFRESH_PERIOD)
+    hosts = some_hosts(env, count=4 * env.num_subch)
+    lines = {host: [a for s in range(env.num_subch) for a in find_lines(env, s, 8, granule=host)]
+             for host in hosts}
+    for addr in [a for group in lines.values() for a in group]:
+        env.preload(addr)
+    sub = 0
+    dimm = env.dimms[sub]
+
+    for name, value in REWRITTEN.items():
+        debts = await build_debt(env, hosts, lines)
+        assert debts[sub] >= DEBT_WANTED, f"refresh debt {debts} after the traffic, {DEBT_WANTED} wanted"
+        want = trigger_for(name, same_bank)
+        write = TriggeredWrite(env, sub, want, timing_offset(name), value, env.cycle)
+        await env.wait_for(lambda: write.access is not None, 2 * REFRESH_PERIOD["T_REFI"] // 4,
+                           f"a command of subchannel {sub} to write {name} after")
+        await write.access.done.wait()
+        assert not write.access.slverr, f"pslverr on the write of {name}"
+        written = write.access.done_cycle
+        status = await env.read(REG_STATUS)
+        assert status & STATUS_IDLE, f"STATUS 0x{status:08x}: {name} was written while not idle"
+        assert (await env.read(timing_offset(name))) == value
+
+        done = dimm.refreshes_done()
+        await env.wait_for(lambda: dimm.refreshes_done() >= done + REFRESHES_AFTER_WRITE,
+                           (REFRESHES_AFTER_WRITE + 1) * REFRESH_PERIOD["T_REFI"] // 4,
+                           f"{REFRESHES_AFTER_WRITE} refreshes after the write of {name}")
+        env.log.info(f"{name} written {value} in cycle {written}, after {write.trigger} at debt {debts[sub]}")
+        late = [str(error) for d in env.dimms for error in d.errors]
+        assert not late, f"after {name} written {value} in cycle {written} ({write.trigger} just before): " \
+                         + "; ".join(late[:3])
+    await env.finish()
+
+
+@cocotb.test()
+async def test_timing_write_all_bank_refresh(dut):
+    """T_REFSBRD, T_RFCSB, T_RFC and T_RP are raised one by one, each in the
+    cycle after a REFab or precharge while a refresh debt is paid back. Every
+    later command keeps the new distance."""
+    await timing_writes(dut, same_bank=False)
+
+
+@cocotb.test()
+async def test_timing_write_same_bank_refresh(dut):
+    """As above, each write right after a REFsb or precharge."""
+    await timing_writes(dut, same_bank=True)

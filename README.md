@@ -402,11 +402,24 @@ bank that unrolls over 32 entries or 32 banks.
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_failures.yaml`,
-so they are reported but do not fail `make test`. Two cases fail, the
+so they are reported but do not fail `make test`. Sixteen cases fail: the
 full-queue cases of the refresh hold below, which have no target of their
-own. Every target of the measured results is met, the scrub period with
-no margin.
+own, and the port-rule cases and register cases listed under Port rules.
+Every target of the measured results is met, the scrub period with no
+margin.
 
+- Port rules (`port_rules_default`, `port_rules_small`): five rules of the
+  Interface Specification fail on both builds. Any access to `READ_MARGIN`
+  stops the simulation in the register checker, which also fails
+  `test_registers` now that the register model lists it. The controller
+  returns credits for a host while its ERROR responses wait to be taken, so
+  the host owns more than `HOST_CREDITS`. A burst that arrived just before a
+  `FAILED_CHIP` write is decoded with the new mark, so `CHIP_ERRORS` misses
+  it and, with another chip marked, its read leaves POISON. A write of
+  `T_RFC` or `T_REFSBRD` while a refresh debt is paid back leaves the next
+  refresh at the old distance. The failed-subchannel cases pass, but they
+  do not reproduce the late release of a write entry that the write-queue
+  checker reports after a spurious alert.
 - Timing: `make synth` of this tree meets 400 MHz at the slow corner
   before placement with a worst slack of +47.1 ps, on a path from the
   recovery's state into the write queue's merge pick. The next worst end
