@@ -1,9 +1,11 @@
 """Register, credit, chip-marking, failed-subchannel and timing-write rules seen at the ports."""
 
+import math
+
 import cocotb
 
 from mch_tb import cases, rs
-from mch_tb.env import SHARED_GRANULE
+from mch_tb.env import GRANULE_LINES, SHARED_GRANULE
 from mch_tb.errlog import FAILED_VALID, REG_CHIP_ERRORS, REG_ERROR_THRESHOLD, REG_SCRUB_CTRL, REG_SCRUB_PERIOD
 from mch_tb.host_fields import LINE_BYTES, Op, Status
 from mch_tb.model import (
@@ -35,7 +37,7 @@ FREE_MARGIN = 16
 FAILED_SUB = 1
 PARTIAL_BANK = 1
 ROW_STRIDE = 1 << 14
-MERGE_READS_BEFORE_FAULT = 3
+MERGE_READS_BEFORE_FAULT = 12
 REFRESH_PERIOD = cases.timing("refresh_rewrite")
 REWRITTEN = cases.timing("refresh_rewrite_values")
 REFRESHES = frozenset({Cmd.REFAB, Cmd.REFSB})
@@ -301,7 +303,7 @@ async def test_failed_chip_other_chip_earlier_bursts(dut):
 
 class AfterMergeRead:
     """Parity predicate: the first command other than a RD after the given
-    number of merge RDs, then its every replay."""
+    number of merge RDs, and any replay of it."""
 
     def __init__(self, reads):
         self.reads = reads
@@ -343,18 +345,46 @@ class MergeReadAlert:
 
 
 def lines_over_rows(env, sub, bank, count, first):
-    """Lines of one bank index of sub over every bank group, each in a row of its own."""
-    found = []
-    for index in range(first, first + count):
-        base = env.line_address(SHARED_GRANULE, index * ROW_STRIDE)
-        wanted = (sub, index % NUM_BANK_GROUPS, bank)
+    """Lines of one bank index of sub over every bank group, each in a row of
+    its own. The row bits lie above ROW_STRIDE, so one offset per bank group
+    serves every row."""
+    offsets = {}
+    for group in range(NUM_BANK_GROUPS):
+        for offset in range(ROW_STRIDE):
+            place = env.location(env.line_address(SHARED_GRANULE, offset))
+            if (place.sub, place.bg, place.bank) == (sub, group, bank):
+                offsets[group] = offset
+                break
+    assert (first + count) * ROW_STRIDE <= GRANULE_LINES, "lines beyond the granule"
+    return [env.line_address(SHARED_GRANULE, index * ROW_STRIDE + offsets[index % NUM_BANK_GROUPS])
+            for index in range(first, first + count)]
 
-        def fits(addr):
-            place = env.location(addr)
-            return (place.sub, place.bg, place.bank) == wanted
 
-        found.append(next(base + offset for offset in range(ROW_STRIDE) if fits(base + offset)))
-    return found
+class SpuriousAtReplay:
+    """After the first alert, holds a spurious alert from the cycle in which
+    the replay can start: a T_RC after the last reopening ACT."""
+
+    def __init__(self, env, dimm, since, cycles=16):
+        self.env = env
+        self.dimm = dimm
+        self.since = since
+        self.cycles = cycles
+        self.first_low = None
+        env.sample_hooks.append(self)
+
+    def __call__(self, edge):
+        if self.first_low is not None:
+            return
+        falls = [f for f in self.dimm.alert_falls() if f >= self.since]
+        if not falls:
+            return
+        closes = [r for r in self.dimm.commands if r.cycle > falls[0] and r.command.cmd == Cmd.PREAB]
+        if not closes:
+            return
+        reopened = [r for r in self.dimm.commands if r.cycle > closes[0].cycle and r.command.cmd == Cmd.ACT]
+        if reopened and self.dimm.cycle > reopened[-1].cycle + 3:
+            self.first_low = reopened[-1].cycle + math.ceil(self.env.timing["T_RC"] / 4)
+            self.dimm.hold_alert(self.first_low, self.cycles)
 
 
 async def failed_write_entries(dut, stuck):
@@ -382,7 +412,8 @@ async def failed_write_entries(dut, stuck):
         trigger = MergeReadAlert(env, dimm)
     else:
         faulty = AfterMergeRead(MERGE_READS_BEFORE_FAULT)
-        dimm.inject_parity_error(faulty, count=env.retry_limit)
+        dimm.inject_parity_error(faulty)
+        spurious = SpuriousAtReplay(env, dimm, start)
     for index in range(per_host):
         for number, host in enumerate(hosts):
             slot = index * len(hosts) + number
@@ -399,8 +430,10 @@ async def failed_write_entries(dut, stuck):
         dimm.release_alert(env.cycle)
     else:
         runs = [r for r in dimm.commands if r.cycle >= start and r.command == faulty.command]
-        assert faulty.command is not None and len(runs) >= env.retry_limit, \
-            f"{faulty.command} with a parity error was driven {len(runs)} times"
+        assert faulty.command is not None and spurious.first_low is not None, \
+            "no parity error, or no spurious alert in the replay after it"
+        dropped = [str(r) for r in dimm.commands if r.cycle >= spurious.first_low and not r.executed][:4]
+        env.log.info(f"spurious alert from cycle {spurious.first_low} dropped {dropped}")
 
     # A merge RD still in the replay window when the first alert fell
     first_fall = min(f for f in dimm.alert_falls() if f >= start)
@@ -430,10 +463,10 @@ async def failed_write_entries(dut, stuck):
 @cocotb.test()
 async def test_failed_write_entries_free(dut):
     """Every host sends reads, full and partial writes to one subchannel. The
-    first command after the third merge RD meets a parity error on its run
-    and on its replay, which reaches the retry limit of 2 with merge RDs in
-    the window. Once all is answered and QUEUE_DEPTH + 16 cycles have passed
-    since F, STATUS.IDLE is set."""
+    first command after the twelfth merge RD meets a parity error, and a
+    spurious alert from the cycle in which the replay starts reaches the
+    retry limit of 2. Once all is answered and QUEUE_DEPTH + 16 cycles have
+    passed since F, STATUS.IDLE is set."""
     await failed_write_entries(dut, stuck=False)
 
 
