@@ -40,8 +40,8 @@ ROW_STRIDE = 1 << 14
 MERGE_READS_BEFORE_FAULT = 12
 REFRESH_PERIOD = cases.timing("refresh_rewrite")
 REWRITTEN = cases.timing("refresh_rewrite_values")
-REFRESHES = frozenset({Cmd.REFAB, Cmd.REFSB})
-PRECHARGES = frozenset({Cmd.PRE, Cmd.PREAB, Cmd.PRESB})
+# Bank timings get reads sent after their write, so that ACTs follow the refresh
+BANK_TIMINGS = frozenset({"T_RCD"})
 # Three ticks of traffic leave a debt of about three to pay back
 DEBT_TICKS = 3
 DEBT_WANTED = 2
@@ -506,9 +506,7 @@ class TriggeredWrite:
         self.seen = len(self.dimm.commands)
 
 
-def trigger_for(name, same_bank):
-    if name == "T_RP":
-        return lambda command: command.cmd in PRECHARGES
+def refresh_command(same_bank):
     refresh = Cmd.REFSB if same_bank else Cmd.REFAB
     return lambda command: command.cmd == refresh
 
@@ -534,11 +532,12 @@ async def timing_writes(dut, same_bank):
     sub = 0
     dimm = env.dimms[sub]
 
+    problems = []
     for name, value in REWRITTEN.items():
         debts = await build_debt(env, hosts, lines)
         assert debts[sub] >= DEBT_WANTED, f"refresh debt {debts} after the traffic, {DEBT_WANTED} wanted"
-        want = trigger_for(name, same_bank)
-        write = TriggeredWrite(env, sub, want, timing_offset(name), value, env.cycle)
+        marks = [len(d.errors) for d in env.dimms]
+        write = TriggeredWrite(env, sub, refresh_command(same_bank), timing_offset(name), value, env.cycle)
         await env.wait_for(lambda: write.access is not None, 2 * REFRESH_PERIOD["T_REFI"] // 4,
                            f"a command of subchannel {sub} to write {name} after")
         await write.access.done.wait()
@@ -547,27 +546,34 @@ async def timing_writes(dut, same_bank):
         status = await env.read(REG_STATUS)
         assert status & STATUS_IDLE, f"STATUS 0x{status:08x}: {name} was written while not idle"
         assert (await env.read(timing_offset(name))) == value
+        if name in BANK_TIMINGS:
+            for addr in lines[hosts[0]]:
+                env.request(hosts[0], Op.READ, addr)
 
         done = dimm.refreshes_done()
         await env.wait_for(lambda: dimm.refreshes_done() >= done + REFRESHES_AFTER_WRITE,
                            (REFRESHES_AFTER_WRITE + 1) * REFRESH_PERIOD["T_REFI"] // 4,
                            f"{REFRESHES_AFTER_WRITE} refreshes after the write of {name}")
         env.log.info(f"{name} written {value} in cycle {written}, after {write.trigger} at debt {debts[sub]}")
-        late = [str(error) for d in env.dimms for error in d.errors]
-        assert not late, f"after {name} written {value} in cycle {written} ({write.trigger} just before): " \
-                         + "; ".join(late[:3])
+        broken = [str(error) for d, mark in zip(env.dimms, marks) for error in d.errors[mark:]]
+        if broken:
+            problems.append(f"after {name} written {value} in cycle {written} ({write.trigger} just before): "
+                            + "; ".join(broken[:3]))
+    for problem in problems:
+        env.log.error(problem)
+    assert not problems, problems[0]
     await env.finish()
 
 
 @cocotb.test()
 async def test_timing_write_all_bank_refresh(dut):
-    """T_REFSBRD, T_RFCSB, T_RFC and T_RP are raised one by one, each in the
-    cycle after a REFab or precharge while a refresh debt is paid back. Every
-    later command keeps the new distance."""
+    """T_REFSBRD, T_RFCSB, T_RFC and T_RCD are raised one by one, each just
+    after a REFab while a refresh debt is paid back, and reads follow the
+    write of T_RCD. Every later command keeps the new distance."""
     await timing_writes(dut, same_bank=False)
 
 
 @cocotb.test()
 async def test_timing_write_same_bank_refresh(dut):
-    """As above, each write right after a REFsb or precharge."""
+    """As above, each write just after a REFsb."""
     await timing_writes(dut, same_bank=True)

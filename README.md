@@ -416,8 +416,8 @@ margin.
   the host owns more than `HOST_CREDITS`. A burst that arrived just before a
   `FAILED_CHIP` write is decoded with the new mark, so `CHIP_ERRORS` misses
   it and, with another chip marked, its read leaves POISON. A write of
-  `T_RFC` or `T_REFSBRD` while a refresh debt is paid back leaves the next
-  refresh at the old distance. The failed-subchannel cases pass, but they
+  `T_RFC`, `T_RFCSB` or `T_REFSBRD` while a refresh debt is paid back
+  leaves the next refresh at the old distance. The failed-subchannel cases pass, but they
   do not reproduce the late release of a write entry that the write-queue
   checker reports after a spurious alert.
 - Timing: `make synth` of this tree meets 400 MHz at the slow corner
