@@ -34,6 +34,7 @@ EVENT_DELAY = 100
 STREAM_LINES = 256
 MARK_AFTER_BURSTS = 60
 FREE_MARGIN = 16
+STATUS_SCRUB_BUSY_SHIFT = 20
 FAILED_SUB = 1
 PARTIAL_BANK = 1
 ROW_STRIDE = 1 << 14
@@ -387,6 +388,25 @@ class SpuriousAtReplay:
             self.dimm.hold_alert(self.first_low, self.cycles)
 
 
+class StatusProbe:
+    """Reads STATUS back to back, each value with the cycle of its setup
+    phase, in which the register is sampled."""
+
+    def __init__(self, env):
+        self.env = env
+        self.samples = []
+        self.running = True
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        while self.running:
+            access = await self.env.apb.read(REG_STATUS)
+            self.samples.append((access.setup_cycle, access.rdata))
+
+    def stop(self):
+        self.running = False
+
+
 async def failed_write_entries(dut, stuck):
     env = await bring_up(dut, refresh=True, retry_limit=2)
     sub = FAILED_SUB
@@ -408,6 +428,7 @@ async def failed_write_entries(dut, stuck):
 
     env.model.may_fail(sub, env.cycle)
     start = env.cycle
+    probe = StatusProbe(env)
     if stuck:
         trigger = MergeReadAlert(env, dimm)
     else:
@@ -446,8 +467,13 @@ async def failed_write_entries(dut, stuck):
     # bound has passed, no slot or queue holds a request
     await env.drain(limit=4000)
     bound = failed_at + depth + FREE_MARGIN
-    if env.cycle < bound:
-        await env.wait_cycles(bound - env.cycle)
+    if env.cycle < bound + 8:
+        await env.wait_cycles(bound + 8 - env.cycle)
+    probe.stop()
+    await env.wait_cycles(4)
+    busy = [cycle for cycle, word in probe.samples if cycle > bound and word >> (STATUS_SCRUB_BUSY_SHIFT + sub) & 1]
+    assert not busy, f"STATUS.SCRUB_BUSY[{sub}] still set in cycle {busy[-1]}, F in cycle {failed_at}, " \
+                     f"write bound {depth + FREE_MARGIN}"
     checked = env.cycle + 1
     status = await env.read(REG_STATUS)
     env.log.info(f"merge RD in cycle {merge.cycle}, failure decided in cycle {decided}, F in cycle {failed_at}")
