@@ -5,6 +5,7 @@ import math
 import cocotb
 
 from mch_tb import cases, rs
+from mch_tb.dimm import NUM_BANK_GROUPS
 from mch_tb.env import GRANULE_LINES, SHARED_GRANULE
 from mch_tb.errlog import FAILED_VALID, REG_CHIP_ERRORS, REG_ERROR_THRESHOLD, REG_SCRUB_CTRL, REG_SCRUB_PERIOD
 from mch_tb.host_fields import LINE_BYTES, Op, Status
@@ -18,7 +19,6 @@ from mch_tb.model import (
     STATUS_IDLE,
     timing_offset,
 )
-from mch_tb.dimm import NUM_BANK_GROUPS
 from mch_tb.phy_fields import Cmd
 from test_alert import STUCK_CYCLES, bring_up, find_lines, start_env, wait_failed
 from test_sub_failed import failure_cycle
@@ -171,8 +171,8 @@ async def test_error_slot_held_until_taken(dut):
 # FAILED_CHIP written while bursts are in flight
 
 class BeatClock:
-    """The environment's cycle of a DIMM model's cycle, measured once a read
-    beat has been seen on the PHY inputs."""
+    """Offset from a DIMM model's cycle numbers to the environment's, found
+    from the first read beat seen on the PHY inputs."""
 
     def __init__(self, env, sub):
         self.env = env
@@ -274,8 +274,11 @@ async def failed_chip_write(dut, marked_stuck):
                 beat = dict(bursts)[place]
                 problems.append(f"{request} answered {Status(request.status).name}, its first beat came in "
                                 f"cycle {beat}, before FAILED_CHIP marked chip {marked} in cycle {marked_at}")
+        # Every line has an error in the stuck chip, which the erasure of the marked one cannot correct
         poisoned = sum(1 for place in after if requests[place_of[place]].status == Status.POISON)
-        env.log.info(f"{poisoned} of {len(after)} reads after the mark answered POISON")
+        if poisoned != len(after):
+            problems.append(f"{len(after) - poisoned} of {len(after)} reads whose burst came after FAILED_CHIP "
+                            f"marked chip {marked} were not answered POISON")
     dimm.clear_faults()
     env.model.fault_end(sub, env.cycle)
     await env.write(REG_FAILED_CHIP + 4 * sub, 0)
@@ -296,7 +299,8 @@ async def test_failed_chip_counts_earlier_bursts(dut):
 @cocotb.test()
 async def test_failed_chip_other_chip_earlier_bursts(dut):
     """Another chip than the stuck one is marked while reads stream. Bursts
-    that came by the write's access phase are corrected and leave OK."""
+    that came by the write's access phase are corrected and leave OK, later
+    ones leave POISON."""
     await failed_chip_write(dut, marked_stuck=False)
 
 
