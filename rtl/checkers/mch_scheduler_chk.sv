@@ -651,10 +651,9 @@ module mch_scheduler_chk
 
   // Aged entries in the order they aged
   // The head is the ready entry of either queue that aged first, and it must
-  // be sent within one row miss behind a write, turnarounds and tFAW included,
-  // plus the pipeline. The count starts again while init, a refresh and its
-  // tRFC, or a full read return buffer hold the scheduler. Entries that aged
-  // in the same cycle may go in any order.
+  // be sent within one row miss plus the pipeline. The count starts again
+  // while init, a refresh and its tRFC, or a full read return buffer hold the
+  // scheduler. Entries that aged in the same cycle may go in any order.
   localparam longint HEAD_PIPELINE = 16;
 
   longint                   rd_aged_at  [QUEUE_DEPTH];
@@ -759,13 +758,46 @@ module mch_scheduler_chk
                      || ref_sched_req_i.valid
                      || refresh_recovery || (rdp_sched_ret_free_i == '0) || row_hammer_hold;
 
+  // Head bound in nCK
+  // A row miss takes its phases one after the other: the PRE, the ACT, tRCD,
+  // the turnaround and the column spacing. Within a phase only the longest
+  // wait counts, because every command it waits on was placed before the
+  // phase began.
   always_comb begin
+    longint close_row;
+    longint open_row;
+    longint act_spacing;
+    longint turnaround;
+    longint column_spacing;
     longint chain;
-    chain = delay(regs_sched_timing_i.t_ras) + delay(regs_sched_timing_i.t_rp);
-    chain += delay(regs_sched_timing_i.t_rcd) + delay(regs_sched_timing_i.t_cwl);
-    chain += BURST_CLOCKS + delay(regs_sched_timing_i.t_wr);
-    chain += delay(regs_sched_timing_i.t_wtr_l) + delay(regs_sched_timing_i.t_rtw);
-    chain += delay(regs_sched_timing_i.t_faw);
+
+    // PRE after the bank's last ACT, RD and WR
+    close_row = latest(delay(regs_sched_timing_i.t_ras), delay(regs_sched_timing_i.t_rtp));
+    close_row = latest(close_row, delay(regs_sched_timing_i.t_cwl) + BURST_CLOCKS
+                                  + delay(regs_sched_timing_i.t_wr));
+
+    // ACT after the PRE and the bank's last ACT. The count restarts tRFCSB
+    // after a REFsb, while ACTs to the other bank indexes may wait tREFSBRD.
+    open_row = latest(close_row + delay(regs_sched_timing_i.t_rp),
+                      delay(regs_sched_timing_i.t_rc));
+    open_row = latest(open_row, delay(regs_sched_timing_i.t_refsbrd)
+                                - delay(regs_sched_timing_i.t_rfcsb));
+
+    // Other banks may still place ACTs until the head's ACT is legal
+    act_spacing = latest(delay(regs_sched_timing_i.t_rrd_s), delay(regs_sched_timing_i.t_rrd_l));
+    act_spacing = latest(act_spacing, delay(regs_sched_timing_i.t_faw));
+
+    // One turnaround to the head's kind, counted in full
+    turnaround = latest(delay(regs_sched_timing_i.t_rtw),
+                        delay(regs_sched_timing_i.t_cwl) + BURST_CLOCKS
+                        + latest(delay(regs_sched_timing_i.t_wtr_s),
+                                 delay(regs_sched_timing_i.t_wtr_l)));
+
+    // Column commands of other banks may go until the head's is legal
+    column_spacing = latest(delay(regs_sched_timing_i.t_ccd_s), delay(regs_sched_timing_i.t_ccd_l));
+    column_spacing = latest(column_spacing, delay(regs_sched_timing_i.t_ccd_l_wr));
+
+    chain = open_row + act_spacing + delay(regs_sched_timing_i.t_rcd) + turnaround + column_spacing;
     head_limit = HEAD_PIPELINE + (chain + 3) / 4;
   end
 
