@@ -518,6 +518,7 @@ class Bench:
         self.history = deque(maxlen=16)
         self.placed = []
         self.keep_placed = True
+        self.act_block = set()
         self.counts = Counter()
         self.pairs = []
         self.wr_count_seen = {}
@@ -624,7 +625,8 @@ class Bench:
         dut.ref_sched_req_i.value = ref_word
         dut.rh_sched_hot_i.value = 0
         dut.rh_sched_hot_full_i.value = 0
-        dut.ref_sched_act_block_i.value = 0
+        dut.ref_sched_act_block_i.value = sum(1 << (bg * BANKS_PER_GROUP + bank)
+                                              for bg, bank in self.act_block)
 
     # Outputs and checks
 
@@ -1316,6 +1318,127 @@ async def test_nothing_starves_below_watermarks(dut):
     bench.log(f"writes alone waited {lone_waits} cycles; under reads the WRs went "
               f"{[e.issued[Src.WQ_WR] - e.inserted for e in aged]} cycles after insert "
               f"(age cap {age_cap}, bound {service} plus {turnaround} per write ahead)")
+
+
+class ReadGaps:
+    """Longest run of cycles without a RD while reads are waiting."""
+
+    def __init__(self):
+        self.last = None
+        self.longest = 0
+
+    def __call__(self, bench, commands, columns):
+        if any(p.command.cmd == Cmd.RD for p in columns):
+            self.last = bench.cycle
+        elif self.last is None:
+            self.last = bench.cycle
+        self.longest = max(self.longest, bench.cycle - self.last)
+
+
+async def reads_past_held_writes(bench, held_bank, add_writes):
+    """Read hits stream while the ACTs of held_bank are blocked and add_writes puts writes
+    there. Returns the longest RD gap under the block and the writes."""
+    t = bench.timing
+    reads = HitStream([(bg, 0) for bg in range(4)])
+    bench.hooks.append(reads)
+    await bench.step(50)
+    bench.act_block = {held_bank}
+    writes = add_writes(bench)
+    await bench.step(min(bench.age_cap, 200) + 20)
+    gaps = ReadGaps()
+    bench.monitors.append(gaps)
+    await bench.step(200)
+    bench.monitors.remove(gaps)
+    bench.act_block = set()
+    reads.enabled = False
+    # Each write is a row miss behind the write recovery of the one before
+    row_miss = t["t_cwl"] + BURST_CLOCKS + t["t_wr"] + t["t_rp"] + t["t_rcd"]
+    await bench.run_until(lambda: all(Src.WQ_WR in e.issued for e in writes),
+                          len(writes) * pipeline_bound(row_miss, 3) + 200,
+                          "the held writes issued after the block")
+    await bench.drain(600)
+    return gaps.longest, writes
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def test_held_writes_leave_reads_going(dut):
+    """An aged WR, or a write drain, whose ACTs are all held keeps no read out. The writes
+    go once the hold ends."""
+    t = RESET_TIMING
+    # One write-to-read turnaround is the longest gap between two reads that a WR can cause
+    bound = pipeline_bound(t["t_cwl"] + BURST_CLOCKS + t["t_wtr_l"] + t["t_rtw"], 2)
+    held_bank = (6, 1)
+    results = []
+
+    bench = Bench(dut, base_seed(), age_cap=40, free_delay=(2, 3), ret_hold=(8, 16))
+    await bench.start()
+    gap, _ = await reads_past_held_writes(
+        bench, held_bank, lambda bench: [bench.add_write(Addr(*held_bank, 0x31, 5))])
+    results.append(f"aged WR held: longest RD gap {gap} cycles")
+    if gap > bound:
+        bench.fail(f"an aged WR held for its ACT kept reads out for {gap} cycles, bound {bound}")
+
+    bench = Bench(dut, base_seed(), age_cap=0xFFFF, free_delay=(2, 3), ret_hold=(8, 16))
+    bench.wr_high, bench.wr_low = scaled_watermarks(bench.depth)
+    await bench.start()
+    gap, _ = await reads_past_held_writes(
+        bench, held_bank,
+        lambda bench: [bench.add_write(Addr(*held_bank, 0x40 + number, number))
+                       for number in range(bench.wr_high)])
+    results.append(f"drain of held WRs: longest RD gap {gap} cycles")
+    if gap > bound:
+        bench.fail(f"a write drain of held WRs kept reads out for {gap} cycles, bound {bound}")
+    dut._log.info(", ".join(results) + f" (bound {bound})")
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_held_conflict_leaves_its_bank_open(dut):
+    """An aged read to another row of an open bank, held for its ACT, does not stop the row
+    hits to that bank."""
+    bench = Bench(dut, base_seed(), age_cap=40, free_delay=(2, 3), ret_hold=(8, 16))
+    await bench.start()
+    banks = [(bg, 0) for bg in range(4)]
+    reads = HitStream(banks, spare=2)
+    bench.hooks.append(reads)
+    await bench.step(50)
+    bench.act_block = {banks[2]}
+    victim = bench.add_read(Addr(*banks[2], 0x55, 9))
+    await bench.step(bench.age_cap + 20)
+    since = bench.cycle
+    await bench.step(200)
+    hits = [p for p in bench.placed_of(Cmd.RD, since)
+            if (p.command.bg, p.command.bank) == banks[2] and p.entry is not victim]
+    bench.act_block = set()
+    await bench.run_until(lambda: Src.RQ in victim.issued, 400, "the held read issued")
+    reads.enabled = False
+    await bench.drain(600)
+    dut._log.info(f"{len(hits)} RDs to the held read's bank in 200 cycles of the hold")
+    assert hits, "the held read's row conflict closed its bank to every row hit"
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_head_write_keeps_its_row(dut):
+    """At a tRCD of 80 nCK an aged WR at the head opens its row in read mode. A read to
+    another row of that bank waits for the WR instead of closing the row under it."""
+    age_cap = 64
+    bench = Bench(dut, base_seed(), age_cap=age_cap, free_delay=(2, 3), ret_hold=(8, 16))
+    program_timing(bench, t_rcd=80)
+    await bench.start()
+    bank = (3, 2)
+    reads = HitStream([(bg, 0) for bg in range(2)], spare=bench.depth - 4)
+    bench.hooks.append(reads)
+    await bench.step(30)
+    write = bench.add_write(Addr(*bank, 0x12, 4))
+    await bench.step(age_cap + 4)
+    read = bench.add_read(Addr(*bank, 0x34, 6))
+    await bench.run_until(lambda: Src.RQ in read.issued, 400, "the read to the WR's bank issued")
+    reads.enabled = False
+    await bench.drain(400)
+    acts = [p for p in bench.placed_of(Cmd.ACT) if (p.command.bg, p.command.bank) == bank]
+    dut._log.info(f"WR after {write.waits[Src.WQ_WR]} cycles, RD after {read.waits[Src.RQ]}, "
+                  f"{len(acts)} ACTs to their bank")
+    assert write.issued[Src.WQ_WR] < read.issued[Src.RQ], "the read went before the aged WR"
+    assert len(acts) == 2, f"{len(acts)} ACTs to the bank of one WR and one RD"
 
 
 @cocotb.test(timeout_time=6, timeout_unit="ms")
