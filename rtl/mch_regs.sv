@@ -1,12 +1,13 @@
 // APB register file and init command table. Every access completes without
-// wait states. We decode read data, the slave error, the pulses to the error
-// log and the register a write selects in the setup phase and register them,
-// so the access phase works from flops, and writes land at the end of the
-// access phase.
+// wait states. We decode the slave error, the pulses to the error log and the
+// register a write selects in the setup phase and register them, so the access
+// phase works from flops, and writes land at the end of the access phase.
+// Read data is muxed in two steps: each block of 64 words is muxed by the low
+// address bits and registered in the setup phase, and the access phase picks
+// one registered word by a registered block select.
 // Configuration leaves as the packed structs of mch_pkg. The interrupt, the
 // status counters and the error-log registers sit in mch_regs_status, and the
-// host and pool registers in mch_regs_host. Both share the word address and
-// the read mux of this module.
+// host and pool registers in mch_regs_host.
 module mch_regs
   import mch_pkg::*;
 #(
@@ -593,8 +594,10 @@ module mch_regs
   end
 
   // Interrupt, status counters and error log
-  logic [APB_DATA_W-1:0] status_read_value;
-  logic                  status_read_hit;
+  logic [APB_DATA_W-1:0] status_scalar_value;
+  logic                  status_scalar_hit;
+  logic [APB_DATA_W-1:0] status_errors_value;
+  logic                  status_errors_hit;
 
   mch_regs_status #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -606,8 +609,10 @@ module mch_regs
       .apb_write_i            (apb_write),
       .apb_write_next_i       (apb_write_next),
       .apb_wdata_i            (wdata[IRQ_SOURCES-1:0]),
-      .status_read_value_o    (status_read_value),
-      .status_read_hit_o      (status_read_hit),
+      .status_scalar_value_o  (status_scalar_value),
+      .status_scalar_hit_o    (status_scalar_hit),
+      .status_errors_value_o  (status_errors_value),
+      .status_errors_hit_o    (status_errors_hit),
       .status_cpu_irq_o       (regs_cpu_irq_o),
       .sub_regs_status_i      (sub_regs_status_i),
       .sub_regs_failed_i      (sub_regs_failed_i),
@@ -626,8 +631,11 @@ module mch_regs
   );
 
   // Host and pool registers
-  logic [APB_DATA_W-1:0] host_read_value;
-  logic                  host_read_hit;
+  logic [APB_DATA_W-1:0] host_scalar_value;
+  logic                  host_scalar_hit;
+  logic [APB_DATA_W-1:0] host_table_value;
+  logic                  host_table_hit;
+  logic [APB_DATA_W-1:0] host_pool_value;
 
   mch_regs_host #(
       .NUM_HOSTS   (NUM_HOSTS),
@@ -639,8 +647,11 @@ module mch_regs
       .apb_access_next_i     (apb_access_next),
       .apb_write_i           (apb_write),
       .apb_wdata_i           (wdata),
-      .host_read_value_o     (host_read_value),
-      .host_read_hit_o       (host_read_hit),
+      .host_scalar_value_o   (host_scalar_value),
+      .host_scalar_hit_o     (host_scalar_hit),
+      .host_table_value_o    (host_table_value),
+      .host_table_hit_o      (host_table_hit),
+      .host_pool_value_o     (host_pool_value),
       .regs_pool_o           (regs_pool_o),
       .regs_ingress_o        (regs_ingress_o),
       .regs_arb_o            (regs_arb_o),
@@ -665,88 +676,158 @@ module mch_regs
     end
   end
 
-  // Read mux
-  logic [APB_DATA_W-1:0] read_value;
-  logic                  read_mapped;
+  // Read blocks
+  // Every register sits in one of seven blocks of 64 words. In the setup
+  // phase each block muxes its word by the low six address bits alone, and
+  // the block number and the mapped check are decoded beside it into one
+  // select per block. The access phase only ands each registered word with
+  // its registered select, which keeps the upper address bits, with their
+  // wide fanout, off the read data path.
+  localparam int OFFSET_W = 6;
+  localparam int BLOCK_W = WORD_W - OFFSET_W;
+  localparam int READ_BLOCKS = 7;
+  localparam int SCALAR_READ = 0;
+  localparam int TIMING_READ = 1;
+  localparam int MAP_SEL_READ = 2;
+  localparam int HOST_TABLE_READ = 3;
+  localparam int CHIP_ERRORS_READ = 4;
+  localparam int POOL_READ = 5;
+  localparam int INIT_READ = 6;
+  localparam logic [BLOCK_W-1:0] SCALAR_BLOCK = '0;
+  localparam logic [BLOCK_W-1:0] TIMING_BLOCK = BLOCK_W'(TIMING_BASE >> OFFSET_W);
+  localparam logic [BLOCK_W-1:0] MAP_SEL_BLOCK = BLOCK_W'(MAP_SEL_BASE >> OFFSET_W);
+  localparam logic [BLOCK_W-1:0] HOST_TABLE_BLOCK = BLOCK_W'(('h300 >> 2) >> OFFSET_W);
+  localparam logic [BLOCK_W-1:0] CHIP_ERRORS_BLOCK = BLOCK_W'(('h400 >> 2) >> OFFSET_W);
+  localparam logic [BLOCK_W-1:0] POOL_BLOCK = BLOCK_W'(('h800 >> 2) >> OFFSET_W);
+  localparam logic [BLOCK_W-1:0] INIT_BLOCK = BLOCK_W'(INIT_BASE >> OFFSET_W);
+
+  logic [OFFSET_W-1:0] read_offset;
+  logic [ BLOCK_W-1:0] read_block;
+
+  assign read_offset = apb_word[OFFSET_W-1:0];
+  assign read_block  = apb_word[WORD_W-1:OFFSET_W];
+
+  // Scalar block, shared with both submodules
+  logic [APB_DATA_W-1:0] scalar_value;
+  logic                  scalar_hit;
 
   always_comb begin
-    read_value  = '0;
-    read_mapped = 1'b1;
+    scalar_value = '0;
+    scalar_hit   = 1'b1;
     unique case (1'b1)
-      apb_word == ID_WORD: read_value = ID_VALUE;
-      apb_word == CTRL_WORD: read_value[2:1] = {refresh_same_bank_q, refresh_enable_q};
-      apb_word == STATUS_WORD: begin
+      read_offset == OFFSET_W'(ID_WORD): scalar_value = ID_VALUE;
+      read_offset == OFFSET_W'(CTRL_WORD): scalar_value[2:1] = {refresh_same_bank_q, refresh_enable_q};
+      read_offset == OFFSET_W'(STATUS_WORD): begin
         for (int sub = 0; sub < NUM_SUBCH; sub++) begin
-          read_value[sub]    = sub_regs_status_i[sub].init_done;
-          read_value[12+sub] = sub_regs_status_i[sub].phy_error;
-          read_value[16+sub] = sub_regs_failed_i[sub];
-          read_value[20+sub] = sub_regs_status_i[sub].scrub_busy || scrub_stopping[sub];
+          scalar_value[sub]    = sub_regs_status_i[sub].init_done;
+          scalar_value[12+sub] = sub_regs_status_i[sub].phy_error;
+          scalar_value[16+sub] = sub_regs_failed_i[sub];
+          scalar_value[20+sub] = sub_regs_status_i[sub].scrub_busy || scrub_stopping[sub];
         end
-        read_value[8] = (&sub_idle) && ingress_empty;
+        scalar_value[8] = (&sub_idle) && ingress_empty;
       end
-      apb_word == INIT_LENGTH_WORD: read_value[INIT_IDX_W:0] = init_length_q;
-      apb_word == REPLAY_WINDOW_WORD: read_value[7:0] = replay_window_q;
-      apb_word == RETRY_LIMIT_WORD: read_value[RETRY_LIMIT_W-1:0] = retry_limit_q;
-      apb_word == READ_MARGIN_WORD: read_value[READ_MARGIN_W-1:0] = read_margin_q;
-      apb_word == DEBT_LIMIT_WORD: read_value[DEBT_W-1:0] = debt_limit_q;
-      apb_word == WATERMARK_WORD: begin
-        read_value[QIDX_W:0]    = wr_high_q;
-        read_value[8+:QIDX_W+1] = wr_low_q;
+      read_offset == OFFSET_W'(INIT_LENGTH_WORD): scalar_value[INIT_IDX_W:0] = init_length_q;
+      read_offset == OFFSET_W'(REPLAY_WINDOW_WORD): scalar_value[7:0] = replay_window_q;
+      read_offset == OFFSET_W'(RETRY_LIMIT_WORD): scalar_value[RETRY_LIMIT_W-1:0] = retry_limit_q;
+      read_offset == OFFSET_W'(READ_MARGIN_WORD): scalar_value[READ_MARGIN_W-1:0] = read_margin_q;
+      read_offset == OFFSET_W'(DEBT_LIMIT_WORD): scalar_value[DEBT_W-1:0] = debt_limit_q;
+      read_offset == OFFSET_W'(WATERMARK_WORD): begin
+        scalar_value[QIDX_W:0]    = wr_high_q;
+        scalar_value[8+:QIDX_W+1] = wr_low_q;
       end
-      apb_word == SCHED_AGE_CAP_WORD: read_value[AGE_W-1:0] = sched_age_cap_q;
-      apb_word == REFRESH_DEBT_WORD: begin
+      read_offset == OFFSET_W'(SCHED_AGE_CAP_WORD): scalar_value[AGE_W-1:0] = sched_age_cap_q;
+      read_offset == OFFSET_W'(REFRESH_DEBT_WORD): begin
         for (int sub = 0; sub < NUM_SUBCH; sub++) begin
-          read_value[DEBT_W*sub+:DEBT_W] = sub_regs_status_i[sub].refresh_debt;
+          scalar_value[DEBT_W*sub+:DEBT_W] = sub_regs_status_i[sub].refresh_debt;
         end
       end
-      apb_word == ERROR_THRESHOLD_WORD: read_value[CHIP_COUNT_W-1:0] = threshold_q;
-      apb_word == SCRUB_CTRL_WORD: read_value[0] = scrub_enable_q;
-      apb_word == SCRUB_PERIOD_WORD: read_value[SCRUB_PERIOD_W-1:0] = scrub_period_q;
-      apb_word == SCRUB_ROWS_WORD: begin
-        read_value[0+:ROW_W]  = scrub_first_q;
-        read_value[16+:ROW_W] = scrub_last_q;
+      read_offset == OFFSET_W'(ERROR_THRESHOLD_WORD): scalar_value[CHIP_COUNT_W-1:0] = threshold_q;
+      read_offset == OFFSET_W'(SCRUB_CTRL_WORD): scalar_value[0] = scrub_enable_q;
+      read_offset == OFFSET_W'(SCRUB_PERIOD_WORD): scalar_value[SCRUB_PERIOD_W-1:0] = scrub_period_q;
+      read_offset == OFFSET_W'(SCRUB_ROWS_WORD): begin
+        scalar_value[0+:ROW_W]  = scrub_first_q;
+        scalar_value[16+:ROW_W] = scrub_last_q;
       end
-      apb_word == RH_CTRL_WORD: read_value[1:0] = {rh_rfm_all_bank_q, rh_enable_q};
-      apb_word == RH_LIMIT_WORD: read_value[RH_COUNT_W-1:0] = rh_limit_q;
-      apb_word == RH_CLEAR_PERIOD_WORD: read_value[RH_CLEAR_W-1:0] = rh_clear_period_q;
-      apb_word == RAA_THRESHOLDS_WORD: begin
-        read_value[0+:RAA_W]  = raa_initial_q;
-        read_value[16+:RAA_W] = raa_max_q;
+      read_offset == OFFSET_W'(RH_CTRL_WORD): scalar_value[1:0] = {rh_rfm_all_bank_q, rh_enable_q};
+      read_offset == OFFSET_W'(RH_LIMIT_WORD): scalar_value[RH_COUNT_W-1:0] = rh_limit_q;
+      read_offset == OFFSET_W'(RH_CLEAR_PERIOD_WORD): scalar_value[RH_CLEAR_W-1:0] = rh_clear_period_q;
+      read_offset == OFFSET_W'(RAA_THRESHOLDS_WORD): begin
+        scalar_value[0+:RAA_W]  = raa_initial_q;
+        scalar_value[16+:RAA_W] = raa_max_q;
       end
-      apb_word == RAA_REF_DECREMENT_WORD: read_value[RAA_W-1:0] = raa_ref_decrement_q;
-      status_read_hit: read_value = status_read_value;
-      host_read_hit: read_value = host_read_value;
-      hit_failed_chip: begin
-        read_value[CHIP_IDX_W-1:0] = failed_chip_q[failed_chip_index].chip;
-        read_value[CHIP_IDX_W]     = failed_chip_q[failed_chip_index].valid;
+      read_offset == OFFSET_W'(RAA_REF_DECREMENT_WORD): scalar_value[RAA_W-1:0] = raa_ref_decrement_q;
+      (read_offset >> 2) == OFFSET_W'(FAILED_CHIP_BASE >> 2)
+      && int'(read_offset[1:0]) < NUM_SUBCH: begin
+        scalar_value[CHIP_IDX_W-1:0] = failed_chip_q[failed_chip_index].chip;
+        scalar_value[CHIP_IDX_W]     = failed_chip_q[failed_chip_index].valid;
       end
-      hit_timing: read_value[REFI_W-1:0] = timing_read[timing_index];
-      hit_map_sel: begin
-        for (int lane = 0; lane < MAP_FIELDS_PER_REG; lane++) begin
-          read_value[8*lane+:MAP_SEL_W] = map_sel_read[map_sel_index][lane];
-        end
-      end
-      hit_init_cmd: begin
-        read_value[3:0]       = init_table_q[init_index].cmd;
-        read_value[4+:BG_W]   = init_table_q[init_index].bg;
-        read_value[8+:BANK_W] = init_table_q[init_index].bank;
-        read_value[16+:MR_W]  = init_table_q[init_index].mr_addr;
-        read_value[24+:MR_W]  = init_table_q[init_index].mr_op;
-      end
-      hit_init_wait: read_value[WAIT_W-1:0] = init_table_q[init_index].wait_cycles;
-      default: read_mapped = 1'b0;
+      default: scalar_hit = 1'b0;
     endcase
   end
 
-  // Read data and slave error are captured in the setup phase
-  logic [APB_DATA_W-1:0] prdata_q;
-  logic                  pslverr_q;
+  // Block words
+  logic [READ_BLOCKS-1:0][APB_DATA_W-1:0] read_word;
+  logic [READ_BLOCKS-1:0]                 read_hit;
+
+  always_comb begin
+    read_word = '0;
+
+    read_word[SCALAR_READ] = scalar_value | status_scalar_value | host_scalar_value;
+
+    read_word[TIMING_READ][REFI_W-1:0] = timing_read[timing_index];
+
+    for (int lane = 0; lane < MAP_FIELDS_PER_REG; lane++) begin
+      read_word[MAP_SEL_READ][8*lane+:MAP_SEL_W] = map_sel_read[map_sel_index][lane];
+    end
+
+    read_word[HOST_TABLE_READ]  = host_table_value;
+    read_word[CHIP_ERRORS_READ] = status_errors_value;
+    read_word[POOL_READ]        = host_pool_value;
+
+    if (read_offset[0]) begin
+      read_word[INIT_READ][WAIT_W-1:0] = init_table_q[init_index].wait_cycles;
+    end else begin
+      read_word[INIT_READ][3:0]       = init_table_q[init_index].cmd;
+      read_word[INIT_READ][4+:BG_W]   = init_table_q[init_index].bg;
+      read_word[INIT_READ][8+:BANK_W] = init_table_q[init_index].bank;
+      read_word[INIT_READ][16+:MR_W]  = init_table_q[init_index].mr_addr;
+      read_word[INIT_READ][24+:MR_W]  = init_table_q[init_index].mr_op;
+    end
+  end
+
+  // Block selects
+  always_comb begin
+    read_hit                   = '0;
+    read_hit[SCALAR_READ]      = (read_block == SCALAR_BLOCK)
+                                 && (scalar_hit || status_scalar_hit || host_scalar_hit);
+    read_hit[TIMING_READ]      = (read_block == TIMING_BLOCK) && !read_offset[5]
+                                 && (int'(read_offset[4:0]) < TIMING_REGS);
+    read_hit[MAP_SEL_READ]     = (read_block == MAP_SEL_BLOCK) && (read_offset[5:3] == '0);
+    read_hit[HOST_TABLE_READ]  = (read_block == HOST_TABLE_BLOCK) && host_table_hit;
+    read_hit[CHIP_ERRORS_READ] = (read_block == CHIP_ERRORS_BLOCK) && status_errors_hit;
+    read_hit[POOL_READ]        = (read_block == POOL_BLOCK);
+    read_hit[INIT_READ]        = (read_block == INIT_BLOCK);
+  end
+
+  // Setup phase registers
+  logic [READ_BLOCKS-1:0][APB_DATA_W-1:0] read_word_q;
+  logic [READ_BLOCKS-1:0]                 read_sel_q;
+  logic                                   pslverr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prdata_q <= '0;
+      read_word_q <= '0;
     end else if (apb_setup) begin
-      prdata_q <= apb_pwrite_i ? '0 : read_value;
+      read_word_q <= read_word;
+    end
+  end
+
+  // A write clears every select, so it reads 0 as it did with one data register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_sel_q <= '0;
+    end else if (apb_setup) begin
+      read_sel_q <= apb_pwrite_i ? '0 : read_hit;
     end
   end
 
@@ -754,11 +835,21 @@ module mch_regs
     if (!rst_n) begin
       pslverr_q <= 1'b0;
     end else if (apb_setup || pslverr_q) begin
-      pslverr_q <= apb_setup && !read_mapped;
+      pslverr_q <= apb_setup && (read_hit == '0);
     end
   end
 
-  assign apb_prdata_o  = prdata_q;
+  // Access phase select
+  logic [APB_DATA_W-1:0] read_data;
+
+  always_comb begin
+    read_data = '0;
+    for (int block = 0; block < READ_BLOCKS; block++) begin
+      read_data = read_data | (read_word_q[block] & {APB_DATA_W{read_sel_q[block]}});
+    end
+  end
+
+  assign apb_prdata_o  = read_data;
   assign apb_pslverr_o = pslverr_q;
 
   // Configuration out

@@ -1,8 +1,9 @@
 // Host and pool registers of the register file: the arbiter's weights, caps
 // and age limit, the ingress credits, the pending counts and the pool table.
 // It decodes its own offsets from the APB word address, registers the write
-// decode in the setup phase, takes writes in the access phase like the rest of
-// the file and returns read data and a hit to the read mux of mch_regs.
+// decode in the setup phase and takes writes in the access phase like the rest
+// of the file. Its read data goes to mch_regs as one word for each block of 64
+// words it has registers in, muxed by the low six address bits alone.
 module mch_regs_host
   import mch_pkg::*;
 #(
@@ -19,8 +20,11 @@ module mch_regs_host
     input  logic                  apb_access_next_i,
     input  logic                  apb_write_i,
     input  logic [APB_DATA_W-1:0] apb_wdata_i,
-    output logic [APB_DATA_W-1:0] host_read_value_o,
-    output logic                  host_read_hit_o,
+    output logic [APB_DATA_W-1:0] host_scalar_value_o,
+    output logic                  host_scalar_hit_o,
+    output logic [APB_DATA_W-1:0] host_table_value_o,
+    output logic                  host_table_hit_o,
+    output logic [APB_DATA_W-1:0] host_pool_value_o,
 
     // Configuration
     output mch_pool_cfg_t    regs_pool_o,
@@ -53,7 +57,6 @@ module mch_regs_host
   logic                    hit_quantum;
   logic                    hit_cap;
   logic                    hit_credits;
-  logic                    hit_pending;
   logic                    hit_pool;
   logic [HOST_INDEX_W-1:0] host_index;
   logic [EXTENT_IDX_W-1:0] extent_index;
@@ -66,8 +69,6 @@ module mch_regs_host
   assign hit_cap = ((apb_word_i >> 4) == WORD_W'(CAP_BASE >> 4))
                    && (int'(apb_word_i[3:0]) < NUM_HOSTS);
   assign hit_credits = ((apb_word_i >> 4) == WORD_W'(CREDITS_BASE >> 4))
-                       && (int'(apb_word_i[3:0]) < NUM_HOSTS);
-  assign hit_pending = ((apb_word_i >> 4) == WORD_W'(PENDING_BASE >> 4))
                        && (int'(apb_word_i[3:0]) < NUM_HOSTS);
   assign hit_pool = ((apb_word_i >> EXTENT_IDX_W) == WORD_W'(POOL_BASE >> EXTENT_IDX_W));
 
@@ -213,28 +214,46 @@ module mch_regs_host
     end
   end
 
-  // Read mux
+  // Read words
+  // Decoded from the offset within the block only. mch_regs checks the
+  // block number beside these and applies it after the setup phase register.
+  localparam int OFFSET_W = 6;
+
+  logic [OFFSET_W-1:0] read_offset;
+  logic [         1:0] table_kind;
+
+  assign read_offset = apb_word_i[OFFSET_W-1:0];
+  assign table_kind  = read_offset[5:4];
+
   always_comb begin
-    host_read_value_o = '0;
-    host_read_hit_o   = 1'b1;
-    unique case (1'b1)
-      apb_word_i == ARB_AGE_LIMIT_WORD: host_read_value_o[AGE_W-1:0] = arb_age_limit_q;
-      hit_quantum:                      host_read_value_o[7:0] = quantum_read[host_index];
-      hit_cap: begin
-        host_read_value_o[CREDIT_W-1:0] = cap_read_read[host_index];
-        host_read_value_o[8+:CREDIT_W]  = cap_write_read[host_index];
+    host_scalar_value_o = '0;
+    host_scalar_hit_o   = (read_offset == ARB_AGE_LIMIT_WORD[OFFSET_W-1:0]);
+    if (host_scalar_hit_o) begin
+      host_scalar_value_o[AGE_W-1:0] = arb_age_limit_q;
+    end
+  end
+
+  always_comb begin
+    host_table_value_o = '0;
+    host_table_hit_o   = (int'(read_offset[3:0]) < NUM_HOSTS);
+    unique case (table_kind)
+      2'(QUANTUM_BASE >> 4): host_table_value_o[7:0] = quantum_read[host_index];
+      2'(CAP_BASE >> 4): begin
+        host_table_value_o[CREDIT_W-1:0] = cap_read_read[host_index];
+        host_table_value_o[8+:CREDIT_W]  = cap_write_read[host_index];
       end
-      hit_credits:                      host_read_value_o[CREDIT_W-1:0] = credits_read[host_index];
-      hit_pending:                      host_read_value_o[PENDING_W-1:0] = host_pending[host_index];
-      hit_pool: begin
-        host_read_value_o[31]            = pool_q[extent_index].valid;
-        host_read_value_o[30]            = pool_q[extent_index].read_only;
-        host_read_value_o[24+:HOST_W]    = pool_q[extent_index].host;
-        host_read_value_o[12+:GRANULE_W] = pool_q[extent_index].limit;
-        host_read_value_o[0+:GRANULE_W]  = pool_q[extent_index].base;
-      end
-      default:                          host_read_hit_o = 1'b0;
+      2'(CREDITS_BASE >> 4): host_table_value_o[CREDIT_W-1:0] = credits_read[host_index];
+      2'(PENDING_BASE >> 4): host_table_value_o[PENDING_W-1:0] = host_pending[host_index];
     endcase
+  end
+
+  always_comb begin
+    host_pool_value_o                = '0;
+    host_pool_value_o[31]            = pool_q[extent_index].valid;
+    host_pool_value_o[30]            = pool_q[extent_index].read_only;
+    host_pool_value_o[24+:HOST_W]    = pool_q[extent_index].host;
+    host_pool_value_o[12+:GRANULE_W] = pool_q[extent_index].limit;
+    host_pool_value_o[0+:GRANULE_W]  = pool_q[extent_index].base;
   end
 
   // Configuration out

@@ -1,7 +1,8 @@
 // Interrupt, status counters and error-log registers of the register file.
 // It decodes its own offsets from the APB word address, registers the write
-// decode in the setup phase, takes writes in the access phase like the rest of
-// the file and returns read data and a hit to the read mux of mch_regs.
+// decode in the setup phase and takes writes in the access phase like the rest
+// of the file. Its read data goes to mch_regs as one word for each block of 64
+// words it has registers in, muxed by the low six address bits alone.
 module mch_regs_status
   import mch_pkg::*;
 #(
@@ -18,8 +19,10 @@ module mch_regs_status
     input  logic                   apb_write_i,
     input  logic                   apb_write_next_i,
     input  logic [IRQ_SOURCES-1:0] apb_wdata_i,
-    output logic [ APB_DATA_W-1:0] status_read_value_o,
-    output logic                   status_read_hit_o,
+    output logic [ APB_DATA_W-1:0] status_scalar_value_o,
+    output logic                   status_scalar_hit_o,
+    output logic [ APB_DATA_W-1:0] status_errors_value_o,
+    output logic                   status_errors_hit_o,
     output logic                   status_cpu_irq_o,
 
     // Subchannel pulses
@@ -66,7 +69,6 @@ module mch_regs_status
   localparam int CHIP_ERRORS_BASE = 'h400 >> 2;
 
   // Address decode
-  logic       hit_scrub_count;
   logic       hit_chip_errors;
   logic [1:0] scrub_count_index;
   logic [1:0] chip_errors_sub;
@@ -80,8 +82,6 @@ module mch_regs_status
   assign chip_errors_sub = apb_word_i[5:4];
   assign chip_errors_chip = apb_word_i[3:0];
 
-  assign hit_scrub_count = ((apb_word_i >> 2) == WORD_W'(SCRUB_COUNT_BASE >> 2))
-                           && (int'(scrub_count_index) < NUM_SUBCH);
   assign hit_chip_errors = ((apb_word_i >> 6) == WORD_W'(CHIP_ERRORS_BASE >> 6))
                            && (int'(chip_errors_sub) < NUM_SUBCH)
                            && (int'(chip_errors_chip) < NUM_CHIPS);
@@ -279,51 +279,66 @@ module mch_regs_status
   assign record      = log_regs_record_valid_i ? log_regs_record_i : '0;
   assign record_line = log_regs_record_valid_i ? log_regs_record_line_i : '0;
 
-  // Read mux
+  // Read words
+  // Decoded from the offset within the block only. mch_regs checks the
+  // block number beside these and applies it after the setup phase register.
+  localparam int OFFSET_W = 6;
+
+  logic [OFFSET_W-1:0] read_offset;
+
+  assign read_offset = apb_word_i[OFFSET_W-1:0];
+
   always_comb begin
-    status_read_value_o = '0;
-    status_read_hit_o   = 1'b1;
+    status_scalar_value_o = '0;
+    status_scalar_hit_o   = 1'b1;
     unique case (1'b1)
-      apb_word_i == IRQ_STATUS_WORD:     status_read_value_o[IRQ_SOURCES-1:0] = irq_status_q;
-      apb_word_i == IRQ_ENABLE_WORD:     status_read_value_o[IRQ_SOURCES-1:0] = irq_enable_q;
-      apb_word_i == REFRESH_LOST_WORD:   status_read_value_o = lost_ticks;
-      apb_word_i == RECORD_STATUS_WORD: begin
-        status_read_value_o[RECORD_COUNT_W-1:0] = log_regs_record_count_i;
-        status_read_value_o[16+:LOST_COUNT_W]   = log_regs_lost_i;
+      read_offset == OFFSET_W'(IRQ_STATUS_WORD): status_scalar_value_o[IRQ_SOURCES-1:0] = irq_status_q;
+      read_offset == OFFSET_W'(IRQ_ENABLE_WORD): status_scalar_value_o[IRQ_SOURCES-1:0] = irq_enable_q;
+      read_offset == OFFSET_W'(REFRESH_LOST_WORD): status_scalar_value_o = lost_ticks;
+      read_offset == OFFSET_W'(RECORD_STATUS_WORD): begin
+        status_scalar_value_o[RECORD_COUNT_W-1:0] = log_regs_record_count_i;
+        status_scalar_value_o[16+:LOST_COUNT_W]   = log_regs_lost_i;
       end
-      apb_word_i == RECORD_INFO_WORD: begin
-        status_read_value_o[2:0]            = record.kind;
-        status_read_value_o[5:4]            = record.src;
-        status_read_value_o[8+:SUBCH_IDX_W] = record.subch;
-        status_read_value_o[12+:CHIP_IDX_W] = record.chip;
-        status_read_value_o[16+:HOST_W]     = record.host;
-        status_read_value_o[26:24]          = record.syndrome.codeword;
-        status_read_value_o[31]             = log_regs_record_valid_i;
+      read_offset == OFFSET_W'(RECORD_INFO_WORD): begin
+        status_scalar_value_o[2:0]            = record.kind;
+        status_scalar_value_o[5:4]            = record.src;
+        status_scalar_value_o[8+:SUBCH_IDX_W] = record.subch;
+        status_scalar_value_o[12+:CHIP_IDX_W] = record.chip;
+        status_scalar_value_o[16+:HOST_W]     = record.host;
+        status_scalar_value_o[26:24]          = record.syndrome.codeword;
+        status_scalar_value_o[31]             = log_regs_record_valid_i;
       end
-      apb_word_i == RECORD_ADDR_WORD: begin
-        status_read_value_o[0+:COL_W]   = record.dram.col;
-        status_read_value_o[7+:ROW_W]   = record.dram.row;
-        status_read_value_o[23+:BANK_W] = record.dram.bank;
-        status_read_value_o[25+:BG_W]   = record.dram.bg;
+      read_offset == OFFSET_W'(RECORD_ADDR_WORD): begin
+        status_scalar_value_o[0+:COL_W]   = record.dram.col;
+        status_scalar_value_o[7+:ROW_W]   = record.dram.row;
+        status_scalar_value_o[23+:BANK_W] = record.dram.bank;
+        status_scalar_value_o[25+:BG_W]   = record.dram.bg;
       end
-      apb_word_i == RECORD_SYNDROME_WORD: begin
-        status_read_value_o[0+:SYM_W] = record.syndrome.s0;
-        status_read_value_o[8+:SYM_W] = record.syndrome.s1;
+      read_offset == OFFSET_W'(RECORD_SYNDROME_WORD): begin
+        status_scalar_value_o[0+:SYM_W] = record.syndrome.s0;
+        status_scalar_value_o[8+:SYM_W] = record.syndrome.s1;
       end
-      apb_word_i == RECORD_LINE_LO_WORD: status_read_value_o = record_line[APB_DATA_W-1:0];
-      apb_word_i == RECORD_LINE_HI_WORD: begin
-        status_read_value_o[LINE_HIGH_W-1:0] = record_line[ADDR_W-1:APB_DATA_W];
+      read_offset == OFFSET_W'(RECORD_LINE_LO_WORD): status_scalar_value_o = record_line[APB_DATA_W-1:0];
+      read_offset == OFFSET_W'(RECORD_LINE_HI_WORD): begin
+        status_scalar_value_o[LINE_HIGH_W-1:0] = record_line[ADDR_W-1:APB_DATA_W];
       end
-      apb_word_i == RECORD_POP_WORD:     status_read_value_o = '0;
-      apb_word_i == EVENT_OVERFLOW_WORD: status_read_value_o = overflow;
-      apb_word_i == RH_EVENTS_WORD:      status_read_value_o = rh_events;
-      apb_word_i == ALERT_COUNT_WORD:    status_read_value_o = alert_count;
-      hit_scrub_count:                   status_read_value_o = scrub_count[scrub_count_index];
-      hit_chip_errors: begin
-        status_read_value_o[CHIP_COUNT_W-1:0] = chip_errors[chip_errors_sub][chip_errors_chip];
+      read_offset == OFFSET_W'(RECORD_POP_WORD): status_scalar_value_o = '0;
+      read_offset == OFFSET_W'(EVENT_OVERFLOW_WORD): status_scalar_value_o = overflow;
+      read_offset == OFFSET_W'(RH_EVENTS_WORD): status_scalar_value_o = rh_events;
+      read_offset == OFFSET_W'(ALERT_COUNT_WORD): status_scalar_value_o = alert_count;
+      (read_offset >> 2) == OFFSET_W'(SCRUB_COUNT_BASE >> 2)
+      && int'(scrub_count_index) < NUM_SUBCH: begin
+        status_scalar_value_o = scrub_count[scrub_count_index];
       end
-      default:                           status_read_hit_o = 1'b0;
+      default: status_scalar_hit_o = 1'b0;
     endcase
+  end
+
+  always_comb begin
+    status_errors_value_o = '0;
+    status_errors_hit_o   = (int'(chip_errors_sub) < NUM_SUBCH)
+                            && (int'(chip_errors_chip) < NUM_CHIPS);
+    status_errors_value_o[CHIP_COUNT_W-1:0] = chip_errors[chip_errors_sub][chip_errors_chip];
   end
 
 endmodule

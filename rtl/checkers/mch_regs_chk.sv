@@ -106,6 +106,57 @@ module mch_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     apb_access && !apb_pwrite_i && apb_pslverr_o |-> apb_prdata_o == '0);
 
+  // Read data against the register contents
+  // The read mux is split over the setup and access phases, so these compare
+  // the data of a completed read with the registers as they stood in its
+  // setup phase.
+  localparam int MAP_SEL_REGS = 8;
+
+  logic                                    read_done;
+  logic [APB_DATA_W-1:0]                   ctrl_read;
+  logic [APB_DATA_W-1:0]                   scrub_rows_read;
+  logic [APB_DATA_W-1:0]                   init_length_read;
+  logic [MAP_SEL_REGS-1:0][APB_DATA_W-1:0] map_sel_read;
+
+  assign read_done = apb_access && apb_pready_o && !apb_pwrite_i;
+
+  always_comb begin
+    ctrl_read        = '0;
+    ctrl_read[2:1]   = {regs_refresh_o.same_bank, regs_refresh_o.enable};
+    scrub_rows_read  = {regs_scrub_o.row_last, regs_scrub_o.row_first};
+    init_length_read = APB_DATA_W'(regs_init_length_o);
+    map_sel_read     = '0;
+    for (int field = 0; field < MAP_FIELDS; field++) begin
+      map_sel_read[field/4][8*(field%4)+:MAP_SEL_W] = regs_map_o.sel[field];
+    end
+  end
+
+  id_read_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_done && (offset == 'h000) |-> apb_prdata_o == 32'h4D43_0001);
+
+  ctrl_read_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_done && (offset == 'h004) |-> apb_prdata_o == $past(ctrl_read));
+
+  init_length_read_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_done && (offset == 'h014) |-> apb_prdata_o == $past(init_length_read));
+
+  scrub_rows_read_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_done && (offset == 'h088) |-> apb_prdata_o == $past(scrub_rows_read));
+
+  map_sel_read_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_done && (offset >= 'h200) && (offset <= 'h21C) |-> apb_prdata_o == $past(
+      map_sel_read[offset[4:2]]
+  ));
+
+  writes_read_zero_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_access && apb_pready_o && apb_pwrite_i |-> apb_prdata_o == '0);
+
   // Delivered configuration
   init_start_pulse_a :
   assert property (@(posedge clk) disable iff (!rst_n) regs_init_start_o |=> !regs_init_start_o);

@@ -13,7 +13,7 @@ module mch_regs_status_chk
     input logic                                                 hit_chip_errors,
     input logic            [IRQ_SOURCES-1:0]                    apb_wdata_i,
     input logic                                                 status_cpu_irq_o,
-    input logic            [ APB_DATA_W-1:0]                    status_read_value_o,
+    input logic            [ APB_DATA_W-1:0]                    status_scalar_value_o,
     input logic                                                 log_regs_record_valid_i,
     input logic            [     ADDR_W-1:0]                    log_regs_record_line_i,
     input mch_sub_status_t [  NUM_SUBCH-1:0]                    sub_regs_status_i,
@@ -98,11 +98,11 @@ module mch_regs_status_chk
 
   record_line_lo_read_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    apb_word_i == RECORD_LINE_LO_WORD |-> status_read_value_o == line_read[31:0]);
+    apb_word_i == RECORD_LINE_LO_WORD |-> status_scalar_value_o == line_read[31:0]);
 
   record_line_hi_read_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    apb_word_i == RECORD_LINE_HI_WORD |-> status_read_value_o == line_read[63:32]);
+    apb_word_i == RECORD_LINE_HI_WORD |-> status_scalar_value_o == line_read[63:32]);
 
   // Error-log requests come from writes only
   pop_by_write_a :
