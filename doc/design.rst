@@ -2206,10 +2206,64 @@ The register file is split over three modules:
        counters, and the decode of the error-log registers whose state sits
        in ``mch_error_log``
 
-The two submodules decode the word address of the setup phase themselves and
-return read data and a hit to the read mux of ``mch_regs``. The read data
-and the slave error are registered there, so the access phase drives them
-from flops. A write takes effect at the end of its access phase.
+A write takes effect at the end of its access phase. A read is muxed in two
+steps, because the whole mux behind the upper address bits did not fit in the
+1,000 ps input budget (it missed by 173 ps under the port loads). Every
+register sits in one of seven blocks of 64 words:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Offsets
+     - Registers
+     - Muxed in
+   * - Scalar
+     - ``0x000`` to ``0x0FC``
+     - ``ID`` to ``RH_EVENTS``, ``FAILED_CHIP`` and ``SCRUB_COUNT``
+     - all three modules
+   * - Timing
+     - ``0x100`` to ``0x1FC``
+     - the timing registers
+     - ``mch_regs``
+   * - Map
+     - ``0x200`` to ``0x2FC``
+     - ``MAP_SEL``
+     - ``mch_regs``
+   * - Host
+     - ``0x300`` to ``0x3FC``
+     - ``HOST_QUANTUM``, ``HOST_CAP``, ``HOST_CREDITS``, ``HOST_PENDING``
+     - ``mch_regs_host``
+   * - Chip errors
+     - ``0x400`` to ``0x4FC``
+     - ``CHIP_ERRORS``
+     - ``mch_regs_status``
+   * - Pool
+     - ``0x800`` to ``0x8FC``
+     - ``POOL_EXTENT``
+     - ``mch_regs_host``
+   * - Init
+     - ``0x1000`` to ``0x10FC``
+     - the init table
+     - ``mch_regs``
+
+In the setup phase each block muxes its word by the low six bits of the word
+address alone and loads it into its own 32-bit register. The submodules hand
+their words to ``mch_regs`` together with a hit for the offsets they own, and
+the three scalar words are ORed, because a module drives zero at an offset
+that is not its own. Beside the words, ``mch_regs`` compares the block number
+(``apb_paddr_i[15:8]``) and registers one select per block. A select is set
+only for a mapped offset of its block and only for a read. In the access
+phase ``apb_prdata_o`` is the OR of each word anded with its select, a few
+gates behind flops. ``apb_pslverr_o`` is registered in the setup phase when no
+select is set.
+
+For example, a read of ``0x0844`` loads extent 17 into the pool word and the
+pool select, while the scalar word loads ``FAILED_CHIP[1]`` (offset ``0x044``
+of its own block) and stays unselected. The data at the ports is the same as
+with a single mux. Live values such as ``STATUS`` and the record registers
+are taken at the end of the setup phase, unmapped offsets and writes read 0,
+and ``apb_prdata_o`` keeps the last read's data between transfers.
 
 The register a write goes to is decoded in the setup phase too. Every
 writable register (each extent, init table word, timing register, host
