@@ -677,12 +677,8 @@ module mch_regs
   end
 
   // Read blocks
-  // Every register sits in one of seven blocks of 64 words. In the setup
-  // phase each block muxes its word by the low six address bits alone, and
-  // the block number and the mapped check are decoded beside it into one
-  // select per block. The access phase only ands each registered word with
-  // its registered select, which keeps the upper address bits, with their
-  // wide fanout, off the read data path.
+  // The upper address bits only pick a block and never reach the word muxes,
+  // because their fanout through the full mux missed the input budget.
   localparam int OFFSET_W = 6;
   localparam int BLOCK_W = WORD_W - OFFSET_W;
   localparam int READ_BLOCKS = 7;
@@ -822,7 +818,7 @@ module mch_regs
     end
   end
 
-  // A write clears every select, so it reads 0 as it did with one data register
+  // Writes read 0
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_sel_q <= '0;
