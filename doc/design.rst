@@ -784,6 +784,17 @@ request in this order:
 #. an RFM,
 #. an idle payback refresh. An RFM may go between two REFsb of an idle round.
 
+Once an RFM has been asked for, the engine keeps its source, ``all_bank`` and
+bank index in ``rfm_kept_q`` and its neighbours until the RFM's done, and asks
+for that RFM and no other. The scheduler starts closing the RFM's banks as
+soon as it sees the request, so a request that moved to another bank index
+would leave those banks closed for nothing and let ACTs reopen the first
+ones, so a count that reaches the threshold in a lower bank, or the other
+source's turn, waits for the next RFM. A forced refresh still
+goes ahead of a kept RFM, and the pause after a done still applies, so the
+request may show a REF in between, but the next RFM request is the kept
+one. A failure, the loss of init done and reset drop it.
+
 The engine serves the tracker whatever ``RH_CTRL.ENABLE`` says, so a row that
 was hot when software cleared it still gets its RFM and its ACTs do not wait
 for good. The RAA source is off while ``ENABLE`` is clear.

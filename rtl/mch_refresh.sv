@@ -256,6 +256,7 @@ module mch_refresh
   logic               rfm_wanted;
   logic               take_tracker;
   logic [ BANK_W-1:0] rfm_bank;
+  logic               rfm_all_bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -275,10 +276,57 @@ module mch_refresh
     end
   end
 
+  // Asked RFM
+  // Once an RFM has been asked for, the scheduler closes its banks, so we
+  // keep its source, kind and bank until it is placed. A count that passes
+  // its threshold in a lower bank, or the other source's turn, would
+  // otherwise move the request to banks that nobody has closed. A forced
+  // refresh still goes first, and the same RFM is asked for again after it.
+  logic              rfm_kept_q;
+  logic              rfm_kept_all_bank_q;
+  logic [BANK_W-1:0] rfm_kept_bank_q;
+  logic              rfm_kept_tracker_q;
+  logic              rfm_kept;
+  logic              rfm_new;
+
+  assign rfm_kept = rfm_kept_q && phy_ref_init_done_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rfm_kept_q <= 1'b0;
+    end else if (rfm_done || phy_ref_failed_i || !phy_ref_init_done_i) begin
+      rfm_kept_q <= 1'b0;
+    end else if (rfm_new) begin
+      rfm_kept_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rfm_kept_all_bank_q <= 1'b0;
+      rfm_kept_bank_q     <= '0;
+      rfm_kept_tracker_q  <= 1'b0;
+    end else if (rfm_new) begin
+      rfm_kept_all_bank_q <= rfm_all_bank;
+      rfm_kept_bank_q     <= rfm_bank;
+      rfm_kept_tracker_q  <= take_tracker;
+    end
+  end
+
   assign tracker_wanted = phy_ref_init_done_i && rh_ref_rfm_req_i.valid;
-  assign rfm_wanted = (tracker_wanted || raa_wanted) && (pause_q == '0);
-  assign take_tracker = tracker_wanted && (!raa_wanted || !last_tracker_q);
-  assign rfm_bank = take_tracker ? rh_ref_rfm_req_i.bank : raa_bank[BANK_W-1:0];
+  assign rfm_wanted = (rfm_kept || tracker_wanted || raa_wanted) && (pause_q == '0);
+
+  always_comb begin
+    if (rfm_kept) begin
+      take_tracker = rfm_kept_tracker_q;
+      rfm_bank     = rfm_kept_bank_q;
+      rfm_all_bank = rfm_kept_all_bank_q;
+    end else begin
+      take_tracker = tracker_wanted && (!raa_wanted || !last_tracker_q);
+      rfm_bank     = take_tracker ? rh_ref_rfm_req_i.bank : raa_bank[BANK_W-1:0];
+      rfm_all_bank = regs_ref_rh_i.rfm_all_bank;
+    end
+  end
 
   // Request to the scheduler
   // It drops for at least the cycle after each done, so the queues are looked
@@ -292,6 +340,7 @@ module mch_refresh
   assign refresh_forced = refresh_wanted && force_next;
   assign rfm_chosen = !refresh_forced && rfm_wanted;
   assign request_next = !phy_ref_failed_i && !sched_ref_done_i && (refresh_wanted || rfm_wanted);
+  assign rfm_new = request_next && rfm_chosen && !rfm_kept;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,7 +350,7 @@ module mch_refresh
       request_q.valid     <= request_next;
       request_q.force_now <= request_next && (refresh_forced || rfm_chosen);
       request_q.rfm       <= request_next && rfm_chosen;
-      request_q.all_bank  <= rfm_chosen ? regs_ref_rh_i.rfm_all_bank : !same_bank;
+      request_q.all_bank  <= rfm_chosen ? rfm_all_bank : !same_bank;
       request_q.bank      <= rfm_chosen ? rfm_bank : bank_next;
       tracker_q           <= request_next && rfm_chosen && take_tracker;
     end

@@ -246,6 +246,49 @@ module mch_refresh_chk
       ref_sched_req_o.bank, 3
   ))));
 
+  // An asked RFM keeps its kind and bank until it is placed. A forced refresh
+  // and the pause after any done may come in between, and a failure or a
+  // new init drops it.
+  logic              rfm_asked_q;
+  logic              rfm_asked_all_bank_q;
+  logic [BANK_W-1:0] rfm_asked_bank_q;
+  logic              rfm_placed;
+  int                since_done_q;
+
+  assign rfm_placed = sched_ref_done_i && done_was_rfm;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rfm_asked_q          <= 1'b0;
+      rfm_asked_all_bank_q <= 1'b0;
+      rfm_asked_bank_q     <= '0;
+      since_done_q         <= 8;
+    end else begin
+      if (rfm_placed || phy_ref_failed_i || !phy_ref_init_done_i) begin
+        rfm_asked_q <= 1'b0;
+      end else if (rfm_request && !rfm_asked_q) begin
+        rfm_asked_q          <= 1'b1;
+        rfm_asked_all_bank_q <= ref_sched_req_o.all_bank;
+        rfm_asked_bank_q     <= ref_sched_req_o.bank;
+      end
+      since_done_q <= sched_ref_done_i ? 1 : ((since_done_q < 8) ? since_done_q + 1 : since_done_q);
+    end
+  end
+
+  rfm_kept_until_placed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rfm_asked_q && rfm_request)
+      |-> ((ref_sched_req_o.bank == rfm_asked_bank_q)
+           && (ref_sched_req_o.all_bank == rfm_asked_all_bank_q)))
+  else $error("RFM request moved to bank index %0d before the RFM of index %0d was placed",
+              ref_sched_req_o.bank, rfm_asked_bank_q);
+
+  // Only a forced refresh or the pause after a done shows instead of it
+  rfm_asked_again :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rfm_asked_q && phy_ref_init_done_i && ref_sched_req_o.valid && !rfm_request)
+      |-> (ref_sched_req_o.force_now || (since_done_q <= 5)));
+
   counts_zero_while_off :
   assert property (@(posedge clk) disable iff (!rst_n) !counting |=> (raa_q == '0));
 
