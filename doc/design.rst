@@ -730,6 +730,19 @@ cycle. For example, with the limit at 4 and the debt at 4, a tick that comes
 before the forced REF is placed takes the debt to 5, and two forced refreshes
 follow back to back.
 
+Nothing is placed while an alert recovery holds the scheduler, so the ticks
+of a long recovery add to the debt beyond the limit plus one. After the
+resume the forced refreshes pay it back one after another. The debt checker
+(``mch_refresh_debt_chk``, bound into the subchannel because it needs the
+scheduler's hold) keeps a ceiling for this. While the debt is within the
+limit the ceiling is the limit plus one. While the scheduler is held, not
+initialized or stalled it is 8. Otherwise, once the debt is above the limit,
+the ceiling is the lowest debt seen since plus one, so after a recovery or a
+lowered limit the debt must fall and may grow by at most one tick on the
+way. For example, with a limit of 1 and a ``T_REFI`` of 3,120 nCK (780
+cycles), a run of alerts that holds the scheduler for 3,000 cycles lets three
+or four ticks through, and the debt can reach 4 or 5 before the resume.
+
 The engine takes ``CTRL.REFRESH_SAME_BANK`` only while no round is open. A
 round opens with its first request and closes with the done that completes
 it, so a mode change waits for the round in progress, and every done is

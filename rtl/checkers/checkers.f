@@ -17,6 +17,7 @@ mch_read_path_chk.sv
 mch_read_queue_chk.sv
 mch_read_return_chk.sv
 mch_refresh_chk.sv
+mch_refresh_debt_chk.sv
 mch_refresh_tick_chk.sv
 mch_regs_chk.sv
 mch_regs_host_chk.sv

@@ -57,8 +57,6 @@ module mch_refresh_chk
   logic              refresh_done;
   logic [DEBT_W-1:0] debt_paid;
   logic [DEBT_W-1:0] limit_previous_q;
-  logic              limit_lowered_q;
-  logic              limit_lowered;
   logic              done_was_rfm;
   logic              ref_done;
   logic              rfm_request;
@@ -95,19 +93,13 @@ module mch_refresh_chk
   assign refresh_done = active && ref_done && (!same_bank || (refsb_count_q == LAST_BANK));
   assign debt_paid = ref_regs_debt_o - DEBT_W'(refresh_done && (ref_regs_debt_o != '0));
 
-  // The debt may stay above the limit after software lowered the limit under
-  // it, until the forced refreshes have brought it back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       limit_previous_q <= DEBT_MAX;
-      limit_lowered_q  <= 1'b0;
     end else begin
       limit_previous_q <= debt_limit;
-      limit_lowered_q  <= limit_lowered && (ref_regs_debt_o > debt_limit);
     end
   end
-
-  assign limit_lowered = limit_lowered_q || (debt_limit < limit_previous_q);
 
   // Limit as delivered by the register file
   limit_in_range :
@@ -153,13 +145,6 @@ module mch_refresh_chk
 
   debt_zero_while_inactive :
   assert property (@(posedge clk) disable iff (!rst_n) !active |=> (ref_regs_debt_o == '0));
-
-  // A tick may come while a forced refresh waits, but the scheduler must place
-  // the refresh within one tREFI, or the debt gets two above the limit
-  debt_at_most_one_above_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (ref_regs_debt_o <= debt_limit + DEBT_W'(1)) || limit_lowered)
-  else $error("refresh debt %0d above limit %0d plus one", ref_regs_debt_o, debt_limit);
 
   // Rounds
   round_mode_held :
