@@ -1,0 +1,418 @@
+"""Top-level cases of recovery, refresh and scheduling timing rules."""
+
+import cocotb
+
+from mch_tb import cases
+from mch_tb.dimm import PRECHARGES, ReadLoss
+from mch_tb.env import SHARED_GRANULE, MchEnv
+from mch_tb.errlog import dram_to_line, granule_row
+from mch_tb.host_fields import Op
+from mch_tb.model import (
+    CTRL_REFRESH_EN,
+    REG_CTRL,
+    REG_HOST_CAP,
+    REG_SCHED_AGE_CAP,
+)
+from mch_tb.phy_fields import SLOTS_PER_CYCLE, Cmd
+from test_alert import bring_up, find_lines, recovered
+from test_alert import finish as finish_alert
+from test_lost_beats import finish_with_phy_error, is_read_of, wait_losses
+from test_rowhammer import (
+    REG_RAA_REF_DECREMENT,
+    REG_RAA_THRESHOLDS,
+    REG_RH_CLEAR_PERIOD,
+    REG_RH_CTRL,
+    REG_RH_LIMIT,
+    RH_ENABLE,
+)
+from test_scrub_log import stream_hosts
+from test_top import Feeder, Recorder, figure, random_request, some_hosts, wait_idle
+
+SUB = 0
+HALF_BURST = 8
+
+
+def cycles_of(env, name):
+    return -(-env.timing[name] // SLOTS_PER_CYCLE)
+
+
+# Stop after a beat error
+
+def drop_beats(dimm, beats, match):
+    """Leave the given beats of the first RD that match accepts not valid.
+    The loss is logged like the DIMM model's own read faults."""
+    column = dimm._column
+    schedule_read = dimm._schedule_read
+    state = {"armed": True, "hit": False}
+
+    def tapped_column(clock, command, record):
+        cycle, slot = divmod(clock, SLOTS_PER_CYCLE)
+        state["hit"] = state["armed"] and command.cmd == Cmd.RD and match(command, cycle, slot)
+        if state["hit"]:
+            state["armed"] = False
+            row = dimm.open_rows.get((command.bg, command.bank))
+            dimm.read_losses.append(ReadLoss(cycle, slot, command, (command.bg, command.bank, row, command.col),
+                                             "beats"))
+        column(clock, command, record)
+
+    def tapped_read(clock, text, burst, fault=None):
+        schedule_read(clock, text, burst, fault)
+        if state["hit"]:
+            state["hit"] = False
+            start = clock + dimm.timing["T_CL"]
+            for beat in beats:
+                at = start + beat // 2
+                dimm.pending_reads.pop((at // SLOTS_PER_CYCLE, 2 * (at % SLOTS_PER_CYCLE) + beat % 2), None)
+
+    dimm._column = tapped_column
+    dimm._schedule_read = tapped_read
+
+
+def first_half_error(env, loss):
+    """Cycle E of a burst whose first half misses a beat: the cycle of its
+    beat 7. A slipped burst misses its beat 7 there too."""
+    clock = loss.cycle * SLOTS_PER_CYCLE + loss.slot
+    return (clock + env.timing["T_CL"] + HALF_BURST // 2 - 1) // SLOTS_PER_CYCLE
+
+
+def arm_fault(dimm, fault, match):
+    if fault == "slip":
+        dimm.slip_reads(match)
+    elif fault == "first":
+        dimm.lose_read_beats("first", match)
+    else:
+        drop_beats(dimm, fault, match)
+
+
+async def stop_after_beat_error(dut, fault, rounds=8):
+    """Each round loses beats of one host RD while other hosts keep the
+    subchannel busy with row misses, so that commands go out in nearly every
+    cycle and a late stop shows."""
+    env = await bring_up(dut, refresh=False)
+    dimm = env.dimms[SUB]
+    targets = find_lines(env, SUB, rounds, where=lambda p, found: all(
+        (p.bg, p.bank) != (env.location(a).bg, env.location(a).bank) for a in found))
+    target_banks = {(env.location(a).bg, env.location(a).bank) for a in targets}
+    selects = env.model.map.selects
+    free_banks = [(bg, bank) for bg in range(8) for bank in range(4) if (bg, bank) not in target_banks]
+    others = []
+    for _ in range(48):
+        bg, bank = env.rng.choice(free_banks)
+        row = granule_row(selects, SHARED_GRANULE, env.rng.randrange(64))
+        others.append(dram_to_line(selects, env.num_channels, SUB, bg, bank, row, env.rng.randrange(128)))
+    for line in targets + others:
+        env.preload(line)
+    hosts = some_hosts(env)
+    feeder = Feeder(env, hosts, lambda host: env.request(host, Op.READ, env.rng.choice(others)),
+                    depth=max(2, 8 // len(hosts)))
+    await env.wait_cycles(50)
+
+    late = []
+    for index, addr in enumerate(targets):
+        arm_fault(dimm, fault, is_read_of(env, addr))
+        env.request(0, Op.READ, addr)
+        await wait_losses(env, index + 1)
+        loss = dimm.read_losses[index]
+        error = first_half_error(env, loss)
+        start = error + env.window + 1
+
+        def closing_preabs():
+            return [r for r in dimm.commands if r.cycle > loss.cycle and r.command.cmd == Cmd.PREAB]
+
+        await env.wait_for(lambda: len(closing_preabs()) >= 2, start + 600 - env.cycle,
+                           f"both PREabs of the recovery from the RD of cycle {loss.cycle}")
+        await env.wait_cycles(cycles_of(env, "T_RP") + 4)
+        preab = closing_preabs()[0]
+        last = max(r.cycle for r in dimm.commands if loss.cycle < r.cycle < preab.cycle)
+        figure(dut, "beat_error_stop", fault=fault, read=f"{loss.cycle}.{loss.slot}", beat_error=error,
+               recovery_start=start, last_command=last, preab=preab.cycle)
+        if last > start + 2:
+            late.append(f"RD in cycle {loss.cycle} slot {loss.slot}: beat error in {error}, recovery from "
+                        f"{start}, normal traffic up to {last} (latest {start + 2}), PREab in {preab.cycle}")
+        assert preab.cycle > start + 2, f"PREab in cycle {preab.cycle}, the recovery starts in {start}"
+    feeder.stop()
+
+    assert not late, f"{len(late)} of {rounds} stops after a beat error ({fault}) came late: " + "; ".join(late)
+    await finish_with_phy_error(env)
+
+
+@cocotb.test()
+async def test_beat_error_stop_first_half(dut):
+    """The first half of a RD is missing, among dense reads of other banks.
+    The last command of normal traffic goes out by E + REPLAY_WINDOW + 3."""
+    await stop_after_beat_error(dut, "first")
+
+
+@cocotb.test()
+async def test_beat_error_stop_two_beats(dut):
+    """Beats 1 and 6 of a RD are missing, the rest of its burst arrives."""
+    await stop_after_beat_error(dut, (1, 6))
+
+
+@cocotb.test()
+async def test_beat_error_stop_slip(dut):
+    """A RD's burst comes one cycle late, and the next RD may take its late
+    beats. The recovery is dated from the missing first half."""
+    await stop_after_beat_error(dut, "slip")
+
+
+# Rows opened for a forced refresh
+
+def idle_unused_rows(dimm, since_clock):
+    """Rows that a REFab or REFsb found closed unused, where the subchannel
+    placed no RD or WR at all from the row's T_RCD to the precharge that
+    closed it, and no ACT went to the bank between that precharge and the
+    refresh. Returns (ACT, ready, close, refresh) clocks with the bank."""
+    executed = [r for r in dimm.commands if r.executed]
+    rcd = dimm.timing["T_RCD"]
+    columns = [r.clock for r in executed if r.command.cmd in (Cmd.RD, Cmd.WR)]
+    opened = {}
+    closed = {}
+    found = []
+    for record in executed:
+        command = record.command
+        code = command.cmd
+        if code == Cmd.ACT:
+            key = (command.bg, command.bank)
+            closed.pop(key, None)
+            opened[key] = record.clock if record.clock >= since_clock else None
+        elif code in (Cmd.RD, Cmd.WR):
+            opened.pop((command.bg, command.bank), None)
+        elif code in PRECHARGES:
+            for key in dimm._banks_of(command):
+                act = opened.pop(key, None)
+                if act is not None:
+                    closed[key] = (act, record.clock)
+        elif code in (Cmd.REFAB, Cmd.REFSB):
+            for key in sorted(dimm._banks_of(command)):
+                if key not in closed:
+                    continue
+                act, close = closed.pop(key)
+                ready = act + rcd
+                if not any(ready <= clock < close for clock in columns):
+                    found.append((key, act, ready, close, record.clock))
+    return found
+
+
+async def forced_refresh_unused_rows(dut, same_bank, debt_limit, refi):
+    env = await bring_up(dut, refresh=True, same_bank=same_bank, debt_limit=debt_limit, timing={"T_REFI": refi})
+    for host in range(env.num_hosts):
+        await env.write(REG_HOST_CAP + 4 * host, env.queue_depth | env.queue_depth << 8)
+    tick_cycles = refi // SLOTS_PER_CYCLE
+
+    # The hold predicts each tick from the two before it
+    await env.wait_for(lambda: all(d.refreshes_done() >= 2 for d in env.dimms), 3 * tick_cycles,
+                       "the first two refreshes")
+    since = [d.cycle * SLOTS_PER_CYCLE for d in env.dimms]
+    feed, _ = stream_hosts(env, some_hosts(env))
+    # The small build runs faster, and gets more ticks for its two subchannels
+    await env.wait_cycles((6 if env.default_build else 16) * tick_cycles)
+    env.drive_hooks.remove(feed)
+    for queue in env.link.queues:
+        queue.clear()
+    await env.drain()
+
+    found = {sub: idle_unused_rows(dimm, mark) for sub, (dimm, mark) in enumerate(zip(env.dimms, since))}
+    refreshes = [d.refreshes_done() for d in env.dimms]
+    figure(dut, "forced_refresh_idle_rows", same_bank=same_bank, limit=debt_limit, refi=refi,
+           refreshes="/".join(map(str, refreshes)), rows="/".join(str(len(rows)) for rows in found.values()))
+    shown = [f"subchannel {sub} bg{key[0]} bank{key[1]}: ACT in cycle {act // 4}, ready from {ready // 4}, "
+             f"closed in {close // 4} for the {'REFsb' if same_bank else 'REFab'} of {ref // 4}"
+             for sub, rows in found.items() for key, act, ready, close, ref in rows]
+    assert not shown, \
+        f"{len(shown)} rows opened and closed unused by a forced refresh while the subchannel placed no " \
+        "RD or WR between the row being ready and its close: " + "; ".join(shown[:6])
+    await env.finish()
+
+
+@cocotb.test()
+async def test_forced_refresh_no_idle_rows_all_bank(dut):
+    """Streams of every host with their caps at the queue depth, and a REFab
+    forced at every tick. No row is opened and closed unused by a forced
+    refresh while the subchannel places no other RD or WR."""
+    await forced_refresh_unused_rows(dut, same_bank=False, debt_limit=1, refi=1600)
+
+
+@cocotb.test()
+async def test_forced_refresh_no_idle_rows_same_bank(dut):
+    """The same with rounds of REFsb, a debt limit of 2 and T_REFI at 2,400 nCK."""
+    await forced_refresh_unused_rows(dut, same_bank=True, debt_limit=2, refi=2400)
+
+
+# RFM keeps its banks closed
+
+def reopened_before_rfm(dimm, since_clock):
+    """ACTs to a bank index that a PREsb has closed, before a REFsb, RFMsb,
+    REFab or RFMab covers that index."""
+    closing = {}
+    found = []
+    for record in dimm.commands:
+        if not record.executed or record.clock < since_clock:
+            continue
+        command = record.command
+        code = command.cmd
+        if code == Cmd.PRESB:
+            closing.setdefault(command.bank, record.cycle)
+        elif code in (Cmd.REFSB, Cmd.RFMSB):
+            closing.pop(command.bank, None)
+        elif code in (Cmd.REFAB, Cmd.RFMAB):
+            closing.clear()
+        elif code == Cmd.ACT and command.bank in closing:
+            found.append((closing[command.bank], record.cycle, command.bg, command.bank))
+    return found
+
+
+def row_hammer_lines(env):
+    """Two lines in each of three rows of five banks of every subchannel, in
+    the shared granule."""
+    selects = env.model.map.selects
+    banks = ((0, 0), (1, 1), (2, 3), (4, 0), (6, 1))
+    lines = []
+    for sub in range(env.num_subch):
+        for bg, bank in banks:
+            for offset in (3, 7, 11):
+                row = granule_row(selects, SHARED_GRANULE, offset)
+                lines += [dram_to_line(selects, env.num_channels, sub, bg, bank, row, col) for col in (0, 1)]
+    return lines
+
+
+@cocotb.test()
+async def test_rfm_holds_its_banks(dut):
+    """Row-hammer limits low enough that RFMs are asked for all the time, and
+    REFsb rounds. A PREsb closes a bank index for a refresh or an RFM, and no
+    ACT reopens that index until a refresh or RFM covering it is placed."""
+    env = MchEnv(dut)
+    await env.start()
+    await env.setup(refresh=True, same_bank=True, debt_limit=4, timing=cases.timing("fast_row_hammer"))
+    await env.write(REG_RH_LIMIT, 6)
+    await env.write(REG_RAA_THRESHOLDS, 2 | 5 << 16)
+    await env.write(REG_RAA_REF_DECREMENT, 8)
+    await env.write(REG_RH_CLEAR_PERIOD, 2)
+    await env.write(REG_RH_CTRL, RH_ENABLE)
+    since = [d.cycle * SLOTS_PER_CYCLE for d in env.dimms]
+
+    lines = row_hammer_lines(env)
+    for addr in lines:
+        env.preload(addr)
+    feeder = Feeder(env, some_hosts(env, 8), lambda host: random_request(env, host, lines), depth=3)
+    await env.wait_cycles(3000)
+    feeder.stop()
+    await env.drain()
+
+    found = {sub: reopened_before_rfm(dimm, mark) for sub, (dimm, mark) in enumerate(zip(env.dimms, since))}
+    rfms = [d.stats["RFM"] for d in env.dimms]
+    figure(dut, "rfm_holds_its_banks", rfms="/".join(map(str, rfms)),
+           reopened="/".join(str(len(rows)) for rows in found.values()))
+    assert min(rfms) > 0, f"RFMs per subchannel {rfms}, the case needs some on every subchannel"
+    shown = [f"subchannel {sub}: PREsb of index {bank} in cycle {pre}, ACT to bg{bg} bank{bank} in {act}"
+             for sub, rows in found.items() for pre, act, bg, bank in rows]
+    if shown:
+        sub = next(sub for sub, rows in found.items() if rows)
+        pre, act, _, _ = found[sub][0]
+        trace = ", ".join(f"{r.cycle}.{r.slot} {r.command}" for r in env.dimms[sub].commands
+                          if pre - 2 <= r.cycle <= act)
+        env.log.info(f"subchannel {sub} commands from cycle {pre - 2}: {trace}")
+    assert not shown, \
+        f"{len(shown)} ACTs to a bank index closed by a PREsb before its refresh or RFM: " + "; ".join(shown[:6])
+    await env.finish()
+
+
+# Refresh debt across a long recovery
+
+@cocotb.test()
+async def test_debt_through_long_recovery(dut):
+    """Twelve alert pulses of 250 cycles, two cycles apart, hold one
+    subchannel in its settle step for about 3,000 cycles with T_REFI at
+    3,120 nCK and a debt limit of 1. The debt rises, no tick is lost, and
+    after the resume the debt is back within the limit."""
+    env = await bring_up(dut, refresh=True, timing={"T_REFI": 3120}, debt_limit=1, retry_limit=15)
+    env.read_refresh_lost = True
+    dimm = env.dimms[SUB]
+    limit = 1
+    tick_cycles = 3120 // SLOTS_PER_CYCLE
+
+    lines = find_lines(env, SUB, 8)
+    for addr in lines:
+        env.preload(addr)
+    hosts = some_hosts(env, 2)
+    feeder = Feeder(env, hosts, lambda host: env.request(host, Op.READ, env.rng.choice(lines)), depth=1)
+    await env.wait_cycles(200)
+
+    # The refreshes wait for the resume, far past the DIMM's refresh rule
+    dimm.disarm_refresh_check()
+    width = 250
+    first = dimm.cycle + 10
+    falls = [first + index * (width + 2) for index in range(12)]
+    for fall in falls:
+        dimm.hold_alert(fall, width)
+    peak = 0
+    while dimm.cycle < falls[-1] + width:
+        debts = await env.refresh_debts()
+        peak = max(peak, debts[SUB])
+        await env.wait_cycles(40)
+    feeder.stop()
+    await recovered(env, SUB, falls[-1])
+    resume = env.cycle
+
+    while True:
+        debts = await env.refresh_debts()
+        if debts[SUB] <= limit or env.cycle - resume > tick_cycles:
+            break
+        await env.wait_cycles(8)
+    paid = env.cycle - resume
+    lost = await env.refresh_lost()
+    figure(dut, "debt_through_recovery", alert_cycles=falls[-1] + width - first, peak_debt=peak,
+           debt_after=debts[SUB], cycles_to_limit=paid, lost=lost[SUB])
+    assert peak >= 2, f"REFRESH_DEBT of subchannel {SUB} peaked at {peak} while its recovery waited " \
+        f"{falls[-1] + width - first} cycles, with a tick every {tick_cycles} cycles"
+    assert debts[SUB] <= limit, f"REFRESH_DEBT of subchannel {SUB} still {debts[SUB]} {paid} cycles after " \
+        f"the resume, limit {limit}"
+    assert lost[SUB] == 0, f"REFRESH_LOST of subchannel {SUB} reads {lost[SUB]} with the debt below 8"
+    dimm.arm_refresh_check(limit)
+    await finish_alert(env)
+
+
+# Aged-head bound at large timing values
+
+@cocotb.test()
+async def test_aged_head_wide_timing(dut):
+    """SCHED_AGE_CAP 0, so every request is aged, with row misses and ACTs to
+    other bank groups spaced by T_RP, T_RC and T_RRD_S at 1,023 nCK. Every
+    request is answered with its right data, and the DIMM model sees no
+    timing breach."""
+    env = MchEnv(dut)
+    env.watchdog_limit = 8000
+    await env.start()
+    await env.setup(refresh=False, debt_limit=8)
+    for name, value in cases.timing("widest_spacing").items():
+        await env.write_timing(name, value)
+    await env.write(REG_SCHED_AGE_CAP, 0)
+    await env.write(REG_CTRL, CTRL_REFRESH_EN)
+    for sub_dimm in env.dimms:
+        sub_dimm.arm_refresh_check(8)
+
+    # Two rows of one bank in every bank group, all on one subchannel, and
+    # short bursts of requests with idle gaps for the refresh payback
+    selects = env.model.map.selects
+    lines = []
+    for bg in range(8):
+        for offset in (5, 9):
+            row = granule_row(selects, SHARED_GRANULE, offset)
+            lines.append(dram_to_line(selects, env.num_channels, SUB, bg, 0, row, 4))
+    for addr in lines:
+        env.preload(addr)
+    recorder = Recorder(env)
+    hosts = some_hosts(env, 4)
+    end = env.cycle + 8000
+    while env.cycle < end:
+        for _ in range(env.rng.randint(2, 6)):
+            random_request(env, env.rng.choice(hosts), lines)
+        await env.drain(limit=40000)
+        await env.wait_cycles(env.rng.randrange(1, 300))
+    worst = max(r.latency for r in recorder.done)
+    figure(dut, "aged_head_wide_timing", requests=len(recorder.done), worst_latency=worst,
+           acts=env.dimms[SUB].stats["ACT"])
+
+    # Completed writes still wait for their row misses
+    await wait_idle(env, limit=30000)
+    await env.finish(limit=40000)
