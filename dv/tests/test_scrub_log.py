@@ -546,6 +546,44 @@ async def test_scrub_period_under_load(dut):
     await env.finish()
 
 
+@cocotb.test()
+async def test_scrub_period_every_window_with_refresh(dut):
+    """The same streams from a random start with the scrub at period 64 and
+    refresh on. After the first 2,000 cycles, four windows of 2,500 cycles
+    each must hold at least 2,500 / 64 - 1 scrub RDs on every subchannel.
+    The walk stays in one row of the shared granule, which no stream
+    touches, so its RDs are told apart at the PHY port."""
+    env, tap, log = await bring_up(dut, refresh=True)
+    period = 64
+    window = 2500
+    windows = 4
+    least = math.ceil(window / period - 1)
+    row = walk_row(env, SHARED_GRANULE)
+    feed, _ = stream_hosts(env, hosts_of(env))
+    await log.start_scrub(period, row, row)
+    begin = env.cycle + 2000
+    await env.wait_cycles(2000 + windows * window)
+    debt = await env.refresh_debts()
+    await stop_streams(env, feed, log)
+
+    counts = [[0] * env.num_subch for _ in range(windows)]
+    for access in tap.since(0, command="RD"):
+        if access.location[2] != row or access.cycle < begin:
+            continue
+        index = (access.cycle - begin) // window
+        if index < windows:
+            counts[index][access.sub] += 1
+    worst = min(min(row_counts) for row_counts in counts)
+    figure(dut, "scrub_every_window", period=period, window=window, least=least,
+           scrubs=" ".join("/".join(map(str, row_counts)) for row_counts in counts), worst=worst,
+           debt_at_end="/".join(map(str, debt)))
+    short = [f"window {index} subchannel {sub}: {count}" for index, row_counts in enumerate(counts)
+             for sub, count in enumerate(row_counts) if count < least]
+    assert not short, f"scrub RDs below {least} per {window} cycles at period {period} with refresh on: " \
+        + ", ".join(short)
+    await env.finish()
+
+
 # Late scrubs against disable and failure
 
 async def stop_feed(env, feed):
