@@ -377,7 +377,9 @@ async def test_debt_through_long_recovery(dut):
 @cocotb.test()
 async def test_aged_head_wide_timing(dut):
     """SCHED_AGE_CAP 0, so every request is aged, with row misses and ACTs to
-    other bank groups spaced by T_RP, T_RC and T_RRD_S at 1,023 nCK. Every
+    other bank groups spaced by T_RP, T_RC and T_RRD_S at 1,023 nCK. A row
+    miss behind a WR waits T_WR, T_RP and then T_RRD_S behind a younger ACT
+    to another bank group. Every
     request is answered with its right data, and the DIMM model sees no
     timing breach."""
     env = MchEnv(dut)
@@ -391,26 +393,47 @@ async def test_aged_head_wide_timing(dut):
     for sub_dimm in env.dimms:
         sub_dimm.arm_refresh_check(8)
 
-    # Two rows of one bank in every bank group, all on one subchannel, and
-    # short bursts of requests with idle gaps for the refresh payback
+    # Each round writes a row, queues a row miss behind it in the same bank,
+    # and sends a read to a closed bank of another bank group just before
+    # the row miss may place its ACT, so that its ACT waits T_RRD_S as well
     selects = env.model.map.selects
-    lines = []
-    for bg in range(8):
-        for offset in (5, 9):
-            row = granule_row(selects, SHARED_GRANULE, offset)
-            lines.append(dram_to_line(selects, env.num_channels, SUB, bg, 0, row, 4))
-    for addr in lines:
-        env.preload(addr)
+    dimm = env.dimms[SUB]
+    row_miss = cycles_of(env, "T_CWL") + 2 + cycles_of(env, "T_WR") + cycles_of(env, "T_RP")
     recorder = Recorder(env)
     hosts = some_hosts(env, 4)
-    end = env.cycle + 8000
-    while env.cycle < end:
-        for _ in range(env.rng.randint(2, 6)):
-            random_request(env, env.rng.choice(hosts), lines)
-        await env.drain(limit=40000)
-        await env.wait_cycles(env.rng.randrange(1, 300))
+    rounds = []
+    for index, lead in enumerate(range(0, 48, 4)):
+        bg, other_bg = (2 * index) % 8, (2 * index + 1) % 8
+        bank = index // 4
+        first, second, other = (dram_to_line(selects, env.num_channels, SUB, where, bank,
+                                             granule_row(selects, SHARED_GRANULE, offset), 4)
+                                for where, offset in ((bg, 5), (bg, 9), (other_bg, 5)))
+        for addr in (first, second, other):
+            env.preload(addr)
+        mark = len(dimm.commands)
+        env.request(hosts[0], Op.WRITE, first)
+        env.request(hosts[1 % len(hosts)], Op.READ, second)
+
+        def first_write():
+            return [r for r in dimm.commands[mark:] if r.command.cmd == Cmd.WR and r.command.bg == bg]
+
+        await env.wait_for(lambda: first_write(), 4000, f"the WR of round {index}")
+        await env.wait_cycles(max(0, first_write()[0].cycle + row_miss - lead - env.cycle))
+        env.request(hosts[2 % len(hosts)], Op.READ, other)
+        await env.drain(limit=8000)
+        rounds.append(lead)
+
+    # Then light random traffic over two rows of one bank in every bank group
+    lines = [dram_to_line(selects, env.num_channels, SUB, bg, 3, granule_row(selects, SHARED_GRANULE, offset), 8)
+             for bg in range(8) for offset in (5, 9)]
+    for addr in lines:
+        env.preload(addr)
+    feeder = Feeder(env, hosts, lambda host: random_request(env, host, lines), depth=1)
+    await env.wait_cycles(6000)
+    feeder.stop()
+    await env.drain(limit=40000)
     worst = max(r.latency for r in recorder.done)
-    figure(dut, "aged_head_wide_timing", requests=len(recorder.done), worst_latency=worst,
+    figure(dut, "aged_head_wide_timing", rounds=len(rounds), requests=len(recorder.done), worst_latency=worst,
            acts=env.dimms[SUB].stats["ACT"])
 
     # Completed writes still wait for their row misses
