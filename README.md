@@ -402,10 +402,10 @@ bank that unrolls over 32 entries or 32 banks.
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_failures.yaml`,
-so they are reported but do not fail `make test`. Two cases fail, the
-full-queue cases of the refresh hold below, which have no target of their
-own. Every target of the measured results is met, the scrub period with
-no margin.
+so they are reported but do not fail `make test`. The full-queue cases of
+the refresh hold below fail and have no target of their own. The timing-rule
+cases below fail on this tree, and so does the scrub count per window with
+refresh on, which misses the scrub period's target by one scrub.
 
 - Timing: `make synth` of this tree meets 400 MHz at the slow corner
   before placement with a worst slack of +47.1 ps, on a path from the
@@ -476,6 +476,24 @@ no margin.
   plain PRE closed unused at the start of the hold (7 and 2 of the rows).
   The cases arm their check only after two refreshes, because the hold
   predicts each tick from the ones before.
+- Timing rules (`timing_rules_default`, `timing_rules_small`): after a
+  missing first half, two missing beats or a one-cycle slip, normal traffic
+  goes on one cycle, and on the small build up to three cycles, past the
+  latest cycle of Recovery step 1 in 1 to 6 of 8 rounds. Forced refreshes
+  close rows unused while the subchannel places no RD or WR at all (7 rows
+  with REFab and 2 with REFsb on the default build, 1 with REFab on the small
+  build). Under RFM traffic ACTs reopen a bank index that a PREsb closed
+  before its RFM or refresh (299 and 70 ACTs), and the scheduler checker
+  reports forced refreshes that waited up to 29 cycles against its limit of
+  14. A recovery held in its settle step for 3,000 cycles trips the refresh
+  checker at a debt of 3 with a limit of 1, although the ports show the debt
+  rising, paid back within 222 cycles of the resume and no tick lost. The
+  aged-head case with row-miss timings at 1,023 nCK passes.
+- Patrol scrub with refresh on: `scrub_log_default.test_scrub_period_every_window_with_refresh`
+  counts scrub RDs at the PHY port in four windows of 2,500 cycles after
+  the first 2,000 cycles of streaming. Subchannels 0 and 1 counted 38 in the
+  last window, with the refresh debt at 7. The small build counted 39 in
+  every window.
 - Host arbiter: the age bound is proved by induction at two hosts, one port,
   four slots and `QUEUE_DEPTH` 4 (`make formal`, `arbiter_age_prove`), and
   counted from the arbiter's new-request event, so the ingress latency is
