@@ -393,32 +393,39 @@ async def test_aged_head_wide_timing(dut):
     for sub_dimm in env.dimms:
         sub_dimm.arm_refresh_check(8)
 
-    # Each round writes a row, queues a row miss behind it in the same bank,
-    # and sends a read to a closed bank of another bank group just before
-    # the row miss may place its ACT, so that its ACT waits T_RRD_S as well
+    # Each round opens a bank of one bank group with a read, so that the next
+    # ACT waits T_RRD_S, then writes a row of another bank group and queues a
+    # row miss behind it in the same bank. A read to a closed bank of a third
+    # bank group comes just before the row miss may place its ACT, so that
+    # this ACT waits T_WR, T_RP and T_RRD_S in turn.
     selects = env.model.map.selects
     dimm = env.dimms[SUB]
     row_miss = cycles_of(env, "T_CWL") + 2 + cycles_of(env, "T_WR") + cycles_of(env, "T_RP")
     recorder = Recorder(env)
     hosts = some_hosts(env, 4)
     rounds = []
-    for index, lead in enumerate(range(0, 48, 4)):
-        bg, other_bg = (2 * index) % 8, (2 * index + 1) % 8
-        bank = index // 4
-        first, second, other = (dram_to_line(selects, env.num_channels, SUB, where, bank,
-                                             granule_row(selects, SHARED_GRANULE, offset), 4)
-                                for where, offset in ((bg, 5), (bg, 9), (other_bg, 5)))
-        for addr in (first, second, other):
+    # The leads span the cycles from a request at the port to its ACT
+    for index, lead in enumerate(range(10, 18)):
+        bank = index // 2
+        first_bg = 4 * (index % 2)
+        primer, first, second, other = (
+            dram_to_line(selects, env.num_channels, SUB, first_bg + bg, bank,
+                         granule_row(selects, SHARED_GRANULE, offset), 4)
+            for bg, offset in ((2, 5), (0, 5), (0, 9), (1, 5)))
+        for addr in (primer, first, second, other):
             env.preload(addr)
         mark = len(dimm.commands)
+
+        def placed(code, bg):
+            return [r.cycle for r in dimm.commands[mark:] if r.command.cmd == code and r.command.bg == bg]
+
+        env.request(hosts[3 % len(hosts)], Op.READ, primer)
+        await env.wait_for(lambda: placed(Cmd.ACT, first_bg + 2), 4000, f"the first ACT of round {index}")
         env.request(hosts[0], Op.WRITE, first)
+        await env.wait_cycles(4)
         env.request(hosts[1 % len(hosts)], Op.READ, second)
-
-        def first_write():
-            return [r for r in dimm.commands[mark:] if r.command.cmd == Cmd.WR and r.command.bg == bg]
-
-        await env.wait_for(lambda: first_write(), 4000, f"the WR of round {index}")
-        await env.wait_cycles(max(0, first_write()[0].cycle + row_miss - lead - env.cycle))
+        await env.wait_for(lambda: placed(Cmd.WR, first_bg), 4000, f"the WR of round {index}")
+        await env.wait_cycles(max(0, placed(Cmd.WR, first_bg)[0] + row_miss - lead - env.cycle))
         env.request(hosts[2 % len(hosts)], Op.READ, other)
         await env.drain(limit=8000)
         rounds.append(lead)
