@@ -376,12 +376,11 @@ async def test_debt_through_long_recovery(dut):
 
 @cocotb.test()
 async def test_aged_head_wide_timing(dut):
-    """SCHED_AGE_CAP 0, so every request is aged, with row misses and ACTs to
-    other bank groups spaced by T_RP, T_RC and T_RRD_S at 1,023 nCK. A row
-    miss behind a WR waits T_WR, T_RP and then T_RRD_S behind a younger ACT
-    to another bank group. Every
-    request is answered with its right data, and the DIMM model sees no
-    timing breach."""
+    """SCHED_AGE_CAP 0, so every request is aged, with T_WR, T_RP, T_RRD_S
+    and T_CCD_L among others at 1,023 nCK. A row miss behind a WR waits
+    T_WR and T_RP, then T_RRD_S behind a younger ACT and T_CCD_L behind a
+    younger RD. Every request is answered with its right data, and the DIMM
+    model sees no timing breach."""
     env = MchEnv(dut)
     env.watchdog_limit = 8000
     await env.start()
@@ -393,40 +392,47 @@ async def test_aged_head_wide_timing(dut):
     for sub_dimm in env.dimms:
         sub_dimm.arm_refresh_check(8)
 
-    # Each round opens a bank of one bank group with a read, so that the next
-    # ACT waits T_RRD_S, then writes a row of another bank group and queues a
-    # row miss behind it in the same bank. A read to a closed bank of a third
-    # bank group comes just before the row miss may place its ACT, so that
-    # this ACT waits T_WR, T_RP and T_RRD_S in turn.
+    # Each round opens a row with a read, writes another bank of the same
+    # bank group and queues a row miss behind the WR in that bank. Two
+    # younger reads come just before the row miss may place its ACT and
+    # then its RD: one to a closed bank of another bank group, whose ACT
+    # holds the row miss's ACT for T_RRD_S, and a row hit to the open row,
+    # whose RD holds the row miss's RD for T_CCD_L.
     selects = env.model.map.selects
     dimm = env.dimms[SUB]
-    row_miss = cycles_of(env, "T_CWL") + 2 + cycles_of(env, "T_WR") + cycles_of(env, "T_RP")
+    act_ready = cycles_of(env, "T_CWL") + 2 + cycles_of(env, "T_WR") + cycles_of(env, "T_RP")
+    rd_ready = act_ready + cycles_of(env, "T_RRD_S")
     recorder = Recorder(env)
     hosts = some_hosts(env, 4)
     rounds = []
-    # The leads span the cycles from a request at the port to its ACT
-    for index, lead in enumerate(range(10, 18)):
-        bank = index // 2
-        first_bg = 4 * (index % 2)
-        primer, first, second, other = (
-            dram_to_line(selects, env.num_channels, SUB, first_bg + bg, bank,
-                         granule_row(selects, SHARED_GRANULE, offset), 4)
-            for bg, offset in ((2, 5), (0, 5), (0, 9), (1, 5)))
-        for addr in (primer, first, second, other):
+    # The leads span the cycles from a request at the port to its command
+    for index, lead in enumerate(range(14, 22)):
+        bg = 2 * (index % 4)
+        bank = 2 * (index // 4)
+        opened, first, second, other, hit = (
+            dram_to_line(selects, env.num_channels, SUB, bg + bg_step, bank + bank_step,
+                         granule_row(selects, SHARED_GRANULE, offset), column)
+            for bg_step, bank_step, offset, column in ((0, 1, 5, 4), (0, 0, 5, 4), (0, 0, 9, 4), (1, 0, 5, 4),
+                                                       (0, 1, 5, 6)))
+        for addr in (opened, first, second, other, hit):
             env.preload(addr)
         mark = len(dimm.commands)
 
-        def placed(code, bg):
-            return [r.cycle for r in dimm.commands[mark:] if r.command.cmd == code and r.command.bg == bg]
+        def placed(code, where):
+            return [r.cycle for r in dimm.commands[mark:]
+                    if r.command.cmd == code and (r.command.bg, r.command.bank) == where]
 
-        env.request(hosts[3 % len(hosts)], Op.READ, primer)
-        await env.wait_for(lambda: placed(Cmd.ACT, first_bg + 2), 4000, f"the first ACT of round {index}")
+        env.request(hosts[3 % len(hosts)], Op.READ, opened)
+        await env.wait_for(lambda: placed(Cmd.RD, (bg, bank + 1)), 4000, f"the first RD of round {index}")
         env.request(hosts[0], Op.WRITE, first)
         await env.wait_cycles(4)
         env.request(hosts[1 % len(hosts)], Op.READ, second)
-        await env.wait_for(lambda: placed(Cmd.WR, first_bg), 4000, f"the WR of round {index}")
-        await env.wait_cycles(max(0, placed(Cmd.WR, first_bg)[0] + row_miss - lead - env.cycle))
+        await env.wait_for(lambda: placed(Cmd.WR, (bg, bank)), 4000, f"the WR of round {index}")
+        written = placed(Cmd.WR, (bg, bank))[0]
+        await env.wait_cycles(max(0, written + act_ready - lead - env.cycle))
         env.request(hosts[2 % len(hosts)], Op.READ, other)
+        await env.wait_cycles(max(0, written + rd_ready - lead - env.cycle))
+        env.request(hosts[3 % len(hosts)], Op.READ, hit)
         await env.drain(limit=8000)
         rounds.append(lead)
 
