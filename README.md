@@ -487,8 +487,10 @@ refresh on, which misses the scrub period's target by one scrub.
   reports forced refreshes that waited up to 29 cycles against its limit of
   14. A recovery held in its settle step for 3,000 cycles trips the refresh
   checker at a debt of 3 with a limit of 1, although the ports show the debt
-  rising, paid back within 222 cycles of the resume and no tick lost. The
-  aged-head case with row-miss timings at 1,023 nCK passes.
+  rising, paid back within 222 cycles of the resume and no tick lost. With
+  row-miss timings at 1,023 nCK a row miss that also waits `T_RRD_S` and
+  `T_CCD_L` behind younger commands trips the scheduler checker's head
+  limit of 800 cycles, a wait that the Scheduling bound allows.
 - Patrol scrub with refresh on: `scrub_log_default.test_scrub_period_every_window_with_refresh`
   counts scrub RDs at the PHY port in four windows of 2,500 cycles after
   the first 2,000 cycles of streaming. Subchannels 0 and 1 counted 38 in the
