@@ -404,8 +404,9 @@ bank that unrolls over 32 entries or 32 banks.
 Failing tests stay in the suite and are listed in `dv/known_failures.yaml`,
 so they are reported but do not fail `make test`. The full-queue cases of
 the refresh hold below fail and have no target of their own. The timing-rule
-cases below fail on this tree, and so does the scrub count per window with
-refresh on, which misses the scrub period's target by one scrub.
+cases below fail on this tree, other than the beat-error stops, and so does
+the scrub count per window with refresh on, which misses the scrub period's
+target by one scrub.
 
 - Timing: `make synth` of this tree meets 400 MHz at the slow corner
   before placement with a worst slack of +47.1 ps, on a path from the
@@ -476,13 +477,10 @@ refresh on, which misses the scrub period's target by one scrub.
   plain PRE closed unused at the start of the hold (7 and 2 of the rows).
   The cases arm their check only after two refreshes, because the hold
   predicts each tick from the ones before.
-- Timing rules (`timing_rules_default`, `timing_rules_small`): after a
-  missing first half, two missing beats or a one-cycle slip, normal traffic
-  goes on one cycle, and on the small build up to three cycles, past the
-  latest cycle of Recovery step 1 in 1 to 6 of 8 rounds. Forced refreshes
-  close rows unused while the subchannel places no RD or WR at all (7 rows
-  with REFab and 2 with REFsb on the default build, 1 with REFab on the small
-  build). Under RFM traffic ACTs reopen a bank index that a PREsb closed
+- Timing rules (`timing_rules_default`, `timing_rules_small`): forced
+  refreshes close rows unused while the subchannel places no RD or WR at all
+  (7 rows with REFab and 2 with REFsb on the default build, 1 with REFab on
+  the small build). Under RFM traffic ACTs reopen a bank index that a PREsb closed
   before its RFM or refresh (299 and 70 ACTs), and the scheduler checker
   reports forced refreshes that waited up to 29 cycles against its limit of
   14. A recovery held in its settle step for 3,000 cycles trips the refresh
@@ -491,8 +489,9 @@ refresh on, which misses the scrub period's target by one scrub.
   row-miss timings at 1,023 nCK a row miss that also waits `T_RRD_S` and
   `T_CCD_L` behind younger commands trips the scheduler checker's head
   limit of 800 cycles, a wait that the Scheduling bound allows.
-- Patrol scrub with refresh on: `scrub_log_default.test_scrub_period_every_window_with_refresh`
-  counts scrub RDs at the PHY port in four windows of 2,500 cycles after
+- Patrol scrub with refresh on:
+  `scrub_log_default.test_scrub_period_every_window_with_refresh` counts
+  scrub RDs at the PHY port in four windows of 2,500 cycles after
   the first 2,000 cycles of streaming. Subchannels 0 and 1 counted 38 in the
   last window, with the refresh debt at 7. The small build counted 39 in
   every window.
