@@ -489,6 +489,24 @@ margin.
   plain PRE closed unused at the start of the hold (7 and 2 of the rows).
   The cases arm their check only after two refreshes, because the hold
   predicts each tick from the ones before.
+- Timing rules (`timing_rules_default`, `timing_rules_small`): forced
+  refreshes close rows unused while the subchannel places no RD or WR at all
+  (7 rows with REFab and 2 with REFsb on the default build, 1 with REFab on
+  the small build). Under RFM traffic ACTs reopen a bank index that a PREsb closed
+  before its RFM or refresh (299 and 70 ACTs), and the scheduler checker
+  reports forced refreshes that waited up to 29 cycles against its limit of
+  14. A recovery held in its settle step for 3,000 cycles trips the refresh
+  checker at a debt of 3 with a limit of 1, although the ports show the debt
+  rising, paid back within 222 cycles of the resume and no tick lost. With
+  row-miss timings at 1,023 nCK a row miss that also waits `T_RRD_S` and
+  `T_CCD_L` behind younger commands trips the scheduler checker's head
+  limit of 800 cycles, a wait that the Scheduling bound allows.
+- Patrol scrub with refresh on:
+  `scrub_log_default.test_scrub_period_every_window_with_refresh` counts
+  scrub RDs at the PHY port in four windows of 2,500 cycles after
+  the first 2,000 cycles of streaming. Subchannels 0 and 1 counted 38 in the
+  last window, with the refresh debt at 7. The small build counted 39 in
+  every window.
 - Host arbiter: the age bound is proved by induction at two hosts, one port,
   four slots and `QUEUE_DEPTH` 4 (`make formal`, `arbiter_age_prove`), and
   counted from the arbiter's new-request event, so the ingress latency is
