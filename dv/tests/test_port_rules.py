@@ -39,6 +39,15 @@ FAILED_SUB = 1
 PARTIAL_BANK = 1
 ROW_STRIDE = 1 << 14
 MERGE_READS_BEFORE_FAULT = 12
+REFILL_PARTIAL_BANKS = (1, 2, 3)
+REFILL_ROWS = 64
+REFILL_PARTIAL_SHARE = 0.95
+REFILL_PAST_BOUND = 40
+# The parity error comes once the queue is full of partial writes, and the
+# spurious alert lets a few replayed merge RDs out before it
+REFILL_READS_BEFORE_PARITY = 80
+REFILL_SPURIOUS_DELAY = 16
+REFILL_READS_BEFORE_STUCK = 12
 REFRESH_PERIOD = cases.timing("refresh_rewrite")
 REWRITTEN = cases.timing("refresh_rewrite_values")
 # Bank timings get reads sent after their write, so that ACTs follow the refresh
@@ -308,20 +317,25 @@ async def test_failed_chip_other_chip_earlier_bursts(dut):
 
 class AfterMergeRead:
     """Parity predicate: the first command other than a RD after the given
-    number of merge RDs, and any replay of it."""
+    number of merge RDs, and any replay of it unless once is set."""
 
-    def __init__(self, reads):
+    def __init__(self, reads, is_merge=None, once=False):
         self.reads = reads
+        self.is_merge = merge_read if is_merge is None else is_merge
+        self.once = once
         self.seen = 0
         self.command = None
+        self.hits = 0
 
     def __call__(self, command, cycle, slot):
         if self.command is None:
-            if merge_read(command):
+            if self.is_merge(command):
                 self.seen += 1
             elif self.seen >= self.reads and command.cmd != Cmd.RD:
                 self.command = command
-        return self.command is not None and command == self.command
+        hit = self.command is not None and command == self.command and not (self.once and self.hits)
+        self.hits += hit
+        return hit
 
 
 def merge_read(command):
@@ -329,11 +343,14 @@ def merge_read(command):
 
 
 class MergeReadAlert:
-    """Holds the alert low for good from the cycle after the first merge RD."""
+    """Holds the alert low for good from the cycle after the given merge RD."""
 
-    def __init__(self, env, dimm):
+    def __init__(self, env, dimm, is_merge=None, after=1):
         self.env = env
         self.dimm = dimm
+        self.is_merge = merge_read if is_merge is None else is_merge
+        self.after = after
+        self.count = 0
         self.read = None
         self.seen = 0
         env.sample_hooks.append(self)
@@ -342,11 +359,13 @@ class MergeReadAlert:
         if self.read is not None:
             return
         for record in self.dimm.commands[self.seen:]:
-            if record.executed and merge_read(record.command):
-                self.read = record
-                self.dimm.hold_alert(record.cycle + 1)
-                return
-        self.seen = len(self.dimm.commands)
+            self.seen += 1
+            if record.executed and self.is_merge(record.command):
+                self.count += 1
+                if self.count >= self.after:
+                    self.read = record
+                    self.dimm.hold_alert(record.cycle + 1)
+                    return
 
 
 def lines_over_rows(env, sub, bank, count, first):
@@ -367,13 +386,15 @@ def lines_over_rows(env, sub, bank, count, first):
 
 class SpuriousAtReplay:
     """After the first alert, holds a spurious alert from the cycle in which
-    the replay can start: a T_RC after the last reopening ACT."""
+    the replay can start (a T_RC after the last reopening ACT), or delay
+    cycles later."""
 
-    def __init__(self, env, dimm, since, cycles=16):
+    def __init__(self, env, dimm, since, cycles=16, delay=0):
         self.env = env
         self.dimm = dimm
         self.since = since
         self.cycles = cycles
+        self.delay = delay
         self.first_low = None
         env.sample_hooks.append(self)
 
@@ -388,7 +409,7 @@ class SpuriousAtReplay:
             return
         reopened = [r for r in self.dimm.commands if r.cycle > closes[0].cycle and r.command.cmd == Cmd.ACT]
         if reopened and self.dimm.cycle > reopened[-1].cycle + 3:
-            self.first_low = reopened[-1].cycle + math.ceil(self.env.timing["T_RC"] / 4)
+            self.first_low = reopened[-1].cycle + math.ceil(self.env.timing["T_RC"] / 4) + self.delay
             self.dimm.hold_alert(self.first_low, self.cycles)
 
 
@@ -505,6 +526,102 @@ async def test_failed_write_entries_free_stuck(dut):
     """As above, with patrol scrub on and the alert held low for good from the
     cycle after the first merge RD."""
     await failed_write_entries(dut, stuck=True)
+
+
+# Write entries of a failed subchannel under refilling writes
+
+def refill_merge_read(command):
+    return command.cmd == Cmd.RD and command.bank in REFILL_PARTIAL_BANKS
+
+
+async def refilled_write_entries(dut, stuck):
+    env = await bring_up(dut, refresh=True, retry_limit=2)
+    sub = FAILED_SUB
+    dimm = env.dimms[sub]
+    hosts = some_hosts(env)
+    depth = env.queue_depth
+    for host in hosts:
+        await env.write(REG_HOST_CAP + 4 * host, depth | depth << 8)
+    if stuck:
+        await env.write(REG_SCRUB_PERIOD, 32)
+        await env.write(REG_SCRUB_CTRL, 1)
+
+    # Partial writes spread over three banks of every bank group and full
+    # writes keep to bank 0, so a RD outside bank 0 is a merge RD
+    partial = [addr for bank in REFILL_PARTIAL_BANKS
+               for addr in lines_over_rows(env, sub, bank, REFILL_ROWS, 0)]
+    plain = lines_over_rows(env, sub, 0, REFILL_ROWS, 0)
+    for addr in partial + plain:
+        env.preload(addr)
+
+    def send(host):
+        if env.rng.random() < REFILL_PARTIAL_SHARE:
+            env.request(host, Op.WRITE_PARTIAL, env.rng.choice(partial), byte_en=env.rng.getrandbits(LINE_BYTES))
+        else:
+            env.request(host, Op.WRITE, env.rng.choice(plain))
+
+    env.model.may_fail(sub, env.cycle)
+    start = env.cycle
+    if stuck:
+        trigger = MergeReadAlert(env, dimm, refill_merge_read, after=REFILL_READS_BEFORE_STUCK)
+    else:
+        faulty = AfterMergeRead(REFILL_READS_BEFORE_PARITY, refill_merge_read, once=True)
+        dimm.inject_parity_error(faulty)
+        spurious = SpuriousAtReplay(env, dimm, start, delay=REFILL_SPURIOUS_DELAY)
+    feeder = Feeder(env, hosts, send, depth=4)
+
+    env.watchdog_limit = 2 * STUCK_CYCLES + 4000
+    await wait_failed(env, sub, STUCK_CYCLES + 2000)
+    failed_at, decided = failure_cycle(env, dimm, stuck, start)
+    if stuck:
+        assert trigger.read is not None, "no merge RD was driven"
+    else:
+        assert faulty.command is not None and spurious.first_low is not None, \
+            "no parity error, or no spurious alert in the replay after it"
+    held = [r for r in dimm.commands if decided - env.window <= r.cycle < failed_at and refill_merge_read(r.command)]
+    env.log.info(f"failure decided in cycle {decided}, F in cycle {failed_at}, "
+                 f"{len(held)} merge RDs driven from cycle {decided - env.window} up to F")
+
+    # Keep every host writing at full rate well past the bound
+    bound = failed_at + depth + FREE_MARGIN
+    if env.cycle < bound + REFILL_PAST_BOUND:
+        await env.wait_cycles(bound + REFILL_PAST_BOUND - env.cycle)
+    feeder.stop()
+    last_sent = env.cycle
+    dimm.disarm_refresh_check()
+    if stuck:
+        dimm.release_alert(env.cycle)
+
+    # Late writes are completed ERROR, and each one's entry is free within
+    # FREE_MARGIN cycles of its insert, so IDLE follows the last answer
+    await env.drain(limit=4000)
+    await env.wait_cycles(FREE_MARGIN + 8)
+    checked = env.cycle + 1
+    status = await env.read(REG_STATUS)
+    assert status & STATUS_IDLE, \
+        f"STATUS 0x{status:08x} in cycle {checked}: IDLE clear with every request answered, F in cycle " \
+        f"{failed_at}, new writes sent up to cycle {last_sent}"
+    if stuck:
+        await env.write(REG_SCRUB_CTRL, 0)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_failed_write_entries_free_refilled(dut):
+    """Every host keeps its link queue full of writes to one subchannel,
+    nearly all partial, over three banks of every bank group. A parity error
+    on one command after the eightieth merge RD and a spurious alert 16 cycles
+    into its replay reach the retry limit of 2, and the hosts keep writing
+    past F + QUEUE_DEPTH + 16. The write-queue checker bounds each entry's
+    release, and STATUS.IDLE is set once all is answered."""
+    await refilled_write_entries(dut, stuck=False)
+
+
+@cocotb.test()
+async def test_failed_write_entries_free_refilled_stuck(dut):
+    """As above, with patrol scrub on and the alert held low for good from
+    the cycle after the twelfth merge RD."""
+    await refilled_write_entries(dut, stuck=True)
 
 
 # Timing writes while refresh runs
