@@ -417,9 +417,10 @@ margin.
   `FAILED_CHIP` write is decoded with the new mark, so `CHIP_ERRORS` misses
   it and, with another chip marked, its read leaves POISON. A write of
   `T_RFC`, `T_RFCSB` or `T_REFSBRD` while a refresh debt is paid back
-  leaves the next refresh at the old distance. The failed-subchannel cases
-  pass, but they do not reproduce the late release of a write entry that
-  the write-queue checker reports after a spurious alert.
+  leaves the next refresh at the old distance. On the small build a
+  subchannel failed by a stuck alert, with scrub on and hosts writing on
+  after the failure, frees three write entries queued before it up to five
+  cycles after `QUEUE_DEPTH` + 16, and the write-queue checker stops the run.
 - Timing: `make synth` of this tree meets 400 MHz at the slow corner
   before placement with a worst slack of +47.1 ps, on a path from the
   recovery's state into the write queue's merge pick. The next worst end
