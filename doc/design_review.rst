@@ -25,7 +25,12 @@ on the paths that ran from a unit's input straight to its output), and from
 the tests, traces and timing runs of the work beside them. The G-cases come
 from the timing closure before the release, from the places where the RTL
 and the Interface Specification still differed, and from the tests, layout
-and equivalence runs of the release checks. Each
+and equivalence runs of the release checks. The P-cases come from driving
+both builds from their ports against the Interface Specification after the
+release, and from a reading of the layout constraints. The V-cases come from
+the review of two changes before their RTL, a write-mode policy for a held
+head WR (V-1 to V-3) and the way a timing write reaches running distances
+(V-4 to V-7). Neither change was taken, as P-4 and P-10 say. Each
 finding below held for the plan or change, and its fix
 is in the design or, for a part not built yet, in the Interface
 Specification, except where the row says it is open. The last column names
@@ -1204,7 +1209,8 @@ the test or run that covers it, or says that none does yet.
 
        The drain's exit has the same blind spot, because ``wr_any_ready_s2``
        counts a held write as ready. In these runs it kept no RD row hit out
-       during a hold, and a drain is among the hold's exceptions.
+       during a hold, and a drain is among the hold's exceptions. A second,
+       reviewed change was tried later and not taken either (P-4).
      - ``refresh_hold_default``: ``test_forced_refresh_hold_all_bank`` and
        ``test_forced_refresh_hold_same_bank`` (listed as failing)
    * - G-9
@@ -1356,3 +1362,194 @@ Interface Specification states that every access completes without one.
      - ``make synth``. ``top_*``: ``test_registers``, ``test_reset_first_cycles``,
        the pool cases. Register file checkers, ``extent_written_a`` and
        ``extent_by_write_a``
+   * - P-1
+     - low
+     - Any APB access to ``READ_MARGIN`` (0x00C8) stopped the simulation in
+       the register checker, whose list of mapped offsets ended at 0x0C4.
+     - The checker maps 0x0C0 to 0x0C8.
+     - ``port_rules_*``: ``test_read_margin_register``. ``top_*``:
+       ``test_registers``
+   * - P-2
+     - medium
+     - With ``HOST_CREDITS[15]`` at 2 and the no-data channel not ready, two
+       failed requests of host 15 got their slots freed as soon as the
+       response unit queued their ERRORs, and a credit came back while both
+       ERRORs still waited at the port. The host owned three.
+     - The response unit marks an ERROR from the ingress and reports, from a
+       flop, the cycle after the link takes it. Only then does the ingress
+       free the slot and drop the request from ``HOST_PENDING``.
+     - ``port_rules_*``: ``test_error_slot_held_until_taken``. Ingress and
+       response checkers
+   * - P-3
+     - medium
+     - A RD whose first half lost beats was reported a second time with its
+       second half, and a slipped burst added unexpected-beat reports. The
+       recovery reloaded its wait on every beat error, so normal commands
+       went on one to three cycles past A + 2, and commands of a replay
+       retired after retirement should have stopped.
+     - Each half reports only its own missing beats. A start count is loaded
+       by the first beat error alone, and settle still waits for the last.
+       Retirement stops in cycle A of a beat error as it does for an alert.
+     - ``timing_rules_*``: ``test_beat_error_stop_first_half``,
+       ``test_beat_error_stop_two_beats``, ``test_beat_error_stop_slip``.
+       Recovery checker, ``later_beat_error_keeps_start`` and
+       ``beat_stop_in_cycle_a``
+   * - P-4
+     - medium
+     - With every host streaming and refreshes forced, rows were opened and
+       closed unused by the forced refresh while the subchannel placed no RD
+       or WR at all (7 rows all-bank and 2 same-bank in the default build).
+       The cause is G-8.
+     - Open. A write-mode change that lets a held head WR give up write mode
+       and opens its row in read mode was reviewed (V-1 to V-3) and tried
+       with the review's fixes. The full-queue cases then closed 63 and 21
+       rows instead of 79 and 38, but the check above still found 10 and 1,
+       in 7 of them because a WR that could go took write mode shortly
+       before the force and its turnaround outlasted the hold's lead. The
+       all-bank worst read rose from 764 to 993 cycles and ``make synth``
+       missed by 108.7 ps, so the change was not taken.
+     - ``timing_rules_*``: ``test_forced_refresh_no_idle_rows_all_bank``,
+       ``test_forced_refresh_no_idle_rows_same_bank`` and the scheduler's
+       ``test_held_writes_leave_reads_going`` and
+       ``test_held_conflict_leaves_its_bank_open`` (listed as failing)
+   * - P-5
+     - medium
+     - With chip 4 stuck and ``FAILED_CHIP[0]`` written mid-stream, bursts
+       whose first beat arrived in the write's access phase or just before
+       were decoded as erasures, so ``CHIP_ERRORS[0][4]`` missed them. With
+       another chip marked, such a read left POISON.
+     - The read aligner marks a half whose first beat came a cycle before
+       the cut, the syndrome stage takes ``FAILED_CHIP`` of the first beat's
+       cycle, and the mark travels with the syndromes to the decoder.
+     - ``rs_decoder``: ``test_failed_chip_from_first_beat``.
+       ``port_rules_*``: ``test_failed_chip_counts_earlier_bursts``,
+       ``test_failed_chip_other_chip_earlier_bursts``. Syndrome checker
+   * - P-6
+     - medium
+     - The refresh engine rebuilt its RFM request every cycle from the live
+       counts, so an asked RFMsb moved from bank index 0 to 1 to 3 while the
+       scheduler closed banks for it, and ACTs reopened the banks it had
+       closed.
+     - An asked RFM keeps its kind and bank until its own done. A forced
+       refresh can still go first, and the same RFM is asked again after it.
+     - ``timing_rules_*``: ``test_rfm_holds_its_banks``. Refresh checker,
+       ``rfm_kept_until_placed`` and ``rfm_asked_again``
+   * - P-7
+     - medium
+     - A partial write whose merge RD was out at F waited for its merge line
+       and then for its turn in the one-per-cycle release behind writes that
+       arrived after F, and was still held at F + 48.
+     - Entries inserted before the failure are released ahead of later ones,
+       by an order taken from a register of the previous cycle. The small
+       build with a stuck alert and scrub on still frees three entries up to
+       five cycles late, and a write that arrives after F has no bound of 16
+       cycles from its insert when new writes keep the release busy. Both are
+       open.
+     - ``port_rules_default``: ``test_failed_write_entries_free_refilled``.
+       ``port_rules_small``: ``test_failed_write_entries_free_refilled_stuck``
+       (listed as failing). Write queue checker, ``failed_entry_freed_a``
+   * - P-8
+     - low
+     - The refresh checker allowed the debt only one above the limit, but
+       twelve alerts in a row kept a subchannel in settle for about 3,000
+       cycles and the debt rose to 3 at a limit of 1, as specified.
+     - A checker bound to the subchannel allows the debt up to 8 while the
+       scheduler is held, stalled or not initialized, and above the limit
+       only down from the lowest debt seen since.
+     - ``timing_rules_*``: ``test_debt_through_long_recovery``
+   * - P-9
+     - low
+     - The aged-head checker's bound left out ``T_RC``, ``T_RRD_S``,
+       ``T_RRD_L`` and the column spacings, so with ``T_RRD_S`` at 1,023 nCK
+       a wait that the rule allows stopped the run at 801 of 800 cycles.
+     - The bound follows a row miss step by step, taking the longest wait of
+       each step.
+     - ``timing_rules_*``: ``test_aged_head_wide_timing``
+   * - P-10
+     - high
+     - A write of ``T_REFSBRD``, ``T_RFCSB`` or ``T_RFC`` while refresh runs
+       left the next refresh at the old distance, because the tracker loads
+       a distance when the earlier command is driven.
+     - Open. A change that stalls placement for a few cycles after a timing
+       write and then raises every counter to the largest new distance was
+       reviewed (V-4 to V-7) and built. It met the rule from DFI cycle
+       t + 3, one cycle late, one same-bank case still failed, and
+       ``make synth`` missed by 172.0 ps, so it was not taken.
+     - ``port_rules_*``: ``test_timing_write_all_bank_refresh``,
+       ``test_timing_write_same_bank_refresh`` (listed as failing)
+   * - P-11
+     - medium
+     - The constraints set no load on outputs and no transition on inputs,
+       so the wire between two units and its driver were in neither unit's
+       budget, and the reset's budget assumed a tree that no run builds.
+     - Outputs drive a 100 um wire and a port buffer, inputs take the edge
+       at the end of that wire, the wire's 30 ps is taken out of the port
+       split, and the reset budget leaves 1,000 ps for a tree at the top.
+       The top's floorplan must keep wires between units within 100 um.
+     - ``make pnr`` (every unit at WC and BC)
+   * - P-12
+     - medium
+     - ``mch_refresh_tick`` sits in the top outside the six units, so it was
+       never laid out or proved.
+     - It is a unit of the layout and equivalence lists.
+     - ``make pnr``, ``make equiv``
+   * - P-13
+     - medium
+     - With the constraints of P-11, ``make synth`` missed by 173.2 ps from
+       ``apb_paddr_i`` into the register file's read data register.
+     - The read mux is split. The setup phase registers one word per block
+       of 64 words and a select per block, and the access phase ORs them.
+       The worst path then moved to the read window's fill count in the PHY
+       sequencer, which misses by 112.9 ps. That part is open.
+     - ``make synth``. ``top_*``: ``test_registers``, register checker's
+       read-data checks
+   * - V-1
+     - high
+     - In the write-mode change, with ``T_RCD`` above ``T_RAS`` a RD to
+       another row of the head WR's bank closed the row that had just been
+       opened for the WR, whose next ACT then closed the RD's row, again and
+       again.
+     - The head WR's row counts as a waiting hit of its bank (change not
+       taken, see P-4).
+     - Scheduler testbench: ``test_head_write_keeps_its_row``
+   * - V-2
+     - medium
+     - The change took the aged class away from aged RDs whenever a WR was
+       at the head, so a younger RD could pass an aged one.
+     - The head WR's own ACT or PRE wins a tie instead (change not taken).
+     - None, since the change was not taken
+   * - V-3
+     - medium
+     - A held head WR still closed its bank for RD hits, so a forced REFab
+       closed that row unused.
+     - A held entry closes no bank (change not taken).
+     - Scheduler testbench: ``test_held_conflict_leaves_its_bank_open``
+       (listed as failing)
+   * - V-4
+     - high
+     - In the timing-write change, later reopening ACTs and replayed commands
+       of a recovery waited on gaps taken before the write, so a raised
+       ``T_FAW`` or ``T_RP`` was broken in mid-recovery.
+     - After a timing write every further step waits for the guard (change
+       not taken, see P-10).
+     - None, since the change was not taken
+   * - V-5
+     - medium
+     - The change counted t + 2 at the scheduler's output, one register
+       before the DFI, so a command on the DFI in t + 2 kept the old distance.
+     - Not resolved. The Interface Specification keeps t + 2.
+     - ``port_rules_*``: ``test_timing_write_same_bank_refresh`` (listed as
+       failing)
+   * - V-6
+     - low
+     - The guard kept a 211-bit copy of the timing fields to see a change
+       that the subchannel already saw.
+     - The guard takes the subchannel's flag (change not taken).
+     - None, since the change was not taken
+   * - V-7
+     - low
+     - After a lowered timing value a forced refresh waits out the old
+       distance, longer than the scheduler checker's limit computed from the
+       new values. The released design behaves the same.
+     - Open. Timing writes are allowed only while the controller is idle.
+     - None
