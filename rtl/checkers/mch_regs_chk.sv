@@ -117,6 +117,7 @@ module mch_regs_chk
   logic [APB_DATA_W-1:0]                   scrub_rows_read;
   logic [APB_DATA_W-1:0]                   init_length_read;
   logic [MAP_SEL_REGS-1:0][APB_DATA_W-1:0] map_sel_read;
+  logic [APB_DATA_W-1:0] map_sel_word;
 
   assign read_done = apb_access && apb_pready_o && !apb_pwrite_i;
 
@@ -130,6 +131,9 @@ module mch_regs_chk
       map_sel_read[field/4][8*(field%4)+:MAP_SEL_W] = regs_map_o.sel[field];
     end
   end
+
+  // Verilator cannot take $past of a select by a live index
+  assign map_sel_word = map_sel_read[offset[4:2]];
 
   id_read_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -149,9 +153,7 @@ module mch_regs_chk
 
   map_sel_read_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    read_done && (offset >= 'h200) && (offset <= 'h21C) |-> apb_prdata_o == $past(
-      map_sel_read[offset[4:2]]
-  ));
+    read_done && (offset >= 'h200) && (offset <= 'h21C) |-> apb_prdata_o == $past(map_sel_word));
 
   writes_read_zero_a :
   assert property (@(posedge clk) disable iff (!rst_n)
