@@ -1065,6 +1065,74 @@ plain PRE closed with no RD or WR is counted there too.
        reads, 10% full and 10% partial writes, so RDs also wait behind
        other requests.
 
+Port and timing rule tests
+--------------------------
+
+These cases check single rules of the Interface Specification from the
+ports, each with the input that broke it. ``dv/tests/test_port_rules.py``
+runs as ``port_rules_default`` and ``port_rules_small``, and
+``dv/tests/test_timing_rules.py`` as ``timing_rules_default`` and
+``timing_rules_small``. The DIMM model applies a timing register's new value
+to every pair of commands whose later one is on the DFI from *t* + 2, where
+*t* is the write's access phase.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - What it checks
+   * - ``test_read_margin_register``
+     - ``READ_MARGIN`` reads 4 after reset and reads back what was written,
+       with no slave error.
+   * - ``test_error_slot_held_until_taken``
+     - With ``HOST_CREDITS`` at 2 and the no-data channel not ready, the
+       credits at the link and the slots of untaken ERRORs never add up to
+       more than 2, and both credits come back once the ERRORs are taken.
+   * - ``test_failed_chip_counts_earlier_bursts``
+     - With chip 4 stuck and ``FAILED_CHIP`` written mid-stream,
+       ``CHIP_ERRORS`` equals the bursts whose first beat came by the
+       access phase.
+   * - ``test_failed_chip_other_chip_earlier_bursts``
+     - The same with chip 6 marked. Bursts that came by the access phase
+       leave OK with the right data and later ones leave POISON.
+   * - ``test_failed_write_entries_free``, ``_stuck``, ``_refilled``,
+       ``_refilled_stuck``
+     - A subchannel fails by the retry limit or a stuck alert while partial
+       writes have merge RDs out, and in the refilled cases every host keeps
+       writing to it. The write queue checker holds every entry to
+       ``QUEUE_DEPTH`` + 16 cycles of F, and ``STATUS.IDLE`` must read set
+       once every request is answered.
+   * - ``test_timing_write_all_bank_refresh``,
+       ``test_timing_write_same_bank_refresh``
+     - While a refresh debt is paid back, ``T_REFSBRD``, ``T_RFCSB``,
+       ``T_RFC`` and ``T_RCD`` are raised one after another, and the DIMM
+       model checks every later command against the new values.
+   * - ``test_beat_error_stop_first_half``, ``_two_beats``, ``_slip``
+     - A RD loses its first half, two of its first eight beats, or slips by
+       a cycle, and the last command of normal traffic comes by A + 2, where
+       A is E + ``REPLAY_WINDOW`` + 1.
+   * - ``test_forced_refresh_no_idle_rows_all_bank``, ``_same_bank``
+     - With every host streaming and every refresh forced, no row is closed
+       unused by the refresh while the subchannel placed no RD or WR between
+       the row's ``T_RCD`` and its close.
+   * - ``test_rfm_holds_its_banks``
+     - Under RFM traffic at near-zero timing, no ACT goes to a bank index
+       after its PREsb until a refresh or RFM covers it.
+   * - ``test_debt_through_long_recovery``
+     - Twelve alert pulses keep a subchannel in settle for about 3,000
+       cycles. ``REFRESH_DEBT`` rises, is back within the limit within one
+       ``T_REFI`` of the resume, and no tick is lost.
+   * - ``test_aged_head_wide_timing``
+     - With ``SCHED_AGE_CAP`` 0 and row-miss timings at 1,023 nCK, aged row
+       misses behind younger ACTs and row hits are served with the right
+       data and every timing kept.
+
+The scrub-rate case ``test_scrub_period_every_window_with_refresh`` of
+``scrub_log_*`` counts scrub RDs at the PHY port in four windows of 2,500
+cycles after the first 2,000, with every host streaming, refresh on and a
+period of 64, and needs 39 in every window of every subchannel.
+
 Builds
 ------
 
