@@ -132,7 +132,7 @@ module mch_regs_chk
     end
   end
 
-  // Verilator cannot take $past of a select by a live index
+  // A $past of a select by a live index does not build in the coverage run
   assign map_sel_word = map_sel_read[offset[4:2]];
 
   id_read_a :

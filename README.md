@@ -95,21 +95,21 @@ test input is taken from elsewhere, so there is no `dv/tests/fixtures/`.
 
 ## Release
 
-This tree is release 1.0. It has every feature of the requirements and
-passes the release checks, each measured on this tree (see Measured
-results, Layout and sign-off and Coverage):
+This tree is not a release. Release 1.0 is commit fcfd531. Since then,
+faults found from the ports were mended and the layout constraints gained
+port loads, input edges and a wire allowance, and this tree fails two of
+the release checks: `make synth` misses 400 MHz, and a timing register
+written while refresh runs can break the new timing at the DRAM (see Known
+issues). The release checks were run on this tree as follows:
 
 | Check | Result | Make target |
 | --- | --- | --- |
-| Synthesis of the full default build at 400 MHz, slow corner | worst slack +47.1 ps | `make synth` |
-| Layout of all six units at WC and BC | every net routed, no DRC, worst setup +119.5 ps, worst hold +4.4 ps | `make pnr` |
-| Routed netlists against their RTL | every unit proved equal (exit 0) | `make equiv` |
-| Synthesized small top | leaves reset from X with every control output known, and passes the stuck-chip case | `make gate` |
-| Line, branch and cover-point coverage | 99.1% of lines, 98.5% of branches, 64 of 64 cover points, no failed case | `make coverage` |
-| CI on two cores, fresh clone, empty `HOME` | passes, 49.9 minutes | `.ci/run` under `taskset -c 0,1` |
-
-The known issues at the end of this file remain. None of them is a hang
-or data corruption.
+| Synthesis of the full default build at 400 MHz, slow corner | misses, worst slack -112.9 ps | `make synth` |
+| Layout of all seven units at WC and BC | every net routed, no DRC, worst setup +90.3 ps, worst hold +5.2 ps | `make pnr` |
+| Routed netlists against their RTL | EQUIV_RESULT | `make equiv` |
+| Synthesized small top | GATE_RESULT | `make gate` |
+| Line, branch and cover-point coverage | COVERAGE_RESULT | `make coverage` |
+| CI on two cores, fresh clone, empty `HOME` | CI_RESULT | `.ci/run` under `taskset -c 0,1` |
 
 ## Build and test
 
@@ -151,11 +151,12 @@ that measured each. `make test` runs them all.
 | Read bound of a failed subchannel, queue full at F and reads still arriving | every read within `QUEUE_DEPTH` + 39 counted cycles of F or of its grant (71 at depth 32, 47 at depth 8) | 53 for reads queued at F and 54 for reads arriving after it (default build), 29 and 30 (small build) | `make test`, `sub_failed_default`, `sub_failed_small` |
 | Host arbiter age bound, `ARB_AGE_LIMIT` 8, with the conditions of the Interface Specification held | grant within `ARB_AGE_LIMIT` + 4 + 2 x `NUM_HOSTS` cycles of acceptance (44 at 16 hosts, 20 at 4 hosts) | granted at most 21 cycles after acceptance at 16 hosts, 7 at 4 hosts, and proved at two hosts and four slots | `make test`, `arbiter_default.test_arb_age_bound`, `arbiter_d8.test_arb_age_bound`; `make formal`, `arbiter_age_prove` |
 | Patrol scrub at a period of 64 under 16 streaming hosts | at least 2,500 / 64 - 1 scrubs per subchannel in 2,500 cycles | 39, 39, 40 and 39 (met with no margin); 39 and 39 at the small build | `make test`, `scrub_log_default.test_scrub_period_under_load`, `scrub_log_small.test_scrub_period_under_load` |
+| The same with refresh on, every window of 2,500 cycles of four after the first 2,000 | at least 39 per subchannel in every window | missed: worst window 38 (default build), 39 (small build) | `make test`, `scrub_log_default.test_scrub_period_every_window_with_refresh`, `scrub_log_small.test_scrub_period_every_window_with_refresh` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
-| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | worst slack +47.1 ps (met), from the recovery's state into the write queue's merge pick | `make synth` |
-| Line and branch coverage of `rtl/` | 90% each | 99.1% of lines and 98.5% of branches, 64 of 64 cover points, no failed case | `make coverage` |
-| Layout at both corners | every net routed, no DRC, no negative slack | all six units pass at WC and BC, worst setup +119.5 ps and worst hold +4.4 ps (see Layout and sign-off) | `make pnr` |
-| CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 49.9 minutes | `.ci/run` under `taskset -c 0,1` |
+| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | missed: worst slack -112.9 ps, from the PHY sequencer's lost-beat flags into the read window's fill count | `make synth` |
+| Line and branch coverage of `rtl/` | 90% each | COVERAGE_ROW | `make coverage` |
+| Layout at both corners | every net routed, no DRC, no negative slack | all seven units pass at WC and BC, worst setup +90.3 ps and worst hold +5.2 ps (see Layout and sign-off) | `make pnr` |
+| CI on two cores, fresh clone, empty `HOME` | under 100 minutes | CI_MINUTES minutes | `.ci/run` under `taskset -c 0,1` |
 
 The `make test` figures and the CI time come from one run of `.ci/run` on
 this tree, under `taskset -c 0,1` on a fresh clone with an empty `HOME`,
@@ -179,12 +180,14 @@ register-file macros.
 ## Layout and sign-off
 
 The default build is about 1.37 million cells, far too large to lay out in
-one piece here, so we lay it out unit by unit. Every unit comes from the same
-`syn/config.mk` and `syn/mch_top.sdc`, with the top module and its parameters
-as variables. Every unit is laid out at the default build's parameters,
-including the subchannel at `QUEUE_DEPTH` 32 and `RH_ENTRIES` 16. We chose
-single units over a hand-written wrapper of the channel logic because it
-needs no new RTL and survives changes to the arbiter's ports.
+one piece here, so we lay it out unit by unit: the six units of the channel
+and subchannel logic and the refresh tick that the top feeds to every
+subchannel. Every unit comes from the same `syn/config.mk` and
+`syn/mch_top.sdc`, with the top module and its parameters as variables.
+Every unit is laid out at the default build's parameters, including the
+subchannel at `QUEUE_DEPTH` 32 and `RH_ENTRIES` 16. We chose single units
+over a hand-written wrapper of the channel logic because it needs no new RTL
+and survives changes to the arbiter's ports.
 
 | Command | What it does |
 | --- | --- |
@@ -198,33 +201,42 @@ needs no new RTL and survives changes to the arbiter's ports.
 example `PNR_PARAMS_mch_subchannel="QUEUE_DEPTH 8 RH_ENTRIES 4"`). None of
 these runs in CI. `tools/README.rst` tells which tool runs each step.
 
-The clock is 400 MHz, with a minimum and a maximum delay on every port.
+The clock is 400 MHz, with a minimum and a maximum delay on every port. The
+SDC gives the reason for each figure.
 
 | Figure | Value | Reason |
 | --- | --- | --- |
 | Setup uncertainty | 100 ps | Jitter between consecutive edges, and the skew between two units' leaves at the top, which neither unit's layout sees |
 | Hold uncertainty | 30 ps | The same skew between units. Hold compares an edge with itself, so jitter drops out |
-| Input maximum delay | 1,000 ps | The neighbour's part of a path into the unit |
-| Output maximum delay | 1,400 ps | The cycle less the setup uncertainty less the input maximum, so the two units' parts of a path between them add up to 2,400 ps |
+| Top-level wire | at most 100 um, 17.3 fF, 30 ps | The wire between two units' pins, which the top's floorplan must keep to this length |
+| Input maximum delay | 1,000 ps | The neighbour's part of a path into the unit, which includes the wire's 30 ps |
+| Output maximum delay | 1,430 ps | The cycle less the setup uncertainty less the input maximum, plus the wire's 30 ps, so the unit keeps 970 ps and the two units' parts of a path with the wire add up to 2,400 ps |
 | Input minimum delay | 45 ps | A unit holds each output for 45 ps after the edge, and its neighbour counts on that |
-| Output minimum delay | -15 ps | The hold uncertainty less those 45 ps, so a unit's output and its neighbour's input together cover the hold uncertainty |
+| Output minimum delay | -15 ps | The hold uncertainty less those 45 ps. The wire can only lengthen a hold path |
+| Output load | 17.81 fF | The wire and the neighbour's port buffer (a BUFx2) |
+| Input transition | 140 ps maximum, 45 ps minimum | The edge of a neighbour's BUFx2 at the far end of the wire, at the slow and the fast corner |
+| Reset maximum delay | 1,150 ps | A release register (150 ps) and 1,000 ps for a buffer tree at the top to the units' reset pins. The unit keeps 1,250 ps for its own tree and the recovery time |
+| Reset transition | 60 ps maximum, 15 ps minimum | A BUFx12 through the same wire |
 
 With these budgets a path from a register of one unit into a register of
 the next is checked in full by the two units together, for setup and for
-hold. A path from an input straight to an output has no time left, so every
-such path is registered in the RTL. On this tree the combinational fan-in of
-every output port, taken in Yosys with each unit flattened at its layout
-parameters and its memories mapped to registers, reaches no input port of any
-of the six units, and the synthesis timing report from all inputs to all
-outputs finds no path in any of them. Both checks found paths that we
-planted in a copy of a unit, and the subchannel's former path from the scrub
-settings to `sub_arb_block_o`. Port delays count from the clock's
-arrival at one register of the unit, which the timer takes per corner from
-the built tree, and from the ideal edge before the tree exists. The
-register-file macros are left out of that choice because their clock pins
-arrive earliest (144.7 ps against 322.2 ps for a register in the ingress at
-WC). The reference register is picked by name, not by its latency, so its
-local skew shows in the port slacks.
+hold, as long as the wire between them keeps to 100 um. A path from an input
+straight to an output has no time left: its two port delays alone add up to
+2,430 ps against 2,400 ps, so such a path would show as negative setup slack
+in the unit's layout. No unit of this tree's layout has one. Port delays
+count from the clock's arrival at one register of the unit, which the timer
+takes per corner from the built tree, and from the ideal edge before the
+tree exists. The register-file macros are left out of that choice because
+their clock pins arrive earliest. The reference register is picked by name,
+not by its latency, so its local skew shows in the port slacks.
+
+The unit layouts do not cover the top itself. No top-level floorplan or
+layout is made, so the 100 um wire limit is not checked, and the register
+file's settings go out to every subchannel, arbiter and ingress, which
+cannot all be that close without repeaters or registers at the top. The
+top's reset tree has its budget but is never built. The skew between units
+is assumed to fit in the uncertainties, and the chip's own pins (host, PHY,
+APB) are modelled like a neighbouring unit.
 
 Before placement only data pins are timed. The SDC cuts `rst_n`, which is
 still one unbuffered net, and `syn/time_reset.tcl` (`PRE_CTS_TCL`) lifts
@@ -249,38 +261,30 @@ neither corner (WC and BC) has negative setup or hold slack.
 
 ### Results
 
-Slacks are in ps. All six units were laid out from this tree, each with its
-own `make pnr-<unit>` target, and `scripts/pnr_report.py` then read the six
-folders together and printed PASS. The subchannel ran on three cores
-(`NUM_CORES=3`), and the five other units ran one after another on a fourth
-core (`NUM_CORES=1`) beside it, on a machine shared with other jobs.
+Slacks are in ps. All seven units were laid out from this tree's RTL with
+one `make pnr` (`NUM_CORES=3`, two units at a time), which took 8.9 minutes
+of wall time on a shared machine, and `scripts/pnr_report.py` read the seven
+folders together and printed PASS.
 
 | Unit | Cells | Area | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Synthesis and layout | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `mch_response` | 9,599 | 1,207.1 um² | 53.2% | +645.1 | +35.3 | +825.7 | +11.6 | 0 | 0 | 1 s, 78 s | passes |
-| `mch_regs` | 30,044 | 4,157.2 um² | 52.0% | +295.6 | +14.5 | +818.7 | +9.8 | 0 | 0 | 5 s, 135 s | passes |
-| `mch_error_log` | 33,878 | 4,399.9 um² | 49.7% | +377.0 | +11.7 | +695.7 | +9.7 | 0 | 0 | 4 s, 136 s | passes |
-| `mch_ingress` | 20,078 (28 macros) | 5,025.9 um² | 51.1% | +119.5 | +14.9 | +660.9 | +9.9 | 0 | 0 | 2 s, 108 s | passes |
-| `mch_host_arbiter` | 45,763 | 5,819.1 um² | 49.5% | +506.2 | +18.1 | +903.6 | +9.6 | 0 | 0 | 8 s, 183 s | passes |
-| `mch_subchannel` | 373,793 (37 macros) | 50,746.9 um² | 49.8% | +253.3 | +7.8 | +638.3 | +4.4 | 0 | 0 | 46 s, 548 s | passes |
+| `mch_response` | 9,569 | 1,198.4 um² | 52.8% | +548.4 | +32.3 | +760.9 | +9.9 | 0 | 0 | 1 s, 59 s | passes |
+| `mch_regs` | 29,388 | 4,138.7 um² | 51.6% | +319.2 | +23.9 | +721.6 | +9.2 | 0 | 0 | 2 s, 87 s | passes |
+| `mch_error_log` | 32,812 | 4,340.3 um² | 48.8% | +330.6 | +17.6 | +661.7 | +9.7 | 0 | 0 | 3 s, 87 s | passes |
+| `mch_ingress` | 19,209 (28 macros) | 4,988.8 um² | 50.4% | +90.3 | +15.0 | +624.1 | +10.3 | 0 | 0 | 2 s, 82 s | passes |
+| `mch_host_arbiter` | 44,936 | 5,752.5 um² | 49.0% | +485.9 | +33.2 | +850.5 | +9.8 | 0 | 0 | 6 s, 105 s | passes |
+| `mch_subchannel` | 374,614 (37 macros) | 50,652.9 um² | 49.5% | +210.5 | +19.1 | +594.3 | +5.2 | 0 | 0 | 53 s, 477 s | passes |
+| `mch_refresh_tick` | 205 | 21.2 um² | 54.0% | +279.7 | +24.9 | +841.8 | +19.3 | 0 | 0 | 0 s, 52 s | passes |
 
-The subchannel meets setup at both corners because its configuration inputs
-are registered, which removed the two paths from an input to an output that
-failed before. Without a hold margin, the same tree missed hold by 21.6 ps
-at WC on one end point, `u_write_path.u_rmw_merge.held_mask_q[47]`, twice.
-That path starts at the read clock of a write-buffer macro and reaches the
-register through one AO32 gate. At WC the clock tree reaches the macro's
-clock pin at 197.6 ps and the register's at 463.9 ps, and the macro's
-218.0 ps from clock to data and 75.5 ps of wire and gate after it did not
-cover the 266.3 ps of skew with the hold uncertainty and the register's hold
-time. The last hold repair works from global-route estimates, and the routed
-wires took at least 25 ps from this path. The layout now repairs hold to a
-margin of 10 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`), which cost the
-subchannel about 3,000 cells. The macros have one timing view for both
-corners, so their delay stays the same at BC, where the skew is smaller.
-Balancing the macros' clock pins with the registers in the clock tree would
-remove the cause and was not tried. Every macro's clock arrives early, by
-about 180 ps in the ingress and up to 288 ps in the subchannel at WC.
+The layout repairs hold to a margin of 10 ps (`HOLD_SLACK_MARGIN` in
+`syn/config.mk`), because the clock tree reaches the register-file macros'
+clock pins well before the registers' (up to 288 ps in the subchannel at WC
+on an earlier tree) and the routed wires undercut the last repair's
+estimate. Without the margin an earlier tree missed hold by 21.6 ps at WC
+from a write-buffer macro's read data into the read-modify-write merge.
+The macros have one timing view for both corners, so their delay stays the
+same at BC, where the skew is smaller. Balancing the macros' clock pins with
+the registers in the clock tree would remove the cause and was not tried.
 
 `make equiv` proved the routed netlist of every unit of this tree's layout
 equal to its RTL (exit 0 for each). The registers are left free in the
@@ -402,52 +406,81 @@ bank that unrolls over 32 entries or 32 banks.
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_failures.yaml`,
-so they are reported but do not fail `make test`. Sixteen cases fail: the
-full-queue cases of the refresh hold below, which have no target of their
-own, and the port-rule cases and register cases listed under Port rules.
-Every target of the measured results is met, the scrub period with no
-margin.
+so they are reported but do not fail `make test`. Fifteen cases fail, each
+under one of the items below.
 
-- Port rules (`port_rules_default`, `port_rules_small`): five rules of the
-  Interface Specification fail on both builds. Any access to `READ_MARGIN`
-  stops the simulation in the register checker, which also fails
-  `test_registers` now that the register model lists it. The controller
-  returns credits for a host while its ERROR responses wait to be taken, so
-  the host owns more than `HOST_CREDITS`. A burst that arrived just before a
-  `FAILED_CHIP` write is decoded with the new mark, so `CHIP_ERRORS` misses
-  it and, with another chip marked, its read leaves POISON. A write of
-  `T_RFC`, `T_RFCSB` or `T_REFSBRD` while a refresh debt is paid back
-  leaves the next refresh at the old distance. On the small build a
-  subchannel failed by a stuck alert, with scrub on and hosts writing on
-  after the failure, frees three write entries queued before it up to five
-  cycles after `QUEUE_DEPTH` + 16, and the write-queue checker stops the run.
-- Timing: `make synth` of this tree meets 400 MHz at the slow corner
-  before placement with a worst slack of +47.1 ps, on a path from the
-  recovery's state into the write queue's merge pick. The next worst end
-  points are the timing tracker's precharge counters (+48.1 ps) and the
-  register file's read data from the APB address (+52.0 ps), so the margin
-  is thin across several groups. Three runs of `make synth` on this tree gave
-  the same figure. On earlier trees, where one path missed by far, slacks
-  moved by up to about 400 ps from run to run, so a change that makes one
-  path miss can move the others too. Synthesis also estimates the layout
-  (wires, clock tree and port buffers), and by that estimate the default
-  build misses the clock by 107 ps on a path from the response unit's data
-  FIFO to the host port. The layout of each unit gives the real figures
-  (see Layout and sign-off).
-- Patrol scrub: at a period of 64 under 16 streaming hosts the four
-  subchannels count 39, 39, 40 and 39 scrubs in the case's window, and the
-  small build 39 and 39 (`scrub_log_default.test_scrub_period_under_load`,
-  `scrub_log_small.test_scrub_period_under_load`). The target of 39 is met
-  with no margin. Every late scrub is placed within four cycles of becoming
-  late and none is skipped, but a scrub still ends a load-dependent time after
-  its due point, and a window of W cycles is only sure to count
-  floor((W - spread) / period) scrubs. Before the scrub settings were
-  registered at the subchannel's inputs, subchannel 0 counted 38 in the same
-  case, so a shift of a cycle in the traffic can make it miss again. A bound
-  on a scrub's completion under load would be a change of the scheduler's
-  policy and was not made. A scrub that falls due while two are already due
-  is skipped, which happens only when the period is shorter than a scrub
-  takes.
+- Timing writes (design review, P-10): a write of `T_RFC`, `T_RFCSB` or
+  `T_REFSBRD` while refresh runs leaves the next refresh at the old
+  distance, which breaks the new timing at the DRAM. The same holds for
+  every timing register, because the tracker loads each distance when the
+  earlier command is driven. The Interface Specification allows these
+  writes while the controller is idle, and refresh still runs then. Four
+  cases fail (`port_rules_default` and `port_rules_small`:
+  `test_timing_write_all_bank_refresh`, `test_timing_write_same_bank_refresh`).
+  A reviewed change that stalls placement after a timing write and raises
+  every counter to the largest new distance met the rule one cycle late at
+  the DFI, left one same-bank case failing and missed 400 MHz in synthesis,
+  so it was not taken. Until this is mended, software must not write a
+  timing register while refresh is enabled.
+- Forced refresh and a held head WR (design review, G-8 and P-4): with every
+  host streaming and refreshes forced, rows are still opened and closed
+  unused by the forced refresh while the subchannel places no RD or WR, 7
+  rows all-bank and 2 same-bank in the default build and 1 all-bank in the
+  small build (`timing_rules_default` and `timing_rules_small`:
+  `test_forced_refresh_no_idle_rows_all_bank`, and
+  `timing_rules_default.test_forced_refresh_no_idle_rows_same_bank`). The
+  two full-queue cases of `refresh_hold_default` count rows closed unused in
+  general and fail as well, and the scheduler's own
+  `test_held_writes_leave_reads_going` and
+  `test_held_conflict_leaves_its_bank_open` (depth 32 and 8) show the cause:
+  an aged WR at the head keeps the scheduler in write mode while the hold
+  keeps that WR from its ACT, and a held entry still closes its bank for RD
+  hits. This costs latency and cannot hang, because the stall ends when
+  the refresh is done. A reviewed change of the write mode cut the
+  full-queue rows from 79 and 38 to 63 and 21 but still left rows closed
+  with nothing placed, raised the all-bank worst read from 764 to 993
+  cycles and missed 400 MHz in synthesis, so it was not taken.
+- Timing: `make synth` of this tree misses 400 MHz at the slow corner
+  before placement, with a worst slack of -112.9 ps on a path from the PHY
+  sequencer's lost-beat flags (`u_phy_seq.lost_q`, one register driving 38
+  loads and an inverter driving 53) into the read window's fill count.
+  With the port loads and input edges of the layout constraints, the old
+  register read mux missed by 173.2 ps. The read is now split over the setup
+  and access phases, and that path has at least +181 ps. A second attempt
+  drove the host data port from a fixed head register instead of a FIFO's
+  read mux. It met synthesis's own layout estimate (+29 ps against -172 ps
+  now, on the response unit's data FIFO to the host port) but its timing
+  report missed by 208.6 ps on the same window count, so it was not taken.
+  With two attempts made, the miss stays listed. Synthesis of the full top
+  moved by up to 300 ps between trees that differed only in units far from
+  the worst path, so its figure is a poor guide here. Every unit's layout
+  meets setup and hold at both corners (see Layout and sign-off).
+- Patrol scrub: at a period of 64 under 16 streaming hosts with refresh
+  on, over four windows of 2,500 cycles after the first 2,000, the default
+  build counted a worst window of 38 scrubs against the target of 39
+  (`scrub_log_default.test_scrub_period_every_window_with_refresh`, listed
+  as failing). The small build met it in every window. The earlier case of
+  one window 700 cycles from the start with refresh off still counts 39 or
+  more. Other runs under the same kind of load, not in the suite, gave worst
+  windows as low as 26 with other start states. Every late scrub is placed
+  within four cycles of becoming late, but a scrub still ends a
+  load-dependent time after its due point, and a scrub that falls due
+  while two are already due is skipped. A bound on a scrub's completion
+  under load would be a change of the scheduler's policy and was not made.
+- Failed subchannel write entries (design review, P-7): entries queued
+  before the failure are now released ahead of later writes, which mends
+  the default build's case. On the small build, a subchannel failed by a
+  stuck alert with scrub on still frees three entries up to five cycles
+  after `QUEUE_DEPTH` + 16, and the write-queue checker stops
+  `port_rules_small.test_failed_write_entries_free_refilled_stuck`
+  (listed). By count, a write that arrives after the failure has no bound
+  of 16 cycles from its insert while new writes keep the one-per-cycle
+  release busy. That rule is not asserted.
+- Refresh accounting: a trial run not in the suite, at the widest timing set
+  with `T_REFI` written to 1,600 nCK after init and a debt limit of 8,
+  counted 9 refreshes, a debt of 7 and no lost tick where 22 or 23 ticks had
+  fallen due. Either ticks are lost without `REFRESH_LOST` or the
+  testbench's count is wrong at those timings. It was not looked into.
 - Failed subchannel: the read bound (`QUEUE_DEPTH` + 39 counted cycles) is
   checked with the queue full at F and reads still arriving. In
   `test_failed_full_queue_always_ready` the queue is full and 21 lines wait
@@ -466,48 +499,6 @@ margin.
   and its age bound is 1,060 cycles at the reset `ARB_AGE_LIMIT`. The
   utilization target fell to 74.5% at a cap of 128, which was not analysed
   further.
-- Forced refresh hold: the two full-queue cases of `refresh_hold_default`
-  fail (listed), and the two paced cases pass with no row closed unused in
-  either refresh mode. With every host's queue full at a `T_RCD` of 80 nCK,
-  the forced REFabs close 79 rows unused and the REFsbs 38. Every one of
-  those ACTs came at least 22 cycles before the tick's idle refresh cycle,
-  ahead of the hold, and its column command could have gone before the
-  force. It was kept back for up to 129 cycles, most often while the
-  subchannel placed only WRs (48 of the 79 rows and 16 of the 38) or other
-  RDs (24 and 12). For 7 and 10 rows the subchannel placed no column command
-  at all while the row was open and ready, for up to 56 cycles. In the
-  read-back after the traffic, five rows opened for RDs were closed unused
-  while the subchannel placed nothing from 31 cycles before a same-bank
-  round to its last REFsb, and the writes left from the traffic went first
-  after the round. The cause is in the scheduler: an aged WR at the head
-  keeps it in write mode even while the hold keeps that WR from its ACT,
-  so ready RDs to open rows wait until the refresh closes their rows
-  (design review, G-8). This costs latency, up to 823 cycles for a read in
-  the same-bank case with every queue full, and cannot hang, because the
-  stall ends when the refresh is done. A trial that releases write mode
-  while the head WR is held cut the rows closed unused to 54 and 25 but
-  raised the all-bank worst read to 1,180 cycles, so it was not taken. The DIMM model also charges to the next refresh a row that a
-  plain PRE closed unused at the start of the hold (7 and 2 of the rows).
-  The cases arm their check only after two refreshes, because the hold
-  predicts each tick from the ones before.
-- Timing rules (`timing_rules_default`, `timing_rules_small`): forced
-  refreshes close rows unused while the subchannel places no RD or WR at all
-  (7 rows with REFab and 2 with REFsb on the default build, 1 with REFab on
-  the small build). Under RFM traffic ACTs reopen a bank index that a PREsb closed
-  before its RFM or refresh (299 and 70 ACTs), and the scheduler checker
-  reports forced refreshes that waited up to 29 cycles against its limit of
-  14. A recovery held in its settle step for 3,000 cycles trips the refresh
-  checker at a debt of 3 with a limit of 1, although the ports show the debt
-  rising, paid back within 222 cycles of the resume and no tick lost. With
-  row-miss timings at 1,023 nCK a row miss that also waits `T_RRD_S` and
-  `T_CCD_L` behind younger commands trips the scheduler checker's head
-  limit of 800 cycles, a wait that the Scheduling bound allows.
-- Patrol scrub with refresh on:
-  `scrub_log_default.test_scrub_period_every_window_with_refresh` counts
-  scrub RDs at the PHY port in four windows of 2,500 cycles after
-  the first 2,000 cycles of streaming. Subchannels 0 and 1 counted 38 in the
-  last window, with the refresh debt at 7. The small build counted 39 in
-  every window.
 - Host arbiter: the age bound is proved by induction at two hosts, one port,
   four slots and `QUEUE_DEPTH` 4 (`make formal`, `arbiter_age_prove`), and
   counted from the arbiter's new-request event, so the ingress latency is
@@ -528,12 +519,13 @@ margin.
   specification allows but does not describe as a reassignment.
 - Layout and sign-off: every unit passes `make pnr` at WC and BC only with
   the hold repair margin of 10 ps, because the register-file macros' clock
-  pins are reached 180 to 288 ps before the registers' at WC. The worst hold
-  slacks are +7.8 ps at WC and +4.4 ps at BC in the subchannel, which is
-  thin. Balancing the macros' clocks in the clock tree was not tried. The
-  port delays count from a register picked by name. The gate-level checks
-  run on the small build only, and synthesis's own estimate of the layout
-  misses the clock by 73 ps on the small top, which has not been laid out.
+  pins are reached well before the registers'. The worst hold slack is
+  +5.2 ps at BC in the subchannel, which is thin. Balancing the macros'
+  clocks in the clock tree was not tried. The port delays count from a
+  register picked by name. No top-level layout is made, so the wire limit
+  of 100 um between units and the top's reset tree are assumptions of the
+  constraints, not results. The gate-level checks run on the small build
+  only, and the small top has not been laid out.
 - Row hammer: with a small `RH_LIMIT` the rows of ordinary streams become
   hot, and the reads of other hosts can then wait well past 2 us (2,470
   cycles at a limit of 4). The specification gives no floor for the limit. A
@@ -558,11 +550,12 @@ margin.
   index to the result. The simulator's two-state start puts an out-of-range
   write (M57's extra loop pass) onto bit 0, so a top-level case fails on
   that mutant for a reason that is not in the design.
-- Constant registers: synthesis ties 2,818 register bits of the default
-  build and 1,307 of the small top to constants (its summary note counts 145
-  and 105 of them, see `tools/README.rst`). The default build's bits come
-  from the lists that `make synth` writes and the small top's from `make
-  gate`, both on this tree. We grouped every bit by register and field and
+- Constant registers: on the tree of release 1.0 (commit fcfd531),
+  synthesis tied 2,818 register bits of the default build and 1,307 of the
+  small top to constants (its summary note counted 145 and 105 of them, see
+  `tools/README.rst`). The default build's bits come from the lists that
+  `make synth` wrote and the small top's from `make gate`, both on that
+  tree, and they were not grouped again for this one. We grouped every bit by register and field and
   found each one constant by the parameters or by design. The constant bits
   without a reset are data and index fields, the row-hammer order matrix and
   the scrub entry's predecessor, and each is read only together with a valid
@@ -591,8 +584,8 @@ margin.
   the large build keeps them. Synthesis writes no netlist of the
   default build, so we have not found out why. Dropping the flags from the
   read queue's instance would need a change in the RTL.
-- CI took 49.9 minutes on two cores in the run of this tree, and 94.6
-  minutes on an older tree under another load, close to its 100-minute
+- CI took CI_MINUTES minutes on two cores in the run of this tree, and
+  94.6 minutes on an older tree under another load, close to its 100-minute
   limit. The two scrub-row cases of the small build scrub a whole row each
   (about 111,000 cycles and 220 CPU seconds apiece), and the
   failed-subchannel cases keep the queue full through the failure.
