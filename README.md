@@ -106,10 +106,10 @@ issues). The release checks were run on this tree as follows:
 | --- | --- | --- |
 | Synthesis of the full default build at 400 MHz, slow corner | misses, worst slack -112.9 ps | `make synth` |
 | Layout of all seven units at WC and BC | every net routed, no DRC, worst setup +90.3 ps, worst hold +5.2 ps | `make pnr` |
-| Routed netlists against their RTL | EQUIV_RESULT | `make equiv` |
-| Synthesized small top | GATE_RESULT | `make gate` |
-| Line, branch and cover-point coverage | COVERAGE_RESULT | `make coverage` |
-| CI on two cores, fresh clone, empty `HOME` | CI_RESULT | `.ci/run` under `taskset -c 0,1` |
+| Routed netlists against their RTL | every unit proved equal (exit 0) | `make equiv` |
+| Synthesized small top | leaves reset from X with every control output known, and passes the stuck-chip case | `make gate` |
+| Line, branch and cover-point coverage | not finished on this tree when it landed (see Coverage) | `make coverage` |
+| CI on two cores, fresh clone, empty `HOME` | passes, 59.4 minutes | `.ci/run` under `taskset -c 0,1` |
 
 ## Build and test
 
@@ -139,7 +139,7 @@ that measured each. `make test` runs them all.
 | --- | --- | --- | --- |
 | Data-bus utilization, 2:1 sequential traffic from 16 hosts, refresh and row-hammer tracking on, one bank per stream (the test plan's map) | at least 80% | 90.8% | `make test`, `top_default.test_target_utilization` |
 | The same with patrol scrub on at its reset period of 128 | at least 80% | 87.4%, 128 scrubs in 4,000 cycles | `make test`, `top_default.test_target_utilization_scrub` |
-| The same traffic under the reset address map | none, for comparison | 41.3% | `make test`, `top_default.test_target_utilization_reset_map` |
+| The same traffic under the reset address map | none, for comparison | 40.7% | `make test`, `top_default.test_target_utilization_reset_map` |
 | Fairness, one host offering eight times its share, row-hammer tracking on | every other host at least 90% of its weighted bandwidth, worst read under 2 us (800 cycles) | 98.4%, worst read 267 cycles (0.67 us) | `make test`, `top_default.test_target_fairness` |
 | The same with patrol scrub on at its reset period | as above | 98.6%, worst read 465 cycles (1.16 us) | `make test`, `top_default.test_target_fairness_scrub` |
 | Correction cost | at most 8 cycles, no stall | 0 cycles (median 33 cycles clean and corrected) | `make test`, `top_default.test_stuck_chip_correction` |
@@ -154,27 +154,22 @@ that measured each. `make test` runs them all.
 | The same with refresh on, every window of 2,500 cycles of four after the first 2,000 | at least 39 per subchannel in every window | missed: worst window 38 (default build), 39 (small build) | `make test`, `scrub_log_default.test_scrub_period_every_window_with_refresh`, `scrub_log_small.test_scrub_period_every_window_with_refresh` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
 | Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | missed: worst slack -112.9 ps, from the PHY sequencer's lost-beat flags into the read window's fill count | `make synth` |
-| Line and branch coverage of `rtl/` | 90% each | COVERAGE_ROW | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each | not finished on this tree. On commit fcfd531: 99.1% of lines and 98.5% of branches, 64 of 64 cover points | `make coverage` |
 | Layout at both corners | every net routed, no DRC, no negative slack | all seven units pass at WC and BC, worst setup +90.3 ps and worst hold +5.2 ps (see Layout and sign-off) | `make pnr` |
-| CI on two cores, fresh clone, empty `HOME` | under 100 minutes | CI_MINUTES minutes | `.ci/run` under `taskset -c 0,1` |
+| CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 59.4 minutes | `.ci/run` under `taskset -c 0,1` |
 
-The `make test` figures and the CI time come from one run of `.ci/run` on
-this tree, under `taskset -c 0,1` on a fresh clone with an empty `HOME`,
-while coverage ran on four of the machine's other cores: 545 cases passed
-and the two listed refresh-hold cases failed, in 284 jobs. Of its 49.9
-minutes, lint, elab and mutants took 365 s, the formal proofs 194 s and the
-tests 2,431 s. Commits after that run change documents and a comment of
-the coverage exclusions, and make two pieces of shared code serve two
-callers each: the equivalence scripts, after which `make equiv` was run
-again (exit 0 for all six units), and the failed-subchannel cases, after
-which `sub_failed_default` and `sub_failed_small` were run again (14 passed,
-with the same figures). An earlier CI run of the same tests beside
-lighter work took 44.1 minutes, and one on an older tree under another
-load 94.6 minutes, so the time depends on what else the machine is doing.
-The two failed-subchannel rows also came out the same in a run of
-`sub_failed_default` and `sub_failed_small` alone, in which all 14 of their
-cases passed. Each case has a fixed start state and stimulus. The RAM
-wrapper builds the ingress copies and the write buffers from the PDK's 1R1W
+The `make test` figures come from runs of their cases on this tree's RTL,
+each top-level case from its own random start state, beside the CI run
+below. The CI time comes from one run of `.ci/run` on this tree, under
+`taskset -c 0,1` on a fresh clone with an empty `HOME`, while coverage,
+equivalence and these cases ran on the machine's other six cores.
+In that run 577 cases passed and the 15 listed cases failed as listed, in
+328 jobs. Of its 59.4 minutes, lint, elab and mutants took 316 s, the formal
+proofs 288 s and the tests 2,959 s. Commits after that run change documents
+and two comments of the register checker, and make that checker take one
+`$past` of a module-level net, after which `test_registers` and
+`test_reset_first_cycles` were run again on both builds and passed. Each case has a fixed start state and stimulus. The RAM wrapper
+builds the ingress copies and the write buffers from the PDK's 1R1W
 register-file macros.
 
 ## Layout and sign-off
@@ -289,61 +284,39 @@ the registers in the clock tree would remove the cause and was not tried.
 `make equiv` proved the routed netlist of every unit of this tree's layout
 equal to its RTL (exit 0 for each). The registers are left free in the
 proof, so it holds for every power-up state of the netlist against some
-state of the RTL (`tools/README.rst` names the mode). The run below used
-`EQUIV_THREADS=4` on four cores of a shared machine and took 177 s in all,
-and a pass is exit 0 alone. An earlier run on the layout made without the
-hold margin passed for every unit as well.
+state of the RTL (`tools/README.rst` names the mode). The run used
+`EQUIV_THREADS=2` on a shared machine, and a pass is exit 0 alone.
 
-| Unit | Job | Exit | Wall | CPU |
-| --- | --- | --- | --- | --- |
-| `mch_response` | one | 0 | 1 s | 3 s |
-| `mch_regs` | one | 0 | 8 s | 20 s |
-| `mch_error_log` | one | 0 | 4 s | 9 s |
-| `mch_ingress` | one | 0 | 2 s | 6 s |
-| `mch_host_arbiter` | one | 0 | 10 s | 24 s |
-| `mch_subchannel` | synthesized netlist against RTL | 0 | 130 s | 335 s |
-| `mch_subchannel` | routed against synthesized netlist | 0 | 17 s | 45 s |
+| Unit | Job | Exit | Wall |
+| --- | --- | --- | --- |
+| `mch_response` | one | 0 | 1 s |
+| `mch_regs` | one | 0 | 11 s |
+| `mch_error_log` | one | 0 | 9 s |
+| `mch_ingress` | one | 0 | 4 s |
+| `mch_host_arbiter` | one | 0 | 14 s |
+| `mch_refresh_tick` | one | 0 | under 1 s |
+| `mch_subchannel` | synthesized netlist against RTL | 0 | 177 s |
+| `mch_subchannel` | routed against synthesized netlist | 0 | 17 s |
 
 The subchannel is proved in two steps. `make equiv` proves the netlist that
 its layout started from against the RTL, with the synthesis stages as hints,
 and then the routed netlist against that netlist. Both steps leave the
 registers free in the same way, so together they claim what a single job
-would. The long first
-step depends on synthesis alone, so it can run before layout, and a failure
-shows whether synthesis or layout is at fault. Layout keeps every register
-under its own name, which makes the second step quick. A single job from the
-RTL to the subchannel laid out without the hold margin also passed (exit 0
-after 491 s). On an
-earlier tree the single job gave no answer after 1,562 s (exit 2), and its
-report was not kept, so the cause of that is not known.
+would. The long first step depends on synthesis alone, so it can run before
+layout (`make equiv-synth PNR_UNITS=mch_subchannel`), and a failure shows
+whether synthesis or layout is at fault. Layout keeps every register under
+its own name, which makes the second step quick.
 
-The 1,288 register bits of the RTL without a partner in the subchannel's
-netlist are bits that synthesis removed or merged, and its lists give each
-one a reason. There are 559 constants (95 of them constant from any start
-state, most in the timing tracker's counters), 453 bits that nothing reads,
-275 merged with an equal bit and one read to no effect. No register holds
-its complement, because synthesis keeps every register's polarity, and
-none was retimed. These bits did not stop either proof of this tree.
-`tools/README.rst` lists the largest registers of each kind.
-`make equiv-synth PNR_UNITS=mch_subchannel` checks the first step before
-layout. There synthesis took 111 s and the proof 382 s (exit 0), on a
-netlist byte for byte equal to the one that the layout started from.
-
-The gate-level release checks run on the small build, because the stuck-chip
-case already takes about 500 CPU seconds on its netlist, against 6 in RTL. The
-small top (one host, one channel, depth 8, tracker 4) of this tree is 391,391
-cells after synthesis, 79,011 of them registers, and synthesis took 100 s on
-two threads (`make gate`). Started from X in the simulator, it leaves reset
-with every control output known in its first cycle
-(`test_gate.test_reset_from_x` passes, with 15 of those outputs unknown before
-reset). The top has no init or status pins, since those are read through APB.
-The stuck-chip test also passes on the same netlist in four states
+The gate-level release checks run on the small build, because the
+stuck-chip case takes about 500 CPU seconds on its netlist, against a few in
+RTL. The small top (one host, one channel, depth 8, tracker 4) of this tree
+is 392,653 cells after synthesis, 79,250 of them registers (`make gate`).
+Started from X in the simulator, it leaves reset with every control output
+known in its first cycle (`test_gate.test_reset_from_x` passes in 14 s).
+The top has no init or status pins, since those are read through APB. The
+stuck-chip test also passes on the same netlist in four states
 (`test_gate.test_stuck_chip_correction`, which runs
-`test_top.test_stuck_chip_correction` unchanged). Its 3,873 cycles took 503
-CPU s, 6.2 GiB and 794 s of wall time, beside the reset test on a loaded
-machine, and its figures match the RTL run of the small build. A second `make
-gate` passed both cases again, in 9.6 minutes for the two.
-`tools/README.rst` gives the times of each run and says where they go.
+`test_top.test_stuck_chip_correction` unchanged), in 522 s.
 
 ## Coverage
 
@@ -374,14 +347,18 @@ The cover points are cover properties in the modules of
 `rtl/checkers/covers.f`, one for each corner case of the requirements,
 recovery step, same-line rule and error-response kind, and one for each end
 of each parameter. Note that in Verilator `$past` of a net declared inside a
-generate block reads the net of another iteration, so the checkers take
-`$past` only of module-level nets.
+generate block reads the net of another iteration, and `$past` of a select
+by a live index does not build, so the checkers take `$past` only of
+module-level nets.
 
-`make coverage` ran in full on this tree with four jobs on four cores of a
-shared machine: nine builds (1,058 CPU seconds), then 349 cases in 280
-simulator runs (7,118 CPU seconds), 2,314 s of wall time in all. It
-reported a pass. No case failed, and the two listed refresh-hold cases
-failed in Verilator as they do in `make test`.
+`make coverage` was started on this tree with five jobs on six cores of a
+shared machine and had not finished when the tree landed, so this tree has
+no coverage figures. A first start stopped at the build of the default top,
+because the register checker took `$past` of a select by a live index, which
+was then fixed. The figures below are those of release 1.0 (commit fcfd531),
+where `make coverage` ran in full with four jobs: nine builds (1,058 CPU
+seconds), then 349 cases in 280 simulator runs (7,118 CPU seconds), 2,314 s
+of wall time in all. It reported a pass.
 
 | Measure | Covered | Target |
 | --- | --- | --- |
@@ -506,12 +483,12 @@ under one of the items below.
   only for reads, and the largest cap's grants at a stalled subchannel only
   for the read field.
 - Formal: the timed refresh properties are checked in simulation only while
-  no tick has overrun, as `formal/README.rst` explains. On this tree
-  `make formal` passed every task in 553 s of wall time and 362 s of CPU
-  time, two tasks at a time at a machine load of about 40, and 194 s in
-  the CI run. The
-  debt proofs assume the debt limit's range of 1 to 8, which the register
-  file's and the refresh engine's checkers assert in simulation.
+  no tick has overrun, as `formal/README.rst` explains. In the CI run of
+  this tree `make formal` passed all 12 tasks in 288 s of wall time, two at
+  a time. The debt proofs assume the debt limit's range of 1 to 8, which
+  the register file's and the refresh engine's checkers assert in
+  simulation, and a scheduler that can place a refresh, so the debt above
+  the limit during a recovery is checked in simulation only.
 - Coverage: `make coverage` is outside CI. A full run takes about 8,200
   CPU seconds, which does not fit beside the rest of CI on two cores.
   `c_granule_reassigned` is reached only by a one-write handover of an
@@ -538,10 +515,11 @@ under one of the items below.
   it cheaper saved little.
 - Mutants: the table holds 40 rows, drawn in three rounds on lines spread
   over the units, and `make mutants` runs every row but M03 and M41, which
-  are waived with their reasons, the limit of two. On this tree all 38
-  enabled rows pass and none survives. Their named tests catch 32 of them
-  and eqy proves the other six equal, in 619 s on two jobs, and each named
-  test passes on the tree without its fault. No test catches M17,
+  are waived with their reasons, the limit of two. In the CI run of this
+  tree all 38 enabled rows pass and none survives. Their named tests catch
+  32 of them and eqy proves the other six equal, and lint, elab and the
+  mutants took 316 s together. Two rows follow lines that moved (M17 and
+  M38). No test catches M17,
   M19, M21, M35, M38 or M57, and eqy proves each equal, M17, M38 and M57 on
   a cut that keeps only the signal their line assigns (M57's cut also
   takes the registers and candidates that feed it as inputs, since the
@@ -584,8 +562,8 @@ under one of the items below.
   the large build keeps them. Synthesis writes no netlist of the
   default build, so we have not found out why. Dropping the flags from the
   read queue's instance would need a change in the RTL.
-- CI took CI_MINUTES minutes on two cores in the run of this tree, and
-  94.6 minutes on an older tree under another load, close to its 100-minute
+- CI took 59.4 minutes on two cores in the run of this tree, and 94.6
+  minutes on an older tree under another load, close to its 100-minute
   limit. The two scrub-row cases of the small build scrub a whole row each
   (about 111,000 cycles and 220 CPU seconds apiece), and the
   failed-subchannel cases keep the queue full through the failure.
