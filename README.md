@@ -100,7 +100,8 @@ faults found from the ports were mended and the layout constraints gained
 port loads, input edges and a wire allowance, and this tree fails two of
 the release checks: `make synth` misses 400 MHz, and a timing register
 written while refresh runs can break the new timing at the DRAM (see Known
-issues). The release checks were run on this tree as follows:
+issues). Its coverage run had not finished when it landed. The release
+checks were run on this tree as follows:
 
 | Check | Result | Make target |
 | --- | --- | --- |
