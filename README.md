@@ -100,7 +100,7 @@ faults found from the ports were mended and the layout constraints gained
 port loads, input edges and a wire allowance, and this tree fails two of
 the release checks: `make synth` misses 400 MHz, and a timing register
 written while refresh runs can break the new timing at the DRAM (see Known
-issues). Its coverage run had not finished when it landed. The release
+issues). Its coverage run reports a failure. The release
 checks were run on this tree as follows:
 
 | Check | Result | Make target |
@@ -109,7 +109,7 @@ checks were run on this tree as follows:
 | Layout of all seven units at WC and BC | every net routed, no DRC, worst setup +90.3 ps, worst hold +5.2 ps | `make pnr` |
 | Routed netlists against their RTL | every unit proved equal (exit 0) | `make equiv` |
 | Synthesized small top | leaves reset from X with every control output known, and passes the stuck-chip case | `make gate` |
-| Line, branch and cover-point coverage | not finished on this tree when it landed (see Coverage) | `make coverage` |
+| Line, branch and cover-point coverage | 99.2% of lines, 98.8% of branches, 64 of 64 cover points, but the run reports FAIL on five listed cases (see Coverage) | `make coverage` |
 | CI on two cores, fresh clone, empty `HOME` | passes, 59.4 minutes | `.ci/run` under `taskset -c 0,1` |
 
 ## Build and test
@@ -155,7 +155,7 @@ that measured each. `make test` runs them all.
 | The same with refresh on, every window of 2,500 cycles of four after the first 2,000 | at least 39 per subchannel in every window | missed: worst window 38 (default build), 39 (small build) | `make test`, `scrub_log_default.test_scrub_period_every_window_with_refresh`, `scrub_log_small.test_scrub_period_every_window_with_refresh` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
 | Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | missed: worst slack -112.9 ps, from the PHY sequencer's lost-beat flags into the read window's fill count | `make synth` |
-| Line and branch coverage of `rtl/` | 90% each | not finished on this tree. On commit fcfd531: 99.1% of lines and 98.5% of branches, 64 of 64 cover points | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each | 99.2% of lines and 98.8% of branches, 64 of 64 cover points, run reports FAIL (see Coverage) | `make coverage` |
 | Layout at both corners | every net routed, no DRC, no negative slack | all seven units pass at WC and BC, worst setup +90.3 ps and worst hold +5.2 ps (see Layout and sign-off) | `make pnr` |
 | CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 59.4 minutes | `.ci/run` under `taskset -c 0,1` |
 
@@ -352,19 +352,22 @@ generate block reads the net of another iteration, and `$past` of a select
 by a live index does not build, so the checkers take `$past` only of
 module-level nets.
 
-`make coverage` was started on this tree with five jobs on six cores of a
-shared machine and had not finished when the tree landed, so this tree has
-no coverage figures. A first start stopped at the build of the default top,
-because the register checker took `$past` of a select by a live index, which
-was then fixed. The figures below are those of release 1.0 (commit fcfd531),
-where `make coverage` ran in full with four jobs: nine builds (1,058 CPU
-seconds), then 349 cases in 280 simulator runs (7,118 CPU seconds), 2,314 s
-of wall time in all. It reported a pass.
+`make coverage` ran in full on this tree with five jobs on six cores of a
+shared machine: nine builds, then 394 cases in 324 simulator runs (9,442 CPU
+seconds in the runs), 2,667 s of wall time for the runs. A first start had
+stopped at the build of the default top, because the register checker took
+`$past` of a select by a live index, which was then fixed. The run reports
+FAIL. Ten listed cases failed as listed, and five more failed in the same
+way as in `make test`: the four timing-write cases and
+`port_rules_small.test_failed_write_entries_free_refilled_stuck`, each
+stopped by its checker. They are listed too, but under a name with the
+suffix " (run failed)", which the coverage script does not match, so it
+counts them as failures. Every figure below meets its target.
 
 | Measure | Covered | Target |
 | --- | --- | --- |
-| Lines of `rtl/` (49 files) | 3,991 of 4,027 (99.1%) | 90% |
-| Branches of `rtl/` | 1,320 of 1,340 (98.5%) | 90% |
+| Lines of `rtl/` | 4,089 of 4,120 (99.2%) | 90% |
+| Branches of `rtl/` | 1,346 of 1,362 (98.8%) | 90% |
 | Cover points | 64 of 64 | every one |
 
 Two functions of `mch_pkg.sv` are left out of the figures by
@@ -490,7 +493,10 @@ under one of the items below.
   the register file's and the refresh engine's checkers assert in
   simulation, and a scheduler that can place a refresh, so the debt above
   the limit during a recovery is checked in simulation only.
-- Coverage: `make coverage` is outside CI. A full run takes about 8,200
+- Coverage: `make coverage` reports FAIL on this tree, because its script
+  does not match the five listed cases whose names carry the suffix
+  " (run failed)". Mending the match needs a run of its own, which there
+  was no time for. `make coverage` is outside CI. A full run takes about 8,200
   CPU seconds, which does not fit beside the rest of CI on two cores.
   `c_granule_reassigned` is reached only by a one-write handover of an
   extent after the old owner's `HOST_PENDING` reads zero, which the
