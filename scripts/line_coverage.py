@@ -349,16 +349,22 @@ def main():
                     finished.append(collect(job, BUILD / config["name"] / "runs" / job["name"]))
 
     # Test outcome
+    # The test runner lists a case that its run's checker stopped under the
+    # case's name with " (run failed)". A coverage run names every case
+    # plainly, so a listed case is found under either name.
+    def listed(name):
+        return name in known or f"{name} (run failed)" in known
+
     failed, known_failed, known_passed = [], [], []
     for job in finished:
         for name, state in job["outcome"].items():
             if state == "pass":
-                if name in known:
+                if listed(name):
                     known_passed.append(name)
                 continue
             fired = f", {', '.join(job['fired'][:3])}" if job["fired"] else ""
             text = f"{name} (status {job['status']}{fired}, {job['folder'].relative_to(ROOT)})"
-            (known_failed if name in known else failed).append(text)
+            (known_failed if listed(name) else failed).append(text)
     missing = [job["folder"] / "coverage.dat" for job in finished
                if not (job["folder"] / "coverage.dat").is_file()]
     data_files = [job["folder"] / "coverage.dat" for job in finished if job["folder"] / "coverage.dat" not in missing]
