@@ -51,6 +51,7 @@ module mch_phy_window
   localparam int ENTRIES = 64;
   localparam int STALL_LEVEL = 56;
   localparam int POINTER_W = $clog2(ENTRIES);
+  localparam int RETIRED_W = $clog2(RETIRE_LANES + 1);
   localparam logic [GAP_W-1:0] GAP_MAX = '1;
 
   typedef struct packed {
@@ -77,6 +78,8 @@ module mch_phy_window
   logic          [POINTER_W-1:0] head;
   logic          [POINTER_W-1:0] tail_q;
   logic          [  POINTER_W:0] count_q;
+  logic          [RETIRED_W-1:0] retired_q;
+  logic          [  POINTER_W:0] fill;
   logic          [POINTER_W-1:0] replay_q;
   logic          [  POINTER_W:0] replay_left_q;
   logic          [    GAP_W-1:0] since_q;
@@ -155,10 +158,15 @@ module mch_phy_window
           close: seq_window_close_i && swap
       };
 
+  // Fill level. The count holds the level before the previous cycle's
+  // retirements, which sit in their own register, so the late retirement
+  // decision (lost beats, the PHY's valid bits) never reaches an adder.
+  assign fill = count_q - (POINTER_W + 1)'(retired_q);
+
   // A push that finds the FIFO full is dropped and reported. Places freed by
   // this cycle's retirements are not counted, which keeps the retirement
   // logic off the write enables and costs nothing below the 55 entries used.
-  assign free_entries = (POINTER_W + 1)'(ENTRIES) - count_q;
+  assign free_entries = (POINTER_W + 1)'(ENTRIES) - fill;
   assign push_space = (free_entries >= (POINTER_W + 1)'(2)) ? 2'd2 : free_entries[1:0];
   assign push_count   = ((2'(kept[0]) + 2'(kept[1])) > push_space) ?
                         push_space : 2'(kept[0]) + 2'(kept[1]);
@@ -253,10 +261,18 @@ module mch_phy_window
     assign entry_column[k] = column(entry_q[k].command.cmd);
   end
 
+  // Whether a lane holds an entry is compared for every retirement count of
+  // the previous cycle and picked by it, so the subtraction for the fill
+  // level stays out of the retirement path
   for (genvar i = 0; i < RETIRE_LANES; i++) begin : g_head
-    logic held;
+    logic [2**RETIRED_W-1:0] held_after;
+    logic                    held;
 
-    assign held              = count_q > (POINTER_W + 1)'(i);
+    for (genvar r = 0; r < 2 ** RETIRED_W; r++) begin : g_retired
+      assign held_after[r] = count_q > (POINTER_W + 1)'(i + r);
+    end
+
+    assign held              = held_after[retired_q];
     assign head_entry[i]     = entry_q[lane_q[i]];
     assign head_column[i]    = entry_column[lane_q[i]];
     assign head_ready[i]     = held && entry_ready[lane_q[i]];
@@ -286,38 +302,29 @@ module mch_phy_window
   // end
   assign pop = seq_window_stop_i ? '0 : retire_run;
 
-  // Head lanes and fill level. The run is a prefix of the lanes, so every
-  // outcome is made from flops beforehand and the run only picks one. Both
-  // runs pick theirs, and the whole flag chooses between the two picks.
-  logic [POINTER_W-1:0] lane_waiting    [RETIRE_LANES];
-  logic [POINTER_W-1:0] lane_finishing  [RETIRE_LANES];
-  logic [POINTER_W-1:0] lane_next       [RETIRE_LANES];
-  logic [  POINTER_W:0] count_kept;
-  logic [  POINTER_W:0] count_waiting;
-  logic [  POINTER_W:0] count_finishing;
-  logic [  POINTER_W:0] count_next;
-
-  assign count_kept = count_q + (POINTER_W + 1)'(push_count);
+  // Head lanes. The run is a prefix of the lanes, so every outcome is made
+  // from flops beforehand and the run only picks one. Both runs pick theirs,
+  // and the whole flag chooses between the two picks.
+  logic [POINTER_W-1:0] lane_waiting  [RETIRE_LANES];
+  logic [POINTER_W-1:0] lane_finishing[RETIRE_LANES];
+  logic [POINTER_W-1:0] lane_next     [RETIRE_LANES];
+  logic [RETIRED_W-1:0] retired_next;
 
   always_comb begin
     for (int i = 0; i < RETIRE_LANES; i++) begin
       lane_waiting[i]   = lane_q[i];
       lane_finishing[i] = lane_q[i];
     end
-    count_waiting   = count_kept;
-    count_finishing = count_kept;
     for (int run = 1; run <= RETIRE_LANES; run++) begin
       if (run_waiting[run-1]) begin
         for (int i = 0; i < RETIRE_LANES; i++) begin
           lane_waiting[i] = lane_q[0] + POINTER_W'(run + i);
         end
-        count_waiting = count_kept - (POINTER_W + 1)'(run);
       end
       if (run_finishing[run-1]) begin
         for (int i = 0; i < RETIRE_LANES; i++) begin
           lane_finishing[i] = lane_q[0] + POINTER_W'(run + i);
         end
-        count_finishing = count_kept - (POINTER_W + 1)'(run);
       end
     end
   end
@@ -326,9 +333,15 @@ module mch_phy_window
     for (int i = 0; i < RETIRE_LANES; i++) begin
       lane_next[i] = seq_window_finish_i ? lane_finishing[i] : lane_waiting[i];
     end
-    count_next = seq_window_finish_i ? count_finishing : count_waiting;
-    if (seq_window_stop_i) begin
-      count_next = count_kept;
+  end
+
+  // Entries retired this cycle
+  always_comb begin
+    retired_next = '0;
+    for (int run = 1; run <= RETIRE_LANES; run++) begin
+      if (pop[run-1]) begin
+        retired_next = RETIRED_W'(run);
+      end
     end
   end
 
@@ -337,8 +350,9 @@ module mch_phy_window
       for (int i = 0; i < RETIRE_LANES; i++) begin
         lane_q[i] <= POINTER_W'(i);
       end
-      tail_q  <= '0;
-      count_q <= '0;
+      tail_q    <= '0;
+      count_q   <= '0;
+      retired_q <= '0;
     end else begin
       if (pop[0]) begin
         lane_q <= lane_next;
@@ -346,8 +360,11 @@ module mch_phy_window
       if (push_count != '0) begin
         tail_q <= tail_q + POINTER_W'(push_count);
       end
-      if (pop[0] || (push_count != '0)) begin
-        count_q <= count_next;
+      if ((retired_q != '0) || (push_count != '0)) begin
+        count_q <= fill + (POINTER_W + 1)'(push_count);
+      end
+      if (pop[0] || (retired_q != '0)) begin
+        retired_q <= retired_next;
       end
     end
   end
@@ -402,7 +419,7 @@ module mch_phy_window
 
   assign window_head_valid_o = pop;
   assign window_column_retired_o = column_pop;
-  assign window_oldest_cmd_o = (count_q != '0) ? window_head_cmd_o[0] : '0;
+  assign window_oldest_cmd_o = (fill != '0) ? window_head_cmd_o[0] : '0;
 
   // Replay pointer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -411,7 +428,7 @@ module mch_phy_window
       replay_left_q <= '0;
     end else if (seq_window_rewind_i) begin
       replay_q      <= head;
-      replay_left_q <= count_q;
+      replay_left_q <= fill;
     end else if (seq_window_take_i[0]) begin
       replay_q <= replay_q + POINTER_W'(1) + POINTER_W'(seq_window_take_i[1]);
       replay_left_q <= replay_left_q - (POINTER_W + 1)'(1) - (POINTER_W + 1)'(seq_window_take_i[1]);
@@ -501,8 +518,16 @@ module mch_phy_window
                                 && (replay_entry_q[1].gap == '0);
   assign window_replay_done_o = (replay_left_q == '0);
 
+  // The stall flag is picked the same way as the lanes' held flags, to keep
+  // the subtraction off the scheduler's drop path
+  logic [2**RETIRED_W-1:0] stall_after;
+
+  for (genvar r = 0; r < 2 ** RETIRED_W; r++) begin : g_stall
+    assign stall_after[r] = count_q > (POINTER_W + 1)'(STALL_LEVEL + r);
+  end
+
   assign window_queue_retire_o = retire_q;
-  assign window_sched_stall_o = count_q > (POINTER_W + 1)'(STALL_LEVEL);
+  assign window_sched_stall_o = stall_after[retired_q];
   assign window_seq_overflow_o = (2'(kept[0]) + 2'(kept[1])) != push_count;
 
 endmodule

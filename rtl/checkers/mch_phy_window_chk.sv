@@ -15,9 +15,12 @@ module mch_phy_window_chk
     input logic           [             1:0] seq_window_take_i,
     input mch_sched_cmd_t [             1:0] window_replay_cmd_o,
     input logic                              window_replay_done_o,
+    input logic                              window_sched_stall_o,
     input logic           [RETIRE_LANES-1:0] pop,
     input logic           [             1:0] push_count,
     input logic           [             6:0] count_q,
+    input logic           [             2:0] retired_q,
+    input logic           [             6:0] fill,
     input logic           [             5:0] head,
     input logic           [             5:0] lane_q              [RETIRE_LANES],
     input logic           [             5:0] tail_q,
@@ -87,16 +90,22 @@ module mch_phy_window_chk
   assign pushes_asked = 7'(seq_window_push_i[0]) + 7'(seq_window_push_i[1]);
 
   never_overflows :
-  assert property (@(posedge clk) disable iff (!rst_n) (count_q + pushes_asked) <= 7'(ENTRIES))
-  else $error("window of %0d entries asked for %0d pushes", count_q, pushes_asked);
+  assert property (@(posedge clk) disable iff (!rst_n) (fill + pushes_asked) <= 7'(ENTRIES))
+  else $error("window of %0d entries asked for %0d pushes", fill, pushes_asked);
 
   no_push_when_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (count_q == 7'(ENTRIES)) |-> (seq_window_push_i == '0));
+    (fill == 7'(ENTRIES)) |-> (seq_window_push_i == '0));
 
   stall_keeps_fill_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q <= 7'd61)
-  else $error("window holds %0d entries, above the stall bound of 61", count_q);
+  assert property (@(posedge clk) disable iff (!rst_n) fill <= 7'd61)
+  else $error("window holds %0d entries, above the stall bound of 61", fill);
+
+  retirements_counted_once :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q >= 7'(retired_q));
+
+  stall_above_level :
+  assert property (@(posedge clk) disable iff (!rst_n) window_sched_stall_o == (fill > 7'd56));
 
   pushes_valid_lanes :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -134,7 +143,22 @@ module mch_phy_window_chk
   assert property (@(posedge clk) disable iff (!rst_n) ((pop + RETIRE_LANES'(1)) & pop) == '0);
 
   pops_held_entries :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q >= popped);
+  assert property (@(posedge clk) disable iff (!rst_n) fill >= popped);
+
+  // Own count of the level
+  logic [6:0] level_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_q <= '0;
+    end else begin
+      level_q <= level_q + 7'(push_count) - popped;
+    end
+  end
+
+  fill_follows_level :
+  assert property (@(posedge clk) disable iff (!rst_n) fill == level_q)
+  else $error("window fill %0d, but %0d entries were pushed and not retired", fill, level_q);
 
   // Replay keeps the slots and the spacing of the first placement
   replay_only_when_held :
