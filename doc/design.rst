@@ -1354,15 +1354,15 @@ counts would. Every entry works out in every cycle whether it could retire
 (its age has reached ``REPLAY_WINDOW``, and for a RD its burst is whole and
 has lost no beats). Each of the four lanes at the head selects
 that flag through a pointer of its own, the head plus the lane number, kept
-in a register. The next pointers and fill level are prepared for every number
-of retiring entries, so the retirement only chooses one of them, and the stop
-that comes late from the alert pin masks the retirement last. The burst whose
+in a register. The next pointers are prepared for every number of retiring
+entries, so the retirement only chooses one of them, and the stop that comes
+late from the alert pin masks the retirement last. The burst whose
 second half the aligner cuts in this cycle is the one exception to flags made
 from flops, because whether it is whole depends on this cycle's beats. Its
 return slot comes from a register, so each entry also works out whether it
-could retire if that burst is whole, and the window prepares the run, the
-pointers and the fill level both ways. The whole flag then picks one of the
-two, just before the stop. The four
+could retire if that burst is whole, and the window prepares the run and the
+pointers both ways. The whole flag then picks one of the two, just before the
+stop. The four
 entries at the head retire from the front for as long as each is due and is
 not a second column command. The first one that fails waits for the next
 cycle, and so does everything behind it. In normal traffic this never delays
@@ -1373,6 +1373,16 @@ recovery is still closing, and would retire in the first cycle of the
 resume. The first RD retires in that cycle, together with any ACTs and PREs
 behind it that are due, and the second in the next. Retiring later than due
 is always safe, because it only holds an entry or a return slot longer.
+
+The fill level is held in two registers: ``count_q``, the level before the
+previous cycle's retirements, and ``retired_q``, the number that retired in
+that cycle. The retirement only loads ``retired_q``, so the lost-beat flags
+and the PHY's valid bits reach no adder, and ``count_q`` is loaded from the
+level and the pushes, both known early. The level itself is the difference of
+the two. The compares that are needed early in the cycle (whether a lane holds
+an entry, and the stall) are made from ``count_q`` for every value of
+``retired_q`` and picked by it. The level is exact in every cycle, so the
+window behaves at its ports as if it had one count register.
 
 The retirement is registered, so the recovery lifts the window's stop in the
 last cycle of the resume, one cycle before normal traffic starts. What pops
@@ -1392,10 +1402,11 @@ First, a recovery whose last replayed entry is a closing PREab uses that one
 as its close and pushes no new one, so closes never pile up. A chain of
 faulty closes with nothing between them therefore adds nothing.
 
-Second, the window raises ``phy_sched_stall_o`` while its count is above 56.
-The stall is a compare on the count register, and the scheduler applies it
-where stage 2 loads stage 3, in the same cycle. Here is how far the window
-can still fill once the stall is up:
+Second, the window raises ``phy_sched_stall_o`` while its fill level is above
+56. The stall is one of the compares on ``count_q`` described above, picked by
+``retired_q``, and the scheduler applies it where stage 2 loads stage 3, in
+the same cycle. Here is how far the window can still fill once the stall is
+up:
 
 .. list-table::
    :header-rows: 1
