@@ -300,20 +300,24 @@ module mch_write_queue
     end
   end
 
+  // A merge RD that was out at the failure is dropped too, without waiting for
+  // its line. The read return hands such lines over one by one after the
+  // failure, too late for the bound. A line that comes after the drop lands on
+  // a free entry or on a write accepted since F, whose data is never used,
+  // and its done meets an entry without a merge, which ignores it.
   for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_drop
     assign drop_grant[k] = failed_settled_i && (k != SCRUB) && valid[k]
-        && ((merge_q[k] == MG_WAIT_SOURCE) || (merge_q[k] == MG_MRD))
+        && ((merge_q[k] == MG_WAIT_SOURCE) || (merge_q[k] == MG_MRD)
+            || (merge_q[k] == MG_MRD_ISSUED))
         && (count_q[k] == COUNT_W'(merge_dependent[k]));
   end
 
   // Release queue for host entries. The scrub entry is freed on its own.
   // Once failed, an entry whose WR never retired is released as soon as no
-  // merge of its own is in flight and nothing counts on it. A merge RD that
-  // was out at the failure still brings its line to the write buffer, so that
-  // entry is held until the merge is done, and it must not wait behind the
-  // writes that keep arriving after the failure. Entries inserted before the
-  // failure therefore go first. The choice is taken from a register of the
-  // cycle before to keep it off the release pick, so a cycle can pass with
+  // buffer merge of its own is in flight and nothing counts on it. Entries
+  // inserted before the failure go first, so that they do not wait behind the
+  // writes that keep arriving after it. The choice is taken from a register of
+  // the cycle before to keep it off the release pick, so a cycle can pass with
   // no release right after the last of those entries has gone.
   for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_release_request
     assign failed_release[k] = failed_settled_i && (merge_q[k] == MG_FULL)

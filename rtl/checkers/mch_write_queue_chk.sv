@@ -185,16 +185,42 @@ module mch_write_queue_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     merge_grant_valid && merge_launch |-> merge_eligible[merge_grant_index]);
 
+  // Entries whose merge RD was out when a failure dropped the merge. Their
+  // line may still arrive, once, after the drop.
+  logic [QUEUE_DEPTH-1:0] line_owed_q;
+  logic                   dram_merge_done;
+  logic [    INDEX_W-1:0] merge_done_index;
+
+  assign dram_merge_done = wrp_queue_merge_done_i.valid && !wrp_queue_merge_done_i.src_is_buffer;
+  assign merge_done_index = wrp_queue_merge_done_i.dst_index[INDEX_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_owed_q <= '0;
+    end else begin
+      for (int k = 0; k < QUEUE_DEPTH; k++) begin
+        if (drop_grant[k] && (merge_q[k] == MG_MRD_ISSUED)) begin
+          line_owed_q[k] <= 1'b1;
+        end else if (dram_merge_done && (merge_done_index == INDEX_W'(k))
+                     && (merge_q[k] != MG_MRD_ISSUED)) begin
+          line_owed_q[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
   merge_done_expected_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     wrp_queue_merge_done_i.valid |->
       (wrp_queue_merge_done_i.src_is_buffer
-       ? (merge_q[wrp_queue_merge_done_i.dst_index[INDEX_W-1:0]] == MG_REQUESTED
-          && predecessor_q[wrp_queue_merge_done_i.dst_index[INDEX_W-1:0]]
-             == wrp_queue_merge_done_i.src_index
+       ? (merge_q[merge_done_index] == MG_REQUESTED
+          && predecessor_q[merge_done_index] == wrp_queue_merge_done_i.src_index
           && !(queue_wrp_merge_req_o.valid
                && queue_wrp_merge_req_o.dst_index == wrp_queue_merge_done_i.dst_index))
-       : merge_q[wrp_queue_merge_done_i.dst_index[INDEX_W-1:0]] == MG_MRD_ISSUED));
+       : (merge_q[merge_done_index] == MG_MRD_ISSUED) || line_owed_q[merge_done_index]));
+
+  owed_line_only_when_failed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (line_owed_q != '0) |-> failed_settled_i);
 
   forward_done_counted_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -237,7 +263,8 @@ module mch_write_queue_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       drop_grant[k] |-> failed_settled_i && valid[k]
                         && (count_q[k] == COUNT_W'(merge_dependent[k]))
-                        && ((merge_q[k] == MG_WAIT_SOURCE) || (merge_q[k] == MG_MRD)));
+                        && ((merge_q[k] == MG_WAIT_SOURCE) || (merge_q[k] == MG_MRD)
+                            || (merge_q[k] == MG_MRD_ISSUED)));
 
     // The drops of one cycle take at most one count from each entry
     one_merge_per_source_a :
