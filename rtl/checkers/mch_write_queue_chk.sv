@@ -319,6 +319,14 @@ module mch_write_queue_chk
       (phy_queue_failed_i && valid[k]) |-> ##[0:QUEUE_DEPTH+16] !valid[k]);
   end
 
+  // A write accepted from F on is freed within 16 cycles of its insert
+  for (genvar k = 0; k < SCRUB; k++) begin : g_later_free
+    later_write_freed_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (host_write && phy_queue_failed_i && (queue_wrp_alloc_o.index[INDEX_W-1:0] == INDEX_W'(k)))
+      |-> ##[1:16] !valid[k]);
+  end
+
   // Entries queued before the failure are released ahead of later ones, so
   // that a merge finishing late is not held up by the writes arriving after F.
   // A later entry may pass only in the cycle in which such an entry first asks.
