@@ -1812,12 +1812,20 @@ first, and not when the answer leaves. The answer never reads the write
 buffer, and a return slot for it may have to wait for the port's data channel,
 which must not hold the write entries. A merge RD or scrub RD that was driven
 before F still leaves its return slot, with a poisoned line when its RD had
-not retired, and the write queue holds the entry until that line has been
-taken. We never free such an entry early, because a merge line that arrived
-after the entry was reused would be written into the new occupant's buffer
-line. Write entries are released as soon as no forward or merge counts on
-them, and the entries queued at F go ahead of the writes inserted later, so
-they are all free within ``QUEUE_DEPTH`` + 16 cycles of F.
+not retired. The scrub entry waits for its line, but a host write entry does
+not. Once the failure has settled, the write queue drops a merge whose RD is
+out just as it drops one whose RD never issued, as soon as no read counts on
+the entry. Waiting for the lines would be too slow, because the read return
+hands them over one by one from about F + 18 and the merge unit takes one
+every second cycle. With six such entries on the small build the last merge
+done comes at about F + 28, past its bound of F + 24. A line that arrives after the drop is written into the buffer line of
+a free entry or of a write inserted after F, whose data is never used, and
+its merge done names an entry without a merge, which ignores it. The
+write-queue checker records these owed lines and accepts a DRAM merge done
+only for an entry that waits for it or owes a line. Write entries are
+released as soon as no forward or buffer merge counts on them, and the
+entries queued at F go ahead of the writes inserted later, so they are all
+free within ``QUEUE_DEPTH`` + 16 cycles of F.
 
 From F an insert is not compared with the queued writes and never becomes a
 tail. A read inserted then is answered POISON through a free slot, with no
