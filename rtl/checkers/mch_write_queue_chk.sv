@@ -199,11 +199,10 @@ module mch_write_queue_chk
       line_owed_q <= '0;
     end else begin
       for (int k = 0; k < QUEUE_DEPTH; k++) begin
-        if (drop_grant[k] && (merge_q[k] == MG_MRD_ISSUED)) begin
-          line_owed_q[k] <= 1'b1;
-        end else if (dram_merge_done && (merge_done_index == INDEX_W'(k))
-                     && (merge_q[k] != MG_MRD_ISSUED)) begin
+        if (dram_merge_done && (merge_done_index == INDEX_W'(k))) begin
           line_owed_q[k] <= 1'b0;
+        end else if (drop_grant[k] && (merge_q[k] == MG_MRD_ISSUED)) begin
+          line_owed_q[k] <= 1'b1;
         end
       end
     end
