@@ -265,6 +265,13 @@ module mch_host_arbiter
   logic         [SUBCH_PER_CHANNEL-1:0] write_block_q;
   logic         [SUBCH_PER_CHANNEL-1:0] block_q;
 
+  // A write that meets a failed subchannel in its insert cycle leaves its
+  // write entry in the next cycle without a release, so its entry and host
+  // cap are returned from the insert, registered like a release
+  logic                                 failed_write_valid_q;
+  logic                                 failed_write_subch_q;
+  logic         [           HOST_W-1:0] failed_write_host_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_q            <= '0;
@@ -286,17 +293,19 @@ module mch_host_arbiter
     localparam int SUBCH = q / 2;
     localparam int KIND = q % 2;
 
-    logic taken;
-    logic returned;
+    logic       taken;
+    logic [1:0] returned;
 
     assign taken = grant_valid_q && (grant_group_q[0] == 1'(SUBCH)) && (grant_write_q == 1'(KIND));
-    assign returned = (KIND == 0) ? release_q[SUBCH].rd_valid : release_q[SUBCH].wr_valid;
+    assign returned = (KIND == 0) ? 2'(release_q[SUBCH].rd_valid)
+        : 2'(release_q[SUBCH].wr_valid)
+          + 2'(failed_write_valid_q && (failed_write_subch_q == 1'(SUBCH)));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         queue_free_q[q] <= (KIND == 0) ? READ_ENTRIES : WRITE_ENTRIES;
-      end else if (taken != returned) begin
-        queue_free_q[q] <= taken ? queue_free_q[q] - FREE_W'(1) : queue_free_q[q] + FREE_W'(1);
+      end else if (taken || (returned != '0)) begin
+        queue_free_q[q] <= queue_free_q[q] + FREE_W'(returned) - FREE_W'(taken);
       end
     end
   end
@@ -307,20 +316,21 @@ module mch_host_arbiter
   for (genvar h = 0; h < NUM_HOSTS; h++) begin : g_held
     for (genvar s = 0; s < SUBCH_PER_CHANNEL; s++) begin : g_subch
       for (genvar k = 0; k < KINDS; k++) begin : g_kind
-        logic taken;
-        logic returned;
+        logic       taken;
+        logic [1:0] returned;
 
         assign taken = grant_hit[2*h+s] && (grant_write_q == 1'(k));
         assign returned = (k == 0) ?
-            release_q[s].rd_valid && (release_q[s].rd_host == HOST_W'(h)) :
-            release_q[s].wr_valid && (release_q[s].wr_host == HOST_W'(h));
+            2'(release_q[s].rd_valid && (release_q[s].rd_host == HOST_W'(h))) :
+            2'(release_q[s].wr_valid && (release_q[s].wr_host == HOST_W'(h)))
+            + 2'(failed_write_valid_q && (failed_write_subch_q == 1'(s))
+                 && (failed_write_host_q == HOST_W'(h)));
 
         always_ff @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             held_q[h][s][k] <= '0;
-          end else if (taken != returned) begin
-            held_q[h][s][k] <= taken ? held_q[h][s][k] + CREDIT_W'(1)
-                                     : held_q[h][s][k] - CREDIT_W'(1);
+          end else if (taken || (returned != '0)) begin
+            held_q[h][s][k] <= held_q[h][s][k] + CREDIT_W'(taken) - CREDIT_W'(returned);
           end
         end
       end
@@ -612,6 +622,22 @@ module mch_host_arbiter
 
   assign arb_sub_wdata_o = insert_data_q;
   assign arb_sub_wmask_o = insert_mask_q;
+
+  // Return of a write inserted into a failed subchannel
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_write_valid_q <= 1'b0;
+    end else if (failed_write_valid_q || insert_valid_q) begin
+      failed_write_valid_q <= insert_valid_q && insert_write_q && sub_arb_failed_i[insert_subch_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (insert_valid_q) begin
+      failed_write_subch_q <= insert_subch_q;
+      failed_write_host_q  <= insert_host_q;
+    end
+  end
 
   // Completion of a write, a cycle after its insert, its place was reserved at
   // the grant. The status is taken in the insert cycle, in which the queue

@@ -4,9 +4,10 @@
 // to it: a write waits for the tail's WR, a partial write merges from it, and a
 // read is forwarded from it. Entries are released once their WR has retired
 // and no forward or merge still counts on them. In a failed subchannel no
-// insert links or becomes a tail, waiting merges are dropped once no read
-// counts on their entry, entries are released without their WR, and the
-// entries queued before the failure are released ahead of later ones.
+// insert links or becomes a tail, merges are dropped once no read counts on
+// their entry, and entries are released without their WR. A write inserted
+// after the failure leaves its entry in the next cycle without a release,
+// since the arbiter returns its entry and host cap itself.
 module mch_write_queue
   import mch_pkg::*;
 #(
@@ -144,9 +145,8 @@ module mch_write_queue
   logic                             merge_load;
   logic                             merge_launch;
   logic           [QUEUE_DEPTH-1:0] release_request;
-  logic                             release_first_q;
-  logic                             release_first_next;
   logic           [QUEUE_DEPTH-1:0] release_pick_request;
+  logic           [QUEUE_DEPTH-1:0] failed_insert_free;
   logic           [QUEUE_DEPTH-1:0] release_grant;
   logic                             release_grant_valid;
   mch_merge_req_t                   merge_request_q;
@@ -314,11 +314,7 @@ module mch_write_queue
 
   // Release queue for host entries. The scrub entry is freed on its own.
   // Once failed, an entry whose WR never retired is released as soon as no
-  // buffer merge of its own is in flight and nothing counts on it. Entries
-  // inserted before the failure go first, so that they do not wait behind the
-  // writes that keep arriving after it. The choice is taken from a register of
-  // the cycle before to keep it off the release pick, so a cycle can pass with
-  // no release right after the last of those entries has gone.
+  // buffer merge of its own is in flight and nothing counts on it.
   for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_release_request
     assign failed_release[k] = failed_settled_i && (merge_q[k] == MG_FULL)
         && ((state_q[k] == WQ_WAIT) || (state_q[k] == WQ_ISSUED));
@@ -326,18 +322,17 @@ module mch_write_queue
         && ((state_q[k] == WQ_RETIRED) || failed_release[k]);
   end
 
-  assign release_first_next = (release_request & before_failure_q) != '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_first_q <= 1'b0;
-    end else if (release_first_q != release_first_next) begin
-      release_first_q <= release_first_next;
-    end
+  // A write inserted from F on is freed in the cycle after its insert, with
+  // no release to the arbiter, which returns its entry and host cap itself
+  // when it completes the write ERROR. It still takes an entry for that one
+  // cycle, so that the failed flag stays off the insert select and its line
+  // goes to a buffer line that no other entry holds. Nothing can link to it
+  // or issue it. The release pick serves only the entries queued before F.
+  for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_failed_insert
+    assign failed_insert_free[k] = (k != SCRUB) && valid[k] && !before_failure_q[k];
   end
 
-  assign release_pick_request = release_first_q ? (release_request & before_failure_q)
-                                                : release_request;
+  assign release_pick_request = release_request & before_failure_q;
 
   mch_queue_release #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
@@ -387,7 +382,8 @@ module mch_write_queue
   assign queue_scrub_done_cancelled_o = scrub_done_cancelled_q;
   assign queue_scrub_busy_o = valid[SCRUB];
 
-  assign remove_onehot = release_grant | (scrub_free ? QUEUE_DEPTH'(1) << SCRUB : '0);
+  assign remove_onehot = release_grant | failed_insert_free
+      | (scrub_free ? QUEUE_DEPTH'(1) << SCRUB : '0);
 
   // Entries
   for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_entry
@@ -418,7 +414,8 @@ module mch_write_queue
           end
         end
         WQ_WAIT: begin
-          if (release_grant[k] || ((k == SCRUB) && (scrub_result_free || scrub_abandon))) begin
+          if (release_grant[k] || failed_insert_free[k]
+              || ((k == SCRUB) && (scrub_result_free || scrub_abandon))) begin
             state_next[k] = WQ_FREE;
           end else if (issue_wr_here) begin
             state_next[k] = WQ_ISSUED;
@@ -650,8 +647,9 @@ module mch_write_queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_count_q <= '0;
-    end else if (host_write != release_grant_valid) begin
-      host_count_q <= host_write ? host_count_q + COUNT_W'(1) : host_count_q - COUNT_W'(1);
+    end else if (host_write || release_grant_valid || (failed_insert_free != '0)) begin
+      host_count_q <= host_count_q + COUNT_W'(host_write) - COUNT_W'(release_grant_valid)
+          - COUNT_W'(failed_insert_free != '0);
     end
   end
 

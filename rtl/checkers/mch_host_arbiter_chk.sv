@@ -28,6 +28,7 @@ module mch_host_arbiter_chk
     input mch_release_t     [SUBCH_PER_CHANNEL-1:0] sub_arb_release_i,
     input logic             [SUBCH_PER_CHANNEL-1:0] sub_arb_block_i,
     input mch_insert_t      [SUBCH_PER_CHANNEL-1:0] arb_sub_insert_o,
+    input logic             [SUBCH_PER_CHANNEL-1:0] sub_arb_failed_i,
     input logic                                     rsp_arb_cpl_release_i,
 
     // Internal state
@@ -161,13 +162,24 @@ module mch_host_arbiter_chk
   mch_release_t [SUBCH_PER_CHANNEL-1:0] release_d_q;
   logic completion_release_d_q;
 
+  // A write inserted into a failed subchannel is given back at its insert
+  logic [SUBCH_PER_CHANNEL-1:0] failed_write_d_q;
+  logic [SUBCH_PER_CHANNEL-1:0][HOST_W-1:0] failed_host_d_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_d_q            <= '0;
       completion_release_d_q <= 1'b0;
+      failed_write_d_q       <= '0;
+      failed_host_d_q        <= '0;
     end else begin
       release_d_q            <= sub_arb_release_i;
       completion_release_d_q <= rsp_arb_cpl_release_i;
+      for (int s = 0; s < SUBCH_PER_CHANNEL; s++) begin
+        failed_write_d_q[s] <= arb_sub_insert_o[s].valid && arb_sub_insert_o[s].is_write
+                               && sub_arb_failed_i[s];
+        failed_host_d_q[s]  <= arb_sub_insert_o[s].host;
+      end
     end
   end
 
@@ -195,6 +207,9 @@ module mch_host_arbiter_chk
         if ((k == 0) ? release_d_q[s].rd_valid : release_d_q[s].wr_valid) begin
           next--;
         end
+        if ((k == 1) && failed_write_d_q[s]) begin
+          next--;
+        end
         in_queue_q[q] <= next;
       end
       for (int h = 0; h < NUM_HOSTS; h++) begin
@@ -207,6 +222,9 @@ module mch_host_arbiter_chk
             end
             if ((k == 0) ? release_d_q[s].rd_valid && (int'(release_d_q[s].rd_host) == h)
                          : release_d_q[s].wr_valid && (int'(release_d_q[s].wr_host) == h)) begin
+              next--;
+            end
+            if ((k == 1) && failed_write_d_q[s] && (int'(failed_host_d_q[s]) == h)) begin
               next--;
             end
             held_count_q[h][s][k] <= next;

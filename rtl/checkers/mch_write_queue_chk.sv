@@ -326,13 +326,9 @@ module mch_write_queue_chk
       |-> ##[1:16] !valid[k]);
   end
 
-  // Entries queued before the failure are released ahead of later ones, so
-  // that a merge finishing late is not held up by the writes arriving after F.
-  // A later entry may pass only in the cycle in which such an entry first asks.
-  before_failure_released_first_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (release_grant & ~before_failure_q) != '0 |->
-        ($past(release_request & before_failure_q) == '0));
+  // The arbiter returns a later write's entry itself, so it is never released
+  later_write_never_released_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (release_grant & ~before_failure_q) == '0);
 
   before_failure_request_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -391,7 +387,9 @@ module mch_write_queue_chk
       release_grant_valid
   ));
 
-  // Host entries held per host, counted from the inserts and the reported releases
+  // Host entries held per host, counted from the inserts and the reported
+  // releases. Writes inserted from F on are left out, as the arbiter counts
+  // them back at their insert.
   localparam int HOSTS = 2 ** HOST_W;
 
   int unsigned outstanding_q[HOSTS];
@@ -405,7 +403,7 @@ module mch_write_queue_chk
     end else begin
       for (int h = 0; h < HOSTS; h++) begin
         outstanding_q[h] <= outstanding_q[h]
-            + int'(host_write && (arb_queue_insert_i.host == HOST_W'(h)))
+            + int'(host_write && !phy_queue_failed_i && (arb_queue_insert_i.host == HOST_W'(h)))
             - int'(wq_arb_release_valid_o && (wq_arb_release_host_o == HOST_W'(h)));
       end
     end
@@ -415,7 +413,7 @@ module mch_write_queue_chk
     for (int h = 0; h < HOSTS; h++) begin
       held[h] = 0;
       for (int k = 0; k < QUEUE_DEPTH; k++) begin
-        held[h] += int'((k != SCRUB) && valid[k] && (host_q[k] == HOST_W'(h)));
+        held[h] += int'((k != SCRUB) && valid[k] && before_failure_q[k] && (host_q[k] == HOST_W'(h)));
       end
     end
   end
