@@ -223,8 +223,11 @@ two 64-way reads behind the grant and failed timing by 750 ps.
 
 The same registered grant decrements ``queue_free_q`` and ``held_q`` of its
 queue and, for a write, ``pool_free_q``. A registered release or completion
-release adds one back. For a round-robin pick it also updates its queue's
-turn and deficit as described below.
+release adds one back. A write inserted into a failed subchannel is given back
+to ``queue_free_q`` and ``held_q`` from a register of its insert cycle, since
+the write queue frees its entry without a release, so a write queue's counts
+can take two returns in one cycle. For a round-robin pick the grant also
+updates its queue's turn and deficit as described below.
 
 Stage 1
 ^^^^^^^
@@ -526,12 +529,12 @@ the queues answer in the same cycle with ``queue_rdp_ret_alloc_o``
 A read entry is released when its RD retires or its forward is done. A write
 entry is released when its WR has retired and no forward or merge still
 depends on its line (DR-4). Write entries are released one per cycle in round
-robin. Each write entry records whether it was inserted before its
-subchannel failed, and in a failed subchannel the entries that were queued
-at F are picked ahead of the writes inserted later. The choice between the
-two groups is registered for timing, so a later write can still pass in the
-first cycle in which such an entry asks. Before a failure every entry
-carries the mark, so the order is plain round robin.
+robin, and the release tells the arbiter the entry's host. Each write entry
+records whether it was inserted before its subchannel failed, and only those
+entries go through the release. A write inserted from F on leaves its entry
+in the next cycle without a release, and the arbiter gives its entry and host
+cap back itself (see Failed state under Alert recovery). Before a failure every
+entry carries the mark, so the release is plain round robin.
 
 Forwards and merges from the write buffer are each picked by round robin, one
 per cycle, from a registered vector of the entries that were eligible in the
@@ -1818,20 +1821,45 @@ out just as it drops one whose RD never issued, as soon as no read counts on
 the entry. Waiting for the lines would be too slow, because the read return
 hands them over one by one from about F + 18 and the merge unit takes one
 every second cycle. With six such entries on the small build the last merge
-done comes at about F + 28, past its bound of F + 24. A line that arrives after the drop is written into the buffer line of
-a free entry or of a write inserted after F, whose data is never used, and
-its merge done names an entry without a merge, which ignores it. The
-write-queue checker records these owed lines and accepts a DRAM merge done
-only for an entry that waits for it or owes a line. Write entries are
-released as soon as no forward or buffer merge counts on them, and the
-entries queued at F go ahead of the writes inserted later, so they are all
-free within ``QUEUE_DEPTH`` + 16 cycles of F.
+done comes at about F + 28, past its bound of F + 24.
+
+A line that arrives after its drop does no harm. It is written into the
+buffer line of its entry while that is still held, of a free entry, or of a
+write inserted after F. No forward or merge reads any of these lines once
+the subchannel has failed, because the forward and merge picks are masked
+and inserts from F on never link, and a write inserted after F is never
+issued. The merge done then names an entry in ``MG_FULL``, which ignores it,
+and the write-back still raises the write block, so it never meets an
+insert's data write. The write-queue checker records these owed lines and
+accepts a DRAM merge done only for an entry that waits for it or owes a
+line.
+
+The entries queued at F are released one per cycle as soon as no forward or
+buffer merge counts on them. At depth 32 the 31 host entries ask from the
+settle at F + 8 and the last is free by F + 39. When reads still count on
+them, the read queue hands back those counts one per cycle from F + 9, oldest
+first, and the last entry is free by F + 44. Both are within the bound of
+F + 48 (F + 24 on the small build, where the same count gives F + 20).
+
+A write that arrives after F would otherwise need a release of its own, and
+one release per cycle cannot serve both groups. For example, at depth 32 with
+31 entries queued at F and hosts that keep writing, each release lets a new
+write in about five cycles later. By F + 48 the 31 entries and about 19 such
+writes are due, which is 50 releases in the 40 cycles from F + 8. The write
+queue therefore frees a write inserted from F on in the cycle after its insert
+and reports nothing. The arbiter samples the failed flag in the insert cycle
+for the ERROR completion anyway, and there it also registers a return of the
+entry and the host cap, which its counts take as they take a release. The
+entry is still taken for that one cycle, so that the failed flag stays off
+the insert select and the line goes to a buffer line that no other entry
+holds. The arbiter's count reaches the new free entry in the same cycle in
+which the write queue frees it.
 
 From F an insert is not compared with the queued writes and never becomes a
 tail. A read inserted then is answered POISON through a free slot, with no
 forward and no DRAM access. A write inserted then is completed ERROR by the
-arbiter instead of OK, and the queue releases its entry without effect. A
-tail is cleared whenever its entry is released without its WR retiring, so
+arbiter instead of OK and leaves its entry without effect, as described above.
+A tail is cleared whenever its entry is released without its WR retiring, so
 no later request can match a write that will never reach the DRAM. Inserts
 go on as before, so the arbiter's counts of free entries and host caps keep
 moving.
