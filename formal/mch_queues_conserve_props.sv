@@ -56,6 +56,7 @@ module mch_queues_conserve_props
     input logic [QUEUE_DEPTH-1:0] write_insert_entry,
     input logic [QUEUE_DEPTH-1:0] write_release_entry,
     input logic [QUEUE_DEPTH-1:0] write_valid,
+    input logic [QUEUE_DEPTH-1:0] write_before_failure,
 
     // Queue state, for the induction
     input logic           [QUEUE_DEPTH-1:0][2:0] read_state,
@@ -265,6 +266,11 @@ module mch_queues_conserve_props
   logic [QUEUE_DEPTH-1:0]              wr_issued_q;
   logic [QUEUE_DEPTH-1:0]              wr_retired_q;
   logic [QUEUE_DEPTH-1:0]              wr_line_q;
+  // A write inserted from F on, which leaves its entry in the next cycle
+  // without a release because the arbiter returns it at the insert
+  logic [QUEUE_DEPTH-1:0]              wr_late_q;
+  // A merge dropped while its RD was out, whose line may still come
+  logic [QUEUE_DEPTH-1:0]              wr_owed_q;
 
   // Scrub events. The scrub entry is modelled as a partial write whose DRAM
   // read result comes from the scrubber instead of the write path. A result
@@ -307,7 +313,8 @@ module mch_queues_conserve_props
     assign mrd_retired_here = phy_queue_retire_i.valid && (phy_queue_retire_i.src == SRC_WQ_MRD)
                               && (retire_index == INDEX_W'(k));
     assign merge_sent_here = merge_accepted && (queue_wrp_merge_req_o.dst_index == QIDX_W'(k));
-    assign merge_done_here = wrp_queue_merge_done_i.valid && (merge_dst_index == INDEX_W'(k));
+    assign merge_done_here = wrp_queue_merge_done_i.valid && (merge_dst_index == INDEX_W'(k))
+        && (wrp_queue_merge_done_i.src_is_buffer || !wr_owed_q[k]);
 
     logic scrub_written_back_here;
 
@@ -321,7 +328,22 @@ module mch_queues_conserve_props
       assign release_here = scrub_freed;
     end else begin : g_host
       assign insert_here  = write_insert_entry[k];
-      assign release_here = write_release_entry[k];
+      assign release_here = write_release_entry[k] || wr_late_q[k];
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_late_q[k] <= 1'b0;
+        wr_owed_q[k] <= 1'b0;
+      end else begin
+        wr_late_q[k] <= (k != SCRUB) && insert_here && phy_queue_failed_i;
+        if (wrp_queue_merge_done_i.valid && !wrp_queue_merge_done_i.src_is_buffer
+            && (merge_dst_index == INDEX_W'(k))) begin
+          wr_owed_q[k] <= 1'b0;
+        end else if (write_drop_entry[k] && (wr_mrd_issued_q[k] || wr_mrd_retired_q[k])) begin
+          wr_owed_q[k] <= 1'b1;
+        end
+      end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -371,7 +393,7 @@ module mch_queues_conserve_props
           wr_mrd_issued_q[k] <= mrd_issued_here;
         end
         if (mrd_retired_here || (merge_done_here && !wrp_queue_merge_done_i.src_is_buffer)
-            || scrub_written_back_here) begin
+            || scrub_written_back_here || write_drop_entry[k]) begin
           wr_mrd_retired_q[k] <= mrd_retired_here;
         end
         if (merge_done_here || scrub_written_back_here || write_drop_entry[k]) begin
@@ -443,7 +465,7 @@ module mch_queues_conserve_props
 
     assign rd_taken = read_insert && (arb_queue_insert_i.host == HOST_W'(h));
     assign rd_returned = queue_arb_release_o.rd_valid && (queue_arb_release_o.rd_host == HOST_W'(h));
-    assign wr_taken = write_insert && (arb_queue_insert_i.host == HOST_W'(h));
+    assign wr_taken = write_insert && !phy_queue_failed_i && (arb_queue_insert_i.host == HOST_W'(h));
     assign wr_returned = queue_arb_release_o.wr_valid && (queue_arb_release_o.wr_host == HOST_W'(h));
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -490,7 +512,8 @@ module mch_queues_conserve_props
   insert_into_room :
   assume property (@(posedge clk) disable iff (!rst_n)
     (!read_insert || (rd_held_total < COUNT_W'(QUEUE_DEPTH)))
-    && (!write_insert || (wr_held_total < COUNT_W'(QUEUE_DEPTH - 1))));
+    && (!write_insert || (wr_held_total + COUNT_W'($countones(wr_valid_q & wr_late_q))
+                          < COUNT_W'(QUEUE_DEPTH - 1))));
 
   issue_of_ready :
   assume property (@(posedge clk) disable iff (!rst_n)
@@ -518,7 +541,8 @@ module mch_queues_conserve_props
     !wrp_queue_merge_done_i.valid
     || (wrp_queue_merge_done_i.src_is_buffer ?
           (wr_merge_sent_q[merge_dst_index] && (wr_source_q[merge_dst_index] == merge_src_index)) :
-          (wr_mrd_retired_q[merge_dst_index] || (settled && wr_mrd_issued_q[merge_dst_index]))));
+          (wr_mrd_retired_q[merge_dst_index] || (settled && wr_mrd_issued_q[merge_dst_index])
+           || wr_owed_q[merge_dst_index])));
 
   merge_done_not_scrub :
   assume property (@(posedge clk) disable iff (!rst_n)
@@ -588,7 +612,7 @@ module mch_queues_conserve_props
   held_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
     (rd_held_total == queue_sched_rd_count_o + COUNT_W'(queue_arb_release_o.rd_valid))
-    && (wr_held_total + COUNT_W'(wr_valid_q[SCRUB])
+    && (wr_held_total + COUNT_W'(wr_valid_q[SCRUB]) + COUNT_W'($countones(wr_valid_q & wr_late_q))
         == queue_sched_wr_count_o + COUNT_W'(queue_arb_release_o.wr_valid)));
 
   for (genvar h = 0; h < HOSTS; h++) begin : g_host_held
@@ -596,7 +620,7 @@ module mch_queues_conserve_props
     logic [QUEUE_DEPTH-1:0] wr_of_host;
 
     assign rd_of_host = rd_valid_q & (h == 0 ? ~rd_host_q : rd_host_q);
-    assign wr_of_host = wr_valid_q & (h == 0 ? ~wr_host_q : wr_host_q)
+    assign wr_of_host = wr_valid_q & (h == 0 ? ~wr_host_q : wr_host_q) & ~wr_late_q
                         & ~(QUEUE_DEPTH'(1) << SCRUB);
 
     host_held_conserved :
@@ -620,7 +644,7 @@ module mch_queues_conserve_props
   assert property (@(posedge clk) disable iff (!rst_n) at_most_one(
       write_release_entry
   ) && ((write_release_entry & ~(wr_valid_q & (wr_retired_q | ({QUEUE_DEPTH{settled}} & wr_merged_q))
-                                 & ~wr_needed)) == '0));
+                                 & ~wr_needed & ~wr_late_q)) == '0));
 
   // Failed subchannel: POISON answers, unlinks and dropped merges
   logic               poison_answer_q;
@@ -668,7 +692,7 @@ module mch_queues_conserve_props
     assert property (@(posedge clk) disable iff (!rst_n)
       !write_drop_entry[k]
       || (settled && (k != SCRUB) && wr_valid_q[k] && !wr_merged_q[k] && !wr_merge_sent_q[k]
-          && !merge_held_here && !wr_mrd_issued_q[k] && !wr_mrd_retired_q[k] && !rd_needed[k]));
+          && !merge_held_here && !rd_needed[k]));
   end
 
   release_reported :
@@ -939,6 +963,11 @@ module mch_queues_conserve_props
       && (!wr_partial_q[k] || wr_merged_q[k] || !(wr_issued_q[k] || wr_retired_q[k]))
       && (!wr_issued_q[k] || (wr_valid_q[k] && !wr_retired_q[k]))
       && (!wr_retired_q[k] || wr_valid_q[k])
+      && (!wr_late_q[k] || (wr_valid_q[k] && wr_merged_q[k] && !wr_from_buffer_q[k] && phy_queue_failed_i
+                            && !wr_issued_q[k] && !wr_retired_q[k] && !wr_merge_sent_q[k]))
+      && ((k == SCRUB) || !wr_valid_q[k] || (write_before_failure[k] == !wr_late_q[k]))
+      && (!wr_owed_q[k] || (settled && !wr_mrd_issued_q[k] && !wr_mrd_retired_q[k]
+                            && (!wr_valid_q[k] || wr_merged_q[k])))
       && ((k != SCRUB) || !wr_valid_q[k] || (wr_partial_q[k] && !wr_from_buffer_q[k]))
       && (rd_valid_q[k] || !(rd_forward_q[k] || rd_issued_q[k] || rd_fwd_sent_q[k] || rd_served_q[k]
                              || rd_poison_q[k] || rd_unlinked_q[k]))
@@ -1026,5 +1055,16 @@ module mch_queues_conserve_props
 
   scrub_abandoned_at_failure :
   cover property (@(posedge clk) disable iff (!rst_n) scrub_abandoned);
+
+  issued_merge_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    |(write_drop_entry & (wr_mrd_issued_q | wr_mrd_retired_q)));
+
+  owed_line_after_drop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    wrp_queue_merge_done_i.valid && !wrp_queue_merge_done_i.src_is_buffer && wr_owed_q[merge_dst_index]);
+
+  write_after_failure_freed :
+  cover property (@(posedge clk) disable iff (!rst_n) |(wr_valid_q & wr_late_q));
 
 endmodule

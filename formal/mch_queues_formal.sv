@@ -197,6 +197,7 @@ module mch_queues_formal
       .write_insert_entry     (u_queues.u_write_queue.insert_onehot),
       .write_release_entry    (u_queues.u_write_queue.release_grant),
       .write_valid            (u_queues.u_write_queue.valid),
+      .write_before_failure   (u_queues.u_write_queue.before_failure_q),
       .read_state             (u_queues.u_read_queue.state_q),
       .read_ready             (u_queues.u_read_queue.ready_q),
       .read_age_valid         (u_queues.u_read_queue.u_age.valid_q),

@@ -8,7 +8,7 @@ timeout 3600
 prove: mode prove
 prove: depth 4
 cover: mode cover
-cover: depth 14
+cover: depth 15
 vcd_sim on
 
 [engines]
