@@ -33,6 +33,7 @@ module mch_regs
 
     // Configuration
     output mch_timing_cfg_t                                  regs_timing_o,
+    output logic                                             regs_sub_retime_o,
     output mch_map_cfg_t                                     regs_map_o,
     output logic                                             regs_map_write_o,
     output mch_pool_cfg_t                                    regs_pool_o,
@@ -869,6 +870,29 @@ module mch_regs
   end
 
   assign regs_map_write_o = map_write_q;
+
+  // Timing write flag, high in the access phase of a write to a timing
+  // register that sets a distance, which leaves out T_CL and T_REFI. The
+  // subchannels must know of the write in that cycle, one cycle before its
+  // value reaches them.
+  localparam logic [4:0] T_CL_INDEX = 5'd0;
+  localparam logic [4:0] T_REFI_INDEX = 5'(TIMING_NCK_REGS);
+
+  logic hit_distance;
+  logic retime_q;
+
+  assign hit_distance = hit_timing && (timing_index != T_CL_INDEX)
+                        && (timing_index != T_REFI_INDEX);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retime_q <= 1'b0;
+    end else if (retime_q || apb_write_next) begin
+      retime_q <= apb_write_next && hit_distance;
+    end
+  end
+
+  assign regs_sub_retime_o = retime_q;
 
   assign regs_sched_o = '{wr_high: wr_high_q, wr_low: wr_low_q, age_cap: sched_age_cap_q};
 
