@@ -9,8 +9,10 @@ module mch_phy_guard
     input  logic                        clk,
     input  logic                        rst_n,
     input  mch_timing_cfg_t             regs_guard_timing_i,
+    input  logic                        regs_guard_retime_i,
     input  mch_sched_cmd_t  [      1:0] seq_guard_cmd_i,
     output logic                        guard_seq_clear_o,
+    output logic                        guard_seq_settle_o,
     output logic            [NCK_W-1:0] guard_seq_act_gap_o
 );
 
@@ -215,7 +217,53 @@ module mch_phy_guard
     end
   end
 
-  assign guard_seq_clear_o   = (count_q == '0) && (lane_past_q == '0);
+  // Timing write settle
+  // The count holds what is left of distances in force when their commands
+  // were driven, so a raised value would not reach it. After a timing write
+  // in cycle t we wait until the distance registers hold the new values, the
+  // WR's last in t + 4, and then start a count of our own from the largest
+  // of them, as if a command of every type had been driven at slot 3 of
+  // t + 4. Every command driven before the write was on the DFI by t + 1.
+  // The count is kept apart from count_q, so the max stays off the lane path.
+  localparam logic [2:0] SETTLE_LOAD_CYCLES = 3'd4;
+  localparam logic [Q_W-1:0] LAST_SLOT = Q_W'(SLOTS_PER_CYCLE - 1);
+
+  logic [      2:0] settle_wait_q;
+  logic [  Q_W-1:0] settle_count_q;
+  logic [  Q_W-1:0] settle_distance;
+  logic [  Q_W-1:0] settle_reach;
+  logic             settling;
+
+  assign settle_distance = largest(
+      largest(largest(act_q, read_q), largest(write_q, precharge_q)),
+      largest(largest(refresh_all_q, refresh_same_q), mode_q));
+  assign settle_reach = (settle_distance + LAST_SLOT > SLOT_CLOCKS) ?
+      settle_distance + LAST_SLOT - SLOT_CLOCKS : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_wait_q <= '0;
+    end else if (regs_guard_retime_i) begin
+      settle_wait_q <= SETTLE_LOAD_CYCLES;
+    end else if (settle_wait_q != '0) begin
+      settle_wait_q <= settle_wait_q - 3'd1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_count_q <= '0;
+    end else if (settle_wait_q == 3'd1) begin
+      settle_count_q <= settle_reach;
+    end else if (settle_count_q != '0) begin
+      settle_count_q <= (settle_count_q > SLOT_CLOCKS) ? settle_count_q - SLOT_CLOCKS : '0;
+    end
+  end
+
+  assign settling = (settle_wait_q != '0) || (settle_count_q != '0);
+
+  assign guard_seq_clear_o   = (count_q == '0) && (lane_past_q == '0) && !settling;
+  assign guard_seq_settle_o  = settling;
   assign guard_seq_act_gap_o = act_gap_q;
 
 endmodule

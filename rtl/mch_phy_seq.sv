@@ -12,6 +12,7 @@ module mch_phy_seq
     input  logic                                  clk,
     input  logic                                  rst_n,
     input  mch_timing_cfg_t                       regs_phy_timing_i,
+    input  logic                                  regs_phy_retime_i,
     input  logic            [                7:0] regs_phy_replay_window_i,
     input  logic            [  RETRY_LIMIT_W-1:0] regs_phy_retry_limit_i,
     input  logic            [  READ_MARGIN_W-1:0] regs_phy_read_margin_i,
@@ -23,6 +24,7 @@ module mch_phy_seq
     input  logic                                  sched_phy_act_scrub_i,
     output logic                                  phy_sched_hold_o,
     output logic                                  phy_sched_stall_o,
+    output logic                                  phy_sched_settle_o,
     input  mch_wr_burst_t                         wrp_phy_burst_i,
     output mch_wbuf_idx_t                         phy_wrp_replay_o,
     output mch_rd_half_t                          phy_rdp_half_o,
@@ -108,6 +110,7 @@ module mch_phy_seq
   logic            [                1:0]             window_replay_close;
   logic                                              recovery_window_close;
   logic                                              guard_seq_clear;
+  logic                                              guard_seq_settle;
   logic            [          NCK_W-1:0]             guard_seq_act_gap;
   logic            [      NUM_BANKS-1:0]             head_seq_open;
   logic            [      NUM_BANKS-1:0][ ROW_W-1:0] head_seq_row;
@@ -425,8 +428,10 @@ module mch_phy_seq
       .clk                (clk),
       .rst_n              (rst_n),
       .regs_guard_timing_i(regs_phy_timing_i),
+      .regs_guard_retime_i(regs_phy_retime_i),
       .seq_guard_cmd_i    (lanes),
       .guard_seq_clear_o  (guard_seq_clear),
+      .guard_seq_settle_o (guard_seq_settle),
       .guard_seq_act_gap_o(guard_seq_act_gap)
   );
 
@@ -517,5 +522,6 @@ module mch_phy_seq
   assign phy_error_o      = error_q;
   assign phy_act_o        = act_q;
   assign phy_sub_failed_o = recovery_seq_failed;
+  assign phy_sched_settle_o = guard_seq_settle;
 
 endmodule

@@ -28,6 +28,7 @@ module mch_subchannel
 
     // Configuration and status
     input  mch_timing_cfg_t                      regs_sub_timing_i,
+    input  logic                                 regs_sub_retime_i,
     input  mch_sched_cfg_t                       regs_sub_sched_i,
     input  mch_refresh_cfg_t                     regs_sub_refresh_i,
     input  mch_failed_chip_t                     regs_sub_failed_chip_i,
@@ -163,6 +164,8 @@ module mch_subchannel
   mch_act_report_t                                    phy_act;
   logic                                               phy_sched_hold;
   logic                                               phy_sched_stall;
+  logic                                               phy_sched_settle;
+  logic                                               sched_stall;
   mch_wbuf_idx_t                                      phy_wrp_replay;
   mch_ret_replay_t                                    phy_rdp_replay;
   logic                                               phy_sub_failed;
@@ -290,7 +293,7 @@ module mch_subchannel
       .regs_sched_cfg_i         (sched_cfg_q),
       .phy_sched_init_done_i    (phy_init_done),
       .phy_sched_hold_i         (phy_sched_hold),
-      .phy_sched_stall_i        (phy_sched_stall),
+      .phy_sched_stall_i        (sched_stall),
       .queue_sched_rd_cand_i    (queue_sched_rd_cand),
       .queue_sched_rd_older_i   (queue_sched_rd_older),
       .queue_sched_wr_cand_i    (queue_sched_wr_cand),
@@ -348,10 +351,18 @@ module mch_subchannel
       .rh_regs_hot_o      (rh_regs_hot)
   );
 
+  // Timing write settle
+  // A command driven in t + 2 is placed in t, so every placement from the
+  // write's access phase t on is dropped until the sequencer's guard has
+  // waited out the largest new distance. The register file's flag is high in
+  // t itself, and the guard's settle follows from t + 1.
+  assign sched_stall = phy_sched_stall || regs_sub_retime_i || phy_sched_settle;
+
   mch_phy_seq u_phy_seq (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .regs_phy_timing_i       (timing_cfg_q),
+      .regs_phy_retime_i       (regs_sub_retime_i),
       .regs_phy_replay_window_i(replay_window_q),
       .regs_phy_retry_limit_i  (retry_limit_q),
       .regs_phy_read_margin_i  (read_margin_q),
@@ -363,6 +374,7 @@ module mch_subchannel
       .sched_phy_act_scrub_i   (sched_phy_act_scrub),
       .phy_sched_hold_o        (phy_sched_hold),
       .phy_sched_stall_o       (phy_sched_stall),
+      .phy_sched_settle_o      (phy_sched_settle),
       .wrp_phy_burst_i         (wrp_phy_burst),
       .phy_wrp_replay_o        (phy_wrp_replay),
       .phy_rdp_half_o          (phy_rdp_half),

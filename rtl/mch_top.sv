@@ -56,6 +56,7 @@ module mch_top
 
   // Configuration
   mch_timing_cfg_t regs_timing;
+  logic regs_sub_retime;
   mch_map_cfg_t regs_map;
   logic regs_map_write;
   mch_pool_cfg_t regs_pool;
@@ -146,6 +147,7 @@ module mch_top
       .apb_pslverr_o          (apb_pslverr_o),
       .regs_cpu_irq_o         (mc_cpu_irq_o),
       .regs_timing_o          (regs_timing),
+      .regs_sub_retime_o      (regs_sub_retime),
       .regs_map_o             (regs_map),
       .regs_map_write_o       (regs_map_write),
       .regs_pool_o            (regs_pool),
@@ -304,6 +306,7 @@ module mch_top
           .sub_rsp_line_o          (sub_rsp_line[S]),
           .rsp_sub_ready_i         (rsp_sub_ready[S]),
           .regs_sub_timing_i       (regs_timing),
+          .regs_sub_retime_i       (regs_sub_retime),
           .regs_sub_sched_i        (regs_sched),
           .regs_sub_refresh_i      (regs_refresh),
           .regs_sub_failed_chip_i  (regs_failed_chip[S]),
