@@ -7,7 +7,9 @@
 // held too long, fail the subchannel for good.
 module mch_phy_recovery
   import mch_pkg::*;
-(
+#(
+    parameter int RETIRE_LANES = 4
+) (
     input logic clk,
     input logic rst_n,
 
@@ -19,7 +21,10 @@ module mch_phy_recovery
     input logic                               seq_recovery_init_done_i,
     input logic                               align_recovery_idle_i,
     input logic                               guard_recovery_clear_i,
+    input logic                               guard_recovery_settle_i,
     input logic           [        NCK_W-1:0] guard_recovery_act_gap_i,
+    input logic           [              1:0] seq_recovery_push_i,
+    input logic           [ RETIRE_LANES-1:0] window_recovery_retire_i,
 
     input mch_sched_cmd_t [1:0]             window_recovery_replay_cmd_i,
     input logic           [1:0][HOST_W-1:0] window_recovery_replay_host_i,
@@ -72,6 +77,7 @@ module mch_phy_recovery
   logic            [    NUM_BANKS-1:0] reopen_q;
   logic            [        NCK_W-1:0] act_wait_q;
   logic                                first_q;
+  logic                                guarded;
   logic            [              1:0] fail_wait_q;
   logic                                last_close_q;
   logic                                alert_seen_q;
@@ -230,9 +236,9 @@ module mch_phy_recovery
   assign phy_failed = phy_data && ((retries_q + RETRY_LIMIT_W'(1)) >= retry_limit);
   assign precharge = decide && !phy_failed;
   assign reopen = (state_q == REC_REOPEN) && !alert_low && (reopen_q != '0)
-                  && (first_q ? guard_recovery_clear_i : (act_wait_q == '0));
+                  && (guarded ? guard_recovery_clear_i : (act_wait_q == '0));
   assign replay = (state_q == REC_REPLAY) && !alert_low && !window_recovery_replay_done_i
-                  && (first_q ? guard_recovery_clear_i : window_recovery_replay_due_i);
+                  && (guarded ? guard_recovery_clear_i : window_recovery_replay_due_i);
   assign close = (state_q == REC_CLOSE) && !alert_low && guard_recovery_clear_i;
   assign fail_now = (state_q == REC_FAILING) && (fail_wait_q == '0) && align_recovery_idle_i;
 
@@ -341,6 +347,63 @@ module mch_phy_recovery
       first_q <= 1'b0;
     end
   end
+
+  // Timing writes
+  // The reopen gap and the gaps recorded in the window keep the distances of
+  // before a timing write. So during the guard's settle, and afterwards while
+  // the window still holds a command pushed before it, every reopen and
+  // replay step waits for the guard, which has the new distances. We count
+  // the window's entries from its pushes and registered retirements, a cycle
+  // behind the window's own count and never below it, to keep the late
+  // retirement off this logic. During the settle nothing is pushed, and from
+  // its end the entries held then are counted down as they retire.
+  localparam int HELD_W = 7;  // up to the window's 64 entries
+
+  logic [RETIRE_LANES-1:0] retired_q;
+  logic [      HELD_W-1:0] retired_count;
+  logic [      HELD_W-1:0] held_q;
+  logic [      HELD_W-1:0] held_next;
+  logic [      HELD_W-1:0] older_q;
+  logic                    retimed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retired_q <= '0;
+    end else begin
+      retired_q <= window_recovery_retire_i;
+    end
+  end
+
+  always_comb begin
+    retired_count = '0;
+    for (int i = 0; i < RETIRE_LANES; i++) begin
+      retired_count = retired_count + HELD_W'(retired_q[i]);
+    end
+  end
+
+  assign held_next = held_q + HELD_W'(seq_recovery_push_i[0]) + HELD_W'(seq_recovery_push_i[1])
+                     - retired_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else if ((seq_recovery_push_i != '0) || (retired_q != '0)) begin
+      held_q <= held_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      older_q <= '0;
+    end else if (guard_recovery_settle_i) begin
+      older_q <= held_next;
+    end else if (older_q != '0) begin
+      older_q <= (older_q > retired_count) ? older_q - retired_count : '0;
+    end
+  end
+
+  assign retimed = guard_recovery_settle_i || (older_q != '0);
+  assign guarded = first_q || retimed;
 
   // A replayed close ends the replay and no further PREab is pushed, so
   // faulty closes in a row cannot pile up in the window

@@ -436,7 +436,9 @@ module mch_phy_seq
   );
 
   // Alert recovery
-  mch_phy_recovery u_recovery (
+  mch_phy_recovery #(
+      .RETIRE_LANES(RETIRE_LANES)
+  ) u_recovery (
       .clk                             (clk),
       .rst_n                           (rst_n),
       .regs_recovery_retry_limit_i     (regs_phy_retry_limit_i),
@@ -447,7 +449,10 @@ module mch_phy_seq
       .seq_recovery_init_done_i        (init_seq_done),
       .align_recovery_idle_i           (align_seq_idle),
       .guard_recovery_clear_i          (guard_seq_clear),
+      .guard_recovery_settle_i         (guard_seq_settle),
       .guard_recovery_act_gap_i        (guard_seq_act_gap),
+      .seq_recovery_push_i             (window_push),
+      .window_recovery_retire_i        (window_head_valid),
       .window_recovery_replay_cmd_i    (window_replay_cmd),
       .window_recovery_replay_host_i   (window_replay_host),
       .window_recovery_replay_due_i    (window_replay_due),
