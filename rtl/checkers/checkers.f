@@ -8,6 +8,7 @@ mch_host_arbiter_chk.sv
 mch_ingress_chk.sv
 mch_oldest_pick_chk.sv
 mch_phy_seq_chk.sv
+mch_phy_guard_chk.sv
 mch_phy_window_chk.sv
 mch_phy_head_chk.sv
 mch_phy_recovery_chk.sv

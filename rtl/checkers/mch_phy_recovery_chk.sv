@@ -7,6 +7,7 @@ module mch_phy_recovery_chk
     input logic           [              7:0] regs_recovery_window_i,
     input logic                               seq_recovery_alert_n_i,
     input logic                               guard_recovery_clear_i,
+    input logic                               guard_recovery_settle_i,
     input logic                               align_recovery_idle_i,
     input logic                               window_recovery_column_retired_i,
     input mch_sched_cmd_t [              1:0] recovery_seq_cmd_o,
@@ -23,6 +24,10 @@ module mch_phy_recovery_chk
     input logic                               replay,
     input logic                               close,
     input logic                               fail_now,
+    input logic                               retimed,
+    input logic           [              6:0] held_q,
+    input logic           [              6:0] retired_count,
+    input logic           [              6:0] window_count_q,
     input logic                               phy_data,
     input logic                               beat_error,
     input logic                               beat_fire,
@@ -61,6 +66,23 @@ module mch_phy_recovery_chk
 
   close_after_guard :
   assert property (@(posedge clk) disable iff (!rst_n) close |-> guard_recovery_clear_i);
+
+  // After a timing write the recorded gaps are stale, so every step waits
+  // for the guard, and the settle itself drives nothing
+  retimed_steps_wait_for_guard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retimed && (reopen || replay) |-> guard_recovery_clear_i);
+
+  settle_drives_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    guard_recovery_settle_i |-> !recovery_seq_cmd_o[0].valid && !recovery_seq_cmd_o[1].valid);
+
+  // The recovery's own count of window entries is the window's fill level
+  // plus the retirements it has not yet registered
+  held_follows_window :
+  assert property (@(posedge clk) disable iff (!rst_n) held_q == window_count_q + retired_count)
+  else $error("recovery counts %0d window entries, the window holds %0d and retired %0d",
+              held_q, window_count_q, retired_count);
 
   one_step_a_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -121,6 +143,7 @@ module mch_phy_recovery_chk
 endmodule
 
 bind mch_phy_recovery mch_phy_recovery_chk u_chk (
-    .state_q(state_q),
+    .state_q       (state_q),
+    .window_count_q(u_window.count_q),
     .*
 );

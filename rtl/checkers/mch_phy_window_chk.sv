@@ -24,7 +24,8 @@ module mch_phy_window_chk
     input logic           [             5:0] head,
     input logic           [             5:0] lane_q              [RETIRE_LANES],
     input logic           [             5:0] tail_q,
-    input logic           [             5:0] replay_q
+    input logic           [             5:0] replay_q,
+    input logic                              recovery_retimed
 );
 
   localparam int ENTRIES = 64;
@@ -168,9 +169,11 @@ module mch_phy_window_chk
   replay_takes_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) seq_window_take_i[1] |-> seq_window_take_i[0]);
 
+  // After a timing write the recovery waits for the guard instead, which its
+  // own checker asserts
   replay_keeps_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (seq_window_take_i[0] && started_q) |-> (saturate(
+    (seq_window_take_i[0] && started_q && !recovery_retimed) |-> (saturate(
       cycle_q - last_place_q
   ) == gap_q[replay_q]))
   else
@@ -225,4 +228,7 @@ bind mch_phy_window mch_phy_window_chk #(
     .TIME_W      (TIME_W),
     .GAP_W       (GAP_W),
     .RETIRE_LANES(RETIRE_LANES)
-) u_chk (.*);
+) u_chk (
+    .recovery_retimed(u_recovery.retimed),
+    .*
+);
