@@ -7,7 +7,7 @@ module mch_refresh_debt_chk
     input mch_refresh_cfg_t              refresh_cfg_q,
     input logic                          phy_init_done,
     input logic                          phy_sched_hold,
-    input logic                          phy_sched_stall,
+    input logic                          sched_stall,
     input logic             [DEBT_W-1:0] ref_regs_debt
 );
 
@@ -21,8 +21,9 @@ module mch_refresh_debt_chk
   assign debt_limit = refresh_cfg_q.debt_limit;
   assign active = refresh_cfg_q.enable && phy_init_done;
 
-  // Cycles in which the scheduler places nothing, so no refresh either
-  assign blocked = !phy_init_done || phy_sched_hold || phy_sched_stall;
+  // Cycles in which the scheduler places nothing, so no refresh either. The
+  // stall carries the settle after a timing write as well as the PHY's own.
+  assign blocked = !phy_init_done || phy_sched_hold || sched_stall;
 
   // Ceiling of the debt
   // Within the limit, a tick that comes while the forced refresh waits may

@@ -823,10 +823,12 @@ module mch_scheduler_chk
   // A forced request closes its banks and places its command once the last
   // ACT, RD or WR to them and any earlier refresh have run out, so it is
   // bounded by T_RFC, T_RAS, the write recovery and T_RP whatever the queues
-  // and the return slots hold. Only init, a hold and a stall restart the count.
+  // and the return slots hold. Only init, a hold and a stall restart the
+  // count, and the stall includes the settle after a timing write.
   localparam longint FORCE_PIPELINE = 8;
 
   longint force_limit;
+  longint force_bound;
   longint force_wait_q;
   logic   force_waiting;
 
@@ -852,9 +854,34 @@ module mch_scheduler_chk
     end
   end
 
+  // A lowered timing value leaves the tracker's running counters with their
+  // old remainders, so after a timing write the old chain also counts until
+  // a forced refresh has been placed
+  mch_timing_cfg_t timing_previous_q;
+  longint          force_limit_previous_q;
+  longint          force_limit_old_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timing_previous_q      <= '0;
+      force_limit_previous_q <= 0;
+      force_limit_old_q      <= 0;
+    end else begin
+      timing_previous_q      <= regs_sched_timing_i;
+      force_limit_previous_q <= force_limit;
+      if (regs_sched_timing_i != timing_previous_q) begin
+        force_limit_old_q <= latest(force_limit_old_q, force_limit_previous_q);
+      end else if (force_waiting && sched_ref_done_o) begin
+        force_limit_old_q <= 0;
+      end
+    end
+  end
+
+  assign force_bound = latest(force_limit, force_limit_old_q);
+
   a_forced_refresh_placed :
-  assert property (@(posedge clk) disable iff (!rst_n) force_wait_q <= force_limit)
-  else $error("a forced refresh waited %0d cycles, limit %0d", force_wait_q, force_limit);
+  assert property (@(posedge clk) disable iff (!rst_n) force_wait_q <= force_bound)
+  else $error("a forced refresh waited %0d cycles, limit %0d", force_wait_q, force_bound);
 
 endmodule
 
