@@ -495,6 +495,43 @@ states it (section Registers). Three cases need care:
   or counted in ``REFRESH_LOST`` with the debt at eight, and the debt is
   cleared in the next cycle as the engine turns off.
 
+**Timing writes.** The timing copies have a harder problem than the extra
+cycle. A write whose access phase is in cycle *t* must hold from *t* + 2 for
+every command, also against commands driven before the write, but the bank
+tracker loads each counter when the earlier command is placed, from the
+value in force then, and never looks at a running counter again. A raised
+``T_RFC`` would not reach a REFab that went out just before. The scheduler
+also places a command two cycles before the DFI sees it, so the command of
+*t* + 2 is chosen in *t*, when only the register file knows of the write.
+
+We do not touch the tracker. Instead the register file raises
+``regs_sub_retime_o`` for exactly the access phase of every write to a
+timing register that sets a distance, from a flop loaded in the setup phase
+like the other write pulses. Every subchannel ORs the flag into the
+scheduler's stall, so the placement of *t* is dropped, and from *t* + 1 the
+PHY guard's settle (see PHY sequencer) keeps the stall up until the largest
+new distance has passed. A stall drops only what stage 2 placed, so the
+tracker, the queues and the refresh request are left as they are, and a
+dropped refresh is simply placed later. Every command driven before the
+write was on the DFI by *t* + 1, and the first one after the settle keeps
+the largest new distance from slot 3 of *t* + 4, so it keeps every distance
+from every earlier command. A lowered value leaves a running counter with
+its old, larger remainder, which is safe.
+
+``T_CL`` and ``T_REFI`` set no distance and raise no flag. A RD's record
+takes ``T_CL`` in the cycle after the RD is driven, when the copy is still
+old, so a RD driven up to *t* + 1 is aligned with the old value.
+
+For example, with the reset timing set and ``T_REFSBRD`` written 51 in cycle
+2536, the placements of cycles 2536 to 2658 are dropped and the next REFsb
+can be placed in 2659, on the DFI in 2661.
+
+This costs a quiet period after every timing write, 123 cycles at the reset
+values and at most 275 (every distance register at 1,023 and ``T_CWL`` at
+48). Timing registers are written only while the controller is idle, so
+only refresh, RFM, scrub and recovery feel it, and requests that arrive
+during the settle wait for its end.
+
 Only ``FAILED_CHIP``, the init start and the init table entry stay live.
 ``FAILED_CHIP`` applies to bursts whose first beat arrives after the write,
 and the init entry's read goes through the register file and back. None of
@@ -1526,6 +1563,28 @@ and the guard reads clear when the count is zero and neither flag is set.
 This gives the same clear cycle as adding the reach at once, and it keeps the
 recovery's lane choice and the additions out of one path.
 
+**Settle.** The count only knows the distances that were in force when its
+commands were driven. After a timing write in cycle *t* (``regs_guard_retime_i``
+high) the guard therefore runs a settle of its own. The per-type distance
+registers take the new values in *t* + 3, and the WR's in *t* + 4, so a
+small counter (``settle_wait_q``) waits until *t* + 4. In that cycle a second
+count (``settle_count_q``) is loaded with the reach of the largest of the
+seven distances, as if a command of every type had been driven in slot 3 of
+*t* + 4, and it then runs down like the main count. Keeping it apart from
+``count_q`` gives the same clear cycle as raising that count, and keeps the
+seven-way maximum off the lane path. From *t* + 1 until both are zero the
+guard is not clear and ``guard_seq_settle_o`` is high. The subchannel ORs the
+settle into the scheduler's stall, and the recovery sees it through the
+clear. A second write restarts the wait, and the load then replaces the
+count, which is right because nothing has been driven since the first
+write. At the reset values the largest distance is ``T_RFC``, so the count is
+loaded with 471 and the settle ends in *t* + 123.
+
+A recovery step that the recovery takes in *t* itself goes out in *t* + 1,
+before the write acts, and the settle covers it like any command driven
+before the write. So the guard does not need the flag in its own cycle, and
+the register file's flop reaches only the scheduler's stall in *t*.
+
 **Lost beats.** A RD at the head of the window retires only when it is due and
 its burst is whole, and never while its slot is marked lost. The
 sequencer keeps a whole flag and a lost flag per return slot. Both are
@@ -1665,6 +1724,33 @@ replayed RD in cycle 157 (clock 628, at least 4 x 137 + 78), the replayed ACT
 in 158 and the WR in 160. The closing PREab follows in cycle 180 (clock 720,
 the WR's guard), and the scheduler places again from cycle 187.
 
+**Timing writes.** The reopen gap (``act_wait_q``, loaded from the guard's
+``act_gap_q``) and the gaps recorded in the window hold the distances in
+force when they were taken. After a timing write the recovery therefore
+takes every reopen and replay step only when the guard reads clear, as it
+does for the first one (``guarded``). The flag behind it (``retimed``) is
+set while the guard settles and afterwards as long as the window still
+holds an entry pushed before the write.
+
+The recovery cannot read the window's fill level, which comes late from the
+retirement, so it keeps its own count (``held_q``) from the pushes and the
+registered retirements (``retired_q``). It runs one cycle behind and never
+below the window's, and the recovery's checker asserts that the two differ
+by exactly the registered retirements. During the settle nothing is pushed,
+so ``older_q`` takes ``held_q`` in every settle cycle and, from the end of
+the settle, counts down by the retirements, which leave the window oldest
+first. The flag drops when it reaches zero. Retirement stops during a
+recovery, so the flag cannot drop in the middle of one.
+
+Including the settle matters for the reopening ACTs, which never enter the
+window. Take rows open in eight bank groups, an empty window, and
+``T_FAW`` written from 32 to 64 while the reopens run two cycles apart. The
+ACT taken in the write's own cycle loads ``act_wait_q`` from the old gap,
+and without the settle in the flag the next ACT would follow it at the old
+gap and break the new ``T_FAW``. With it, the next ACT waits for the end of
+the settle, which is more than 64 nCK after every earlier ACT, and later
+ones take the new gap, since ``act_gap_q`` is new from *t* + 3.
+
 **Failure.** A counter of alerts since the last RD or WR retired fails the
 subchannel when it reaches ``REPLAY_RETRY_LIMIT``, with A the first low cycle
 of that last alert. Retiring ACTs, PREs and refreshes do not clear it. If the
@@ -1700,7 +1786,8 @@ recovery.
 
 **Bound.** At the reset timing set the longest recovery is bounded as
 follows, counted from the rise of the alert. It holds when every entry in the
-window at cycle A was driven within the ``REPLAY_WINDOW`` cycles before it.
+window at cycle A was driven within the ``REPLAY_WINDOW`` cycles before it
+and no timing write comes from the first of them to the resume.
 An entry left over from an earlier recovery, due but not yet retired,
 can carry a gap of up to a REFab guard into the replay and break it.
 
@@ -1748,6 +1835,16 @@ This is the bound that the specification gives.
      - High while the window holds more than 56 entries. Stage 2's commands
        of that cycle are dropped, and the banks and timing counters are left
        as they are.
+   * - ``regs_sub_retime_o``
+     - register file, every subchannel (through the top)
+     - High in the access phase of a write to a timing register other than
+       ``T_CL`` and ``T_REFI``, from a flop loaded in the setup phase. The
+       subchannel ORs it into the scheduler's stall and passes it to the
+       guard.
+   * - ``phy_sched_settle_o``
+     - sequencer, subchannel
+     - The guard's settle, from the cycle after ``regs_sub_retime_o`` until
+       the largest new distance has passed. ORed into the scheduler's stall.
    * - ``phy_wrp_replay_o`` (``mch_wbuf_idx_t``)
      - sequencer, write path
      - A replayed WR's write queue index, one cycle before it is driven (the

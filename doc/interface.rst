@@ -1177,6 +1177,13 @@ subchannel then goes through these steps:
    condition on timing holds again. A replayed WR sends its data
    ``T_CWL`` later as usual, and the line of a replayed RD replaces that of
    its earlier run.
+
+   A timing write (see Registers) changes steps 4 and 5. Nothing is driven
+   in its quiet cycles, and after them, for as long as the window holds a
+   command driven before the write, each reopening ACT and each replayed
+   cycle of commands waits until the settle condition on timing holds
+   again, instead of keeping the spacing above. The recorded spacing may be
+   shorter than the new distances.
 #. Close. A PREab in slot 0 in the first cycle, two or more cycles after the
    last replayed command, in which the settle condition on timing holds
    again. It does not wait for the beats of a replayed RD, which can still
@@ -1190,9 +1197,10 @@ subchannel then goes through these steps:
 An alert that comes during steps 2 to 7 starts the recovery again at step 2,
 and the replay then begins once more at the oldest unretired command, which
 includes the commands already replayed and the closing PREab if it was driven.
-Take the reset timing set, ``REPLAY_WINDOW`` at 16, and a window whose
+Take the reset timing set, ``REPLAY_WINDOW`` at 16, a window whose
 commands at cycle A were all last driven within the ``REPLAY_WINDOW`` cycles
-before it, so that none has fallen due and still waits to retire. The
+before it, so that none has fallen due and still waits to retire, and no
+timing write from the first of them to the resume. The
 closing PREab is then driven at most 346 cycles after the first cycle in
 which ``phy_mc_alert_n_i`` is high again, and normal traffic resumes at most
 353 cycles after that cycle.
@@ -1436,6 +1444,21 @@ placed in *t* + 1, and after ``CTRL.REFRESH_EN`` is cleared, a refresh tick
 in *t* + 1 is still added to the debt or counted in ``REFRESH_LOST``.
 From *t* + 2 every command keeps the new distance from every earlier command,
 also from one driven before the write.
+
+To keep that rule, once ``STATUS.INIT_DONE[S]`` is set, a write to a timing
+register that sets a distance (offsets 0x0104 to 0x0154, every one but
+``T_CL`` and ``T_REFI``) makes subchannel S drive no command in DFI cycles
+*t* + 2 to *t* + 5 + ceil((*D* - 1)/4). Here *D* is the largest minimum
+distance of the Timing table under the new values, with ``T_CWL`` + 8 added
+to ``T_WR``, ``T_WTR_S`` and ``T_WTR_L`` as the table gives them. A write of
+an unchanged value counts too. At the reset values *D* is ``T_RFC`` (472 nCK),
+so the subchannels are quiet up to *t* + 123, and with every register at
+1,023 and ``T_CWL`` at 48, *D* is 1,079 nCK and the quiet cycles end in
+*t* + 275. Refreshes, RFMs, scrubs and requests that fall due meanwhile
+wait, and a forced refresh is placed after the quiet cycles. A further
+timing write in that time starts the count again from its own *t*, so
+software that keeps writing timing registers holds refresh off. The init
+table keeps its own spacing, which firmware sets.
 
 .. list-table::
    :header-rows: 1
