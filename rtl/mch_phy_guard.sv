@@ -221,24 +221,20 @@ module mch_phy_guard
   // The count holds what is left of distances in force when their commands
   // were driven, so a raised value would not reach it. After a timing write
   // in cycle t we wait until the distance registers hold the new values, the
-  // WR's last in t + 4, and then start a count of our own from the largest
-  // of them, as if a command of every type had been driven at slot 3 of
-  // t + 4. Every command driven before the write was on the DFI by t + 1.
-  // The count is kept apart from count_q, so the max stays off the lane path.
-  localparam logic [2:0] SETTLE_LOAD_CYCLES = 3'd4;
+  // WR's last in t + 4, register the largest of them, and in t + 5 start a
+  // count of our own from it, as if a command of every type had been driven
+  // at slot 3 of t + 5. Every command driven before the write was on the DFI
+  // by t + 1. The maximum is registered and the count kept apart from
+  // count_q, because the seven-way compare and the count's own arithmetic
+  // did not fit in one cycle.
+  localparam logic [2:0] SETTLE_LOAD_CYCLES = 3'd5;
   localparam logic [Q_W-1:0] LAST_SLOT = Q_W'(SLOTS_PER_CYCLE - 1);
 
   logic [      2:0] settle_wait_q;
+  logic [  Q_W-1:0] settle_distance_q;
   logic [  Q_W-1:0] settle_count_q;
-  logic [  Q_W-1:0] settle_distance;
   logic [  Q_W-1:0] settle_reach;
   logic             settling;
-
-  assign settle_distance = largest(
-      largest(largest(act_q, read_q), largest(write_q, precharge_q)),
-      largest(largest(refresh_all_q, refresh_same_q), mode_q));
-  assign settle_reach = (settle_distance + LAST_SLOT > SLOT_CLOCKS) ?
-      settle_distance + LAST_SLOT - SLOT_CLOCKS : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -249,6 +245,19 @@ module mch_phy_guard
       settle_wait_q <= settle_wait_q - 3'd1;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_distance_q <= '0;
+    end else if (settle_wait_q != '0) begin
+      settle_distance_q <= largest(
+          largest(largest(act_q, read_q), largest(write_q, precharge_q)),
+          largest(largest(refresh_all_q, refresh_same_q), mode_q));
+    end
+  end
+
+  assign settle_reach = (settle_distance_q + LAST_SLOT > SLOT_CLOCKS) ?
+      settle_distance_q + LAST_SLOT - SLOT_CLOCKS : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
