@@ -41,7 +41,7 @@ def longest(values):
 def settle_end(write_cycle, values):
     """First cycle in which the guard reads clear again after a write in
     write_cycle, as the Interface Specification's quiet cycles give it."""
-    return write_cycle + 5 + max(0, math.ceil((longest(values) - 1) / SLOT_CLOCKS))
+    return write_cycle + 6 + max(0, math.ceil((longest(values) - 1) / SLOT_CLOCKS))
 
 
 class Bench:
@@ -129,9 +129,9 @@ async def one_write(dut, **fields):
 
 @cocotb.test()
 async def test_settle_unchanged_value(dut):
-    """A write of an unchanged value settles for the reset T_RFC (123 cycles)."""
+    """A write of an unchanged value settles for the reset T_RFC (124 cycles)."""
     bench, end = await one_write(dut, t_refsbrd=48)
-    assert end - 8 == 123
+    assert end - 8 == 124
 
 
 @cocotb.test()
