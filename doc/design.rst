@@ -514,7 +514,7 @@ new distance has passed. A stall drops only what stage 2 placed, so the
 tracker, the queues and the refresh request are left as they are, and a
 dropped refresh is simply placed later. Every command driven before the
 write was on the DFI by *t* + 1, and the first one after the settle keeps
-the largest new distance from slot 3 of *t* + 4, so it keeps every distance
+the largest new distance from slot 3 of *t* + 5, so it keeps every distance
 from every earlier command. A lowered value leaves a running counter with
 its old, larger remainder, which is safe.
 
@@ -523,11 +523,11 @@ takes ``T_CL`` in the cycle after the RD is driven, when the copy is still
 old, so a RD driven up to *t* + 1 is aligned with the old value.
 
 For example, with the reset timing set and ``T_REFSBRD`` written 51 in cycle
-2536, the placements of cycles 2536 to 2658 are dropped and the next REFsb
-can be placed in 2659, on the DFI in 2661.
+2536, the placements of cycles 2536 to 2659 are dropped and the next REFsb
+can be placed in 2660, on the DFI in 2662.
 
-This costs a quiet period after every timing write, 123 cycles at the reset
-values and at most 275 (every distance register at 1,023 and ``T_CWL`` at
+This costs a quiet period after every timing write, 124 cycles at the reset
+values and at most 276 (every distance register at 1,023 and ``T_CWL`` at
 48). Timing registers are written only while the controller is idle, so
 only refresh, RFM, scrub and recovery feel it, and requests that arrive
 during the settle wait for its end.
@@ -1567,18 +1567,20 @@ recovery's lane choice and the additions out of one path.
 commands were driven. After a timing write in cycle *t* (``regs_guard_retime_i``
 high) the guard therefore runs a settle of its own. The per-type distance
 registers take the new values in *t* + 3, and the WR's in *t* + 4, so a
-small counter (``settle_wait_q``) waits until *t* + 4. In that cycle a second
-count (``settle_count_q``) is loaded with the reach of the largest of the
-seven distances, as if a command of every type had been driven in slot 3 of
-*t* + 4, and it then runs down like the main count. Keeping it apart from
-``count_q`` gives the same clear cycle as raising that count, and keeps the
-seven-way maximum off the lane path. From *t* + 1 until both are zero the
-guard is not clear and ``guard_seq_settle_o`` is high. The subchannel ORs the
-settle into the scheduler's stall, and the recovery sees it through the
-clear. A second write restarts the wait, and the load then replaces the
-count, which is right because nothing has been driven since the first
-write. At the reset values the largest distance is ``T_RFC``, so the count is
-loaded with 471 and the settle ends in *t* + 123.
+small counter (``settle_wait_q``) waits while the largest of the seven is
+registered (``settle_distance_q``, new in *t* + 5). In *t* + 5 a second count
+(``settle_count_q``) is loaded with its reach, as if a command of every type
+had been driven in slot 3 of *t* + 5, and it then runs down like the main
+count. Keeping it apart from ``count_q`` gives the same clear cycle as
+raising that count. We register the maximum because the seven-way compare
+followed by the reach and the count's load missed timing by 216 ps in one
+cycle. From *t* + 1 until both are zero the guard is not clear and
+``guard_seq_settle_o`` is high. The subchannel ORs the settle into the
+scheduler's stall, and the recovery sees it through the clear. A second
+write restarts the wait, and the load then replaces the count, which is
+right because nothing has been driven since the first write. At the reset
+values the largest distance is ``T_RFC``, so the count is loaded with 471
+and the guard reads clear again in *t* + 124.
 
 A recovery step that the recovery takes in *t* itself goes out in *t* + 1,
 before the write acts, and the settle covers it like any command driven

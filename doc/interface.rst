@@ -1448,13 +1448,13 @@ also from one driven before the write.
 To keep that rule, once ``STATUS.INIT_DONE[S]`` is set, a write to a timing
 register that sets a distance (offsets 0x0104 to 0x0154, every one but
 ``T_CL`` and ``T_REFI``) makes subchannel S drive no command in DFI cycles
-*t* + 2 to *t* + 5 + ceil((*D* - 1)/4). Here *D* is the largest minimum
+*t* + 2 to *t* + 6 + ceil((*D* - 1)/4). Here *D* is the largest minimum
 distance of the Timing table under the new values, with ``T_CWL`` + 8 added
 to ``T_WR``, ``T_WTR_S`` and ``T_WTR_L`` as the table gives them. A write of
 an unchanged value counts too. At the reset values *D* is ``T_RFC`` (472 nCK),
-so the subchannels are quiet up to *t* + 123, and with every register at
+so the subchannels are quiet up to *t* + 124, and with every register at
 1,023 and ``T_CWL`` at 48, *D* is 1,079 nCK and the quiet cycles end in
-*t* + 275. Refreshes, RFMs, scrubs and requests that fall due meanwhile
+*t* + 276. Refreshes, RFMs, scrubs and requests that fall due meanwhile
 wait, and a forced refresh is placed after the quiet cycles. A further
 timing write in that time starts the count again from its own *t*, so
 software that keeps writing timing registers holds refresh off. The init
