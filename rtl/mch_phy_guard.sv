@@ -234,7 +234,8 @@ module mch_phy_guard
   logic [  Q_W-1:0] settle_distance_q;
   logic [  Q_W-1:0] settle_count_q;
   logic [  Q_W-1:0] settle_reach;
-  logic             settling;
+  logic             settle_q;
+  logic             settle_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,10 +270,29 @@ module mch_phy_guard
     end
   end
 
-  assign settling = (settle_wait_q != '0) || (settle_count_q != '0);
+  // Settle flag, high while the wait or the count is not zero. It is
+  // registered from their next values, so the clear gains only one flop
+  // input on the recovery's decision path.
+  always_comb begin
+    if (regs_guard_retime_i || (settle_wait_q > 3'd1)) begin
+      settle_next = 1'b1;
+    end else if (settle_wait_q == 3'd1) begin
+      settle_next = settle_reach != '0;
+    end else begin
+      settle_next = settle_count_q > SLOT_CLOCKS;
+    end
+  end
 
-  assign guard_seq_clear_o   = (count_q == '0) && (lane_past_q == '0) && !settling;
-  assign guard_seq_settle_o  = settling;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= 1'b0;
+    end else begin
+      settle_q <= settle_next;
+    end
+  end
+
+  assign guard_seq_clear_o   = (count_q == '0) && (lane_past_q == '0) && !settle_q;
+  assign guard_seq_settle_o  = settle_q;
   assign guard_seq_act_gap_o = act_gap_q;
 
 endmodule
