@@ -19,6 +19,7 @@ module mch_phy_recovery
     input logic                               seq_recovery_beat_error_i,
     input mch_dram_addr_t                     seq_recovery_beat_dram_i,
     input logic                               seq_recovery_init_done_i,
+    input logic                               seq_recovery_retime_i,
     input logic                               align_recovery_idle_i,
     input logic                               guard_recovery_clear_i,
     input logic                               guard_recovery_settle_i,
@@ -350,13 +351,15 @@ module mch_phy_recovery
 
   // Timing writes
   // The reopen gap and the gaps recorded in the window keep the distances of
-  // before a timing write. So during the guard's settle, and afterwards while
-  // the window still holds a command pushed before it, every reopen and
-  // replay step waits for the guard, which has the new distances. We count
-  // the window's entries from its pushes and registered retirements, a cycle
-  // behind the window's own count and never below it, to keep the late
-  // retirement off this logic. During the settle nothing is pushed, and from
-  // its end the entries held then are counted down as they retire.
+  // before a timing write. So from the cycle after the write, through the
+  // guard's settle, and afterwards while the window still holds a command
+  // pushed before it, every reopen and replay step waits for the guard,
+  // which has the new distances. The flag is a flop, so the step decision
+  // sees only one more OR input. We count the window's entries from its
+  // pushes and registered retirements, a cycle behind the window's own count
+  // and never below it, to keep the late retirement off this logic. During
+  // the settle nothing is pushed, and from its end the entries held then are
+  // counted down as they retire.
   localparam int HELD_W = 7;  // up to the window's 64 entries
 
   logic [RETIRE_LANES-1:0] retired_q;
@@ -364,12 +367,15 @@ module mch_phy_recovery
   logic [      HELD_W-1:0] held_q;
   logic [      HELD_W-1:0] held_next;
   logic [      HELD_W-1:0] older_q;
-  logic                    retimed;
+  logic [      HELD_W-1:0] older_next;
+  logic                    retimed_q;
 
+  // Coded like the head state's copy of the retirements, so that synthesis
+  // can share the flops and the late retirement gains no load
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retired_q <= '0;
-    end else begin
+    end else if ((|window_recovery_retire_i) || (|retired_q)) begin
       retired_q <= window_recovery_retire_i;
     end
   end
@@ -392,18 +398,33 @@ module mch_phy_recovery
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      older_q <= '0;
-    end else if (guard_recovery_settle_i) begin
-      older_q <= held_next;
-    end else if (older_q != '0) begin
-      older_q <= (older_q > retired_count) ? older_q - retired_count : '0;
+  always_comb begin
+    if (guard_recovery_settle_i) begin
+      older_next = held_next;
+    end else begin
+      older_next = (older_q > retired_count) ? older_q - retired_count : '0;
     end
   end
 
-  assign retimed = guard_recovery_settle_i || (older_q != '0);
-  assign guarded = first_q || retimed;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      older_q <= '0;
+    end else if (guard_recovery_settle_i || (older_q != '0)) begin
+      older_q <= older_next;
+    end
+  end
+
+  // Set from the write's own cycle, held through the settle and one cycle
+  // after it, then while entries from before the write remain
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retimed_q <= 1'b0;
+    end else begin
+      retimed_q <= seq_recovery_retime_i || guard_recovery_settle_i || (older_next != '0);
+    end
+  end
+
+  assign guarded = first_q || retimed_q;
 
   // A replayed close ends the replay and no further PREab is pushed, so
   // faulty closes in a row cannot pile up in the window

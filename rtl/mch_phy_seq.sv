@@ -447,6 +447,7 @@ module mch_phy_seq
       .seq_recovery_beat_error_i       (beat_error_q),
       .seq_recovery_beat_dram_i        (beat_dram_q),
       .seq_recovery_init_done_i        (init_seq_done),
+      .seq_recovery_retime_i           (regs_phy_retime_i),
       .align_recovery_idle_i           (align_seq_idle),
       .guard_recovery_clear_i          (guard_seq_clear),
       .guard_recovery_settle_i         (guard_seq_settle),

@@ -24,7 +24,7 @@ module mch_phy_recovery_chk
     input logic                               replay,
     input logic                               close,
     input logic                               fail_now,
-    input logic                               retimed,
+    input logic                               retimed_q,
     input logic           [              6:0] held_q,
     input logic           [              6:0] retired_count,
     input logic           [              6:0] window_count_q,
@@ -71,7 +71,7 @@ module mch_phy_recovery_chk
   // for the guard, and the settle itself drives nothing
   retimed_steps_wait_for_guard :
   assert property (@(posedge clk) disable iff (!rst_n)
-    retimed && (reopen || replay) |-> guard_recovery_clear_i);
+    retimed_q && (reopen || replay) |-> guard_recovery_clear_i);
 
   settle_drives_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -229,6 +229,6 @@ bind mch_phy_window mch_phy_window_chk #(
     .GAP_W       (GAP_W),
     .RETIRE_LANES(RETIRE_LANES)
 ) u_chk (
-    .recovery_retimed(u_recovery.retimed),
+    .recovery_retimed(u_recovery.retimed_q),
     .*
 );
