@@ -1575,7 +1575,9 @@ count. Keeping it apart from ``count_q`` gives the same clear cycle as
 raising that count. We register the maximum because the seven-way compare
 followed by the reach and the count's load missed timing by 216 ps in one
 cycle. From *t* + 1 until both are zero the guard is not clear and
-``guard_seq_settle_o`` is high. The subchannel ORs the settle into the
+``guard_seq_settle_o`` is high. That flag (``settle_q``) is registered from
+the next values of the wait and the count, so the clear, which feeds the
+recovery's step decision, gains only one flop input. The subchannel ORs the settle into the
 scheduler's stall, and the recovery sees it through the clear. A second
 write restarts the wait, and the load then replaces the count, which is
 right because nothing has been driven since the first write. At the reset
@@ -1730,9 +1732,11 @@ the WR's guard), and the scheduler places again from cycle 187.
 ``act_gap_q``) and the gaps recorded in the window hold the distances in
 force when they were taken. After a timing write the recovery therefore
 takes every reopen and replay step only when the guard reads clear, as it
-does for the first one (``guarded``). The flag behind it (``retimed``) is
-set while the guard settles and afterwards as long as the window still
-holds an entry pushed before the write.
+does for the first one (``guarded``). The flag behind it (``retimed_q``) is
+a flop, so the step decision gains only an OR input. It is set from the
+cycle after the write, held through the guard's settle and one cycle
+beyond, and then kept as long as the window still holds an entry pushed
+before the write.
 
 The recovery cannot read the window's fill level, which comes late from the
 retirement, so it keeps its own count (``held_q``) from the pushes and the
