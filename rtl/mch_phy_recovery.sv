@@ -414,8 +414,8 @@ module mch_phy_recovery
     end
   end
 
-  // Set from the write's own cycle, held through the settle and one cycle
-  // after it, then while entries from before the write remain
+  // Set in the cycle after the write, held through the settle and one cycle
+  // beyond it, then while entries from before the write remain
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       retimed_q <= 1'b0;
