@@ -26,7 +26,6 @@ module mch_phy_recovery_chk
     input logic                               fail_now,
     input logic                               retimed_q,
     input logic           [              6:0] held_q,
-    input logic           [              6:0] retired_count,
     input logic           [              6:0] window_count_q,
     input logic                               phy_data,
     input logic                               beat_error,
@@ -77,12 +76,12 @@ module mch_phy_recovery_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     guard_recovery_settle_i |-> !recovery_seq_cmd_o[0].valid && !recovery_seq_cmd_o[1].valid);
 
-  // The recovery's own count of window entries is the window's fill level
-  // plus the retirements it has not yet registered
+  // The recovery's own count of window entries and the window's count both
+  // hold the level before the last cycle's retirements
   held_follows_window :
-  assert property (@(posedge clk) disable iff (!rst_n) held_q == window_count_q + retired_count)
-  else $error("recovery counts %0d window entries, the window holds %0d and retired %0d",
-              held_q, window_count_q, retired_count);
+  assert property (@(posedge clk) disable iff (!rst_n) held_q == window_count_q)
+  else $error("recovery counts %0d window entries, the window's count is %0d",
+              held_q, window_count_q);
 
   one_step_a_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
