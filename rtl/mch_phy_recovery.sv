@@ -24,8 +24,8 @@ module mch_phy_recovery
     input logic                               guard_recovery_clear_i,
     input logic                               guard_recovery_settle_i,
     input logic           [        NCK_W-1:0] guard_recovery_act_gap_i,
-    input logic           [              1:0] seq_recovery_push_i,
-    input logic           [ RETIRE_LANES-1:0] window_recovery_retire_i,
+    input logic           [              6:0] window_recovery_count_i,
+    input logic [$clog2(RETIRE_LANES+1)-1:0] window_recovery_retired_i,
 
     input mch_sched_cmd_t [1:0]             window_recovery_replay_cmd_i,
     input logic           [1:0][HOST_W-1:0] window_recovery_replay_host_i,
@@ -350,57 +350,28 @@ module mch_phy_recovery
   end
 
   // Timing writes
-  // The reopen gap and the gaps recorded in the window keep the distances of
-  // before a timing write. So from the cycle after the write, through the
-  // guard's settle, and afterwards while the window still holds a command
-  // pushed before it, every reopen and replay step waits for the guard,
-  // which has the new distances. The flag is a flop, so the step decision
-  // sees only one more OR input. We count the window's entries from its
-  // pushes and registered retirements, a cycle behind the window's own count
-  // and never below it, to keep the late retirement off this logic. During
-  // the settle nothing is pushed, and from its end the entries held then are
-  // counted down as they retire.
+  // From the write to one cycle after the guard's settle, and afterwards
+  // while the window still holds a command pushed before the write, every
+  // reopen and replay step waits for the guard, which has the new distances.
+  // The flag is a flop, so the step decision sees only one more OR input. The
+  // window's count holds its level before the last cycle's retirements,
+  // which it keeps in a register of their own. Both are flops, so the late
+  // retirement stays off this logic. Nothing is pushed during the settle,
+  // and from its end the entries held then are counted down as they retire.
+  // The count can include the retirements of the settle's last cycle, which
+  // only makes the flag last longer.
   localparam int HELD_W = 7;  // up to the window's 64 entries
 
-  logic [RETIRE_LANES-1:0] retired_q;
-  logic [      HELD_W-1:0] retired_count;
-  logic [      HELD_W-1:0] held_q;
-  logic [      HELD_W-1:0] held_next;
-  logic [      HELD_W-1:0] older_q;
-  logic [      HELD_W-1:0] older_next;
-  logic                    retimed_q;
+  logic [HELD_W-1:0] retired_count;
+  logic [HELD_W-1:0] older_q;
+  logic [HELD_W-1:0] older_next;
+  logic              retimed_q;
 
-  // Coded like the head state's copy of the retirements, so that synthesis
-  // can share the flops and the late retirement gains no load
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retired_q <= '0;
-    end else if ((|window_recovery_retire_i) || (|retired_q)) begin
-      retired_q <= window_recovery_retire_i;
-    end
-  end
-
-  always_comb begin
-    retired_count = '0;
-    for (int i = 0; i < RETIRE_LANES; i++) begin
-      retired_count = retired_count + HELD_W'(retired_q[i]);
-    end
-  end
-
-  assign held_next = held_q + HELD_W'(seq_recovery_push_i[0]) + HELD_W'(seq_recovery_push_i[1])
-                     - retired_count;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_q <= '0;
-    end else if ((seq_recovery_push_i != '0) || (retired_q != '0)) begin
-      held_q <= held_next;
-    end
-  end
+  assign retired_count = HELD_W'(window_recovery_retired_i);
 
   always_comb begin
     if (guard_recovery_settle_i) begin
-      older_next = held_next;
+      older_next = window_recovery_count_i;
     end else begin
       older_next = (older_q > retired_count) ? older_q - retired_count : '0;
     end

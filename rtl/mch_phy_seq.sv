@@ -111,6 +111,8 @@ module mch_phy_seq
   logic                                              recovery_window_close;
   logic                                              guard_seq_clear;
   logic                                              guard_seq_settle;
+  logic            [                6:0]             window_recovery_count;
+  logic            [$clog2(RETIRE_LANES+1)-1:0]      window_recovery_retired;
   logic            [          NCK_W-1:0]             guard_seq_act_gap;
   logic            [      NUM_BANKS-1:0]             head_seq_open;
   logic            [      NUM_BANKS-1:0][ ROW_W-1:0] head_seq_row;
@@ -406,6 +408,8 @@ module mch_phy_seq
       .window_head_host_o      (window_head_host),
       .window_oldest_cmd_o     (window_oldest_cmd),
       .window_column_retired_o (window_column_retired),
+      .window_recovery_count_o (window_recovery_count),
+      .window_recovery_retired_o(window_recovery_retired),
       .window_queue_retire_o   (phy_retire_o),
       .window_sched_stall_o    (phy_sched_stall_o),
       .window_seq_overflow_o   (window_seq_overflow)
@@ -452,8 +456,8 @@ module mch_phy_seq
       .guard_recovery_clear_i          (guard_seq_clear),
       .guard_recovery_settle_i         (guard_seq_settle),
       .guard_recovery_act_gap_i        (guard_seq_act_gap),
-      .seq_recovery_push_i             (window_push),
-      .window_recovery_retire_i        (window_head_valid),
+      .window_recovery_count_i         (window_recovery_count),
+      .window_recovery_retired_i       (window_recovery_retired),
       .window_recovery_replay_cmd_i    (window_replay_cmd),
       .window_recovery_replay_host_i   (window_replay_host),
       .window_recovery_replay_due_i    (window_replay_due),

@@ -39,6 +39,8 @@ module mch_phy_window
     output logic         [RETIRE_LANES-1:0][HOST_W-1:0] window_head_host_o,
     output mch_dfi_cmd_t                                window_oldest_cmd_o,
     output logic                                        window_column_retired_o,
+    output logic         [                         6:0] window_recovery_count_o,
+    output logic         [ $clog2(RETIRE_LANES+1)-1:0] window_recovery_retired_o,
 
     output mch_retire_t window_queue_retire_o,
     output logic        window_sched_stall_o,
@@ -528,6 +530,8 @@ module mch_phy_window
 
   assign window_queue_retire_o = retire_q;
   assign window_sched_stall_o = stall_after[retired_q];
+  assign window_recovery_count_o = count_q;
+  assign window_recovery_retired_o = retired_q;
   assign window_seq_overflow_o = (2'(kept[0]) + 2'(kept[1])) != push_count;
 
 endmodule

@@ -25,8 +25,6 @@ module mch_phy_recovery_chk
     input logic                               close,
     input logic                               fail_now,
     input logic                               retimed_q,
-    input logic           [              6:0] held_q,
-    input logic           [              6:0] window_count_q,
     input logic                               phy_data,
     input logic                               beat_error,
     input logic                               beat_fire,
@@ -75,13 +73,6 @@ module mch_phy_recovery_chk
   settle_drives_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
     guard_recovery_settle_i |-> !recovery_seq_cmd_o[0].valid && !recovery_seq_cmd_o[1].valid);
-
-  // The recovery's own count of window entries and the window's count both
-  // hold the level before the last cycle's retirements
-  held_follows_window :
-  assert property (@(posedge clk) disable iff (!rst_n) held_q == window_count_q)
-  else $error("recovery counts %0d window entries, the window's count is %0d",
-              held_q, window_count_q);
 
   one_step_a_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -143,6 +134,5 @@ endmodule
 
 bind mch_phy_recovery mch_phy_recovery_chk u_chk (
     .state_q       (state_q),
-    .window_count_q(u_window.count_q),
     .*
 );
