@@ -432,17 +432,60 @@ class StatusProbe:
         self.running = False
 
 
+class FailingSubchannel:
+    """Bring-up and closing check shared by the cases in which FAILED_SUB
+    fails under writes."""
+
+    def __init__(self, env, scrub):
+        self.env = env
+        self.scrub = scrub
+        self.sub = FAILED_SUB
+        self.dimm = env.dimms[FAILED_SUB]
+        self.hosts = some_hosts(env)
+        self.depth = env.queue_depth
+
+    @classmethod
+    async def start(cls, dut, scrub, write_cap=None):
+        """Retry limit of 2, every host's read cap at the queue depth and its
+        write cap there too unless given, and patrol scrub every 32 cycles
+        if asked for."""
+        env = await bring_up(dut, refresh=True, retry_limit=2)
+        run = cls(env, scrub)
+        write_cap = run.depth if write_cap is None else write_cap
+        for host in run.hosts:
+            await env.write(REG_HOST_CAP + 4 * host, run.depth | write_cap << 8)
+        if scrub:
+            await env.write(REG_SCRUB_PERIOD, 32)
+            await env.write(REG_SCRUB_CTRL, 1)
+        return run
+
+    async def settle(self, not_before=0, after_drain=0):
+        """Wait until every request is answered, then until cycle not_before
+        and for at least after_drain more cycles."""
+        env = self.env
+        await env.drain(limit=4000)
+        until = max(not_before, env.cycle + after_drain)
+        if env.cycle < until:
+            await env.wait_cycles(until - env.cycle)
+
+    async def close(self, failed_at, detail):
+        """STATUS.IDLE must read set now. Then scrub goes off and the usual
+        end-of-case checks run."""
+        env = self.env
+        checked = env.cycle + 1
+        status = await env.read(REG_STATUS)
+        assert status & STATUS_IDLE, \
+            f"STATUS 0x{status:08x} in cycle {checked}: IDLE clear with every request answered, " \
+            f"{checked - failed_at} cycles after F (cycle {failed_at}), write bound " \
+            f"{self.depth + FREE_MARGIN}, {detail}"
+        if self.scrub:
+            await env.write(REG_SCRUB_CTRL, 0)
+        await env.finish()
+
+
 async def failed_write_entries(dut, stuck):
-    env = await bring_up(dut, refresh=True, retry_limit=2)
-    sub = FAILED_SUB
-    dimm = env.dimms[sub]
-    hosts = some_hosts(env)
-    depth = env.queue_depth
-    for host in hosts:
-        await env.write(REG_HOST_CAP + 4 * host, depth | depth << 8)
-    if stuck:
-        await env.write(REG_SCRUB_PERIOD, 32)
-        await env.write(REG_SCRUB_CTRL, 1)
+    run = await FailingSubchannel.start(dut, scrub=stuck)
+    env, sub, dimm, hosts, depth = run.env, run.sub, run.dimm, run.hosts, run.depth
 
     # Partial writes alone use bank 1, so a RD there is a merge RD
     per_host = max(4, 4 * depth // len(hosts))
@@ -490,25 +533,15 @@ async def failed_write_entries(dut, stuck):
 
     # Nothing more is sent, so once every request is answered and the write
     # bound has passed, no slot or queue holds a request
-    await env.drain(limit=4000)
     bound = failed_at + depth + FREE_MARGIN
-    if env.cycle < bound + 8:
-        await env.wait_cycles(bound + 8 - env.cycle)
+    await run.settle(not_before=bound + 8)
     probe.stop()
     await env.wait_cycles(4)
     busy = [cycle for cycle, word in probe.samples if cycle > bound and word >> (STATUS_SCRUB_BUSY_SHIFT + sub) & 1]
     assert not busy, f"STATUS.SCRUB_BUSY[{sub}] still set in cycle {busy[-1]}, F in cycle {failed_at}, " \
                      f"write bound {depth + FREE_MARGIN}"
-    checked = env.cycle + 1
-    status = await env.read(REG_STATUS)
     env.log.info(f"merge RD in cycle {merge.cycle}, failure decided in cycle {decided}, F in cycle {failed_at}")
-    assert status & STATUS_IDLE, \
-        f"STATUS 0x{status:08x} in cycle {checked}: IDLE clear with every request answered, " \
-        f"{checked - failed_at} cycles after F (cycle {failed_at}), write bound {depth + FREE_MARGIN}, " \
-        f"after a merge RD in cycle {merge.cycle}"
-    if stuck:
-        await env.write(REG_SCRUB_CTRL, 0)
-    await env.finish()
+    await run.close(failed_at, f"after a merge RD in cycle {merge.cycle}")
 
 
 @cocotb.test()
@@ -535,16 +568,8 @@ def refill_merge_read(command):
 
 
 async def refilled_write_entries(dut, stuck):
-    env = await bring_up(dut, refresh=True, retry_limit=2)
-    sub = FAILED_SUB
-    dimm = env.dimms[sub]
-    hosts = some_hosts(env)
-    depth = env.queue_depth
-    for host in hosts:
-        await env.write(REG_HOST_CAP + 4 * host, depth | depth << 8)
-    if stuck:
-        await env.write(REG_SCRUB_PERIOD, 32)
-        await env.write(REG_SCRUB_CTRL, 1)
+    run = await FailingSubchannel.start(dut, scrub=stuck)
+    env, sub, dimm, hosts, depth = run.env, run.sub, run.dimm, run.hosts, run.depth
 
     # Partial writes spread over three banks of every bank group and full
     # writes keep to bank 0, so a RD outside bank 0 is a merge RD
@@ -594,16 +619,8 @@ async def refilled_write_entries(dut, stuck):
 
     # Late writes are completed ERROR, and each one's entry is free within
     # FREE_MARGIN cycles of its insert, so IDLE follows the last answer
-    await env.drain(limit=4000)
-    await env.wait_cycles(FREE_MARGIN + 8)
-    checked = env.cycle + 1
-    status = await env.read(REG_STATUS)
-    assert status & STATUS_IDLE, \
-        f"STATUS 0x{status:08x} in cycle {checked}: IDLE clear with every request answered, F in cycle " \
-        f"{failed_at}, new writes sent up to cycle {last_sent}"
-    if stuck:
-        await env.write(REG_SCRUB_CTRL, 0)
-    await env.finish()
+    await run.settle(after_drain=FREE_MARGIN + 8)
+    await run.close(failed_at, f"new writes sent up to cycle {last_sent}")
 
 
 @cocotb.test()
