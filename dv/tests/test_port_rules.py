@@ -1,6 +1,8 @@
 """Register, credit, chip-marking, failed-subchannel and timing-write rules seen at the ports."""
 
 import math
+from bisect import bisect_right
+from itertools import accumulate
 
 import cocotb
 
@@ -8,9 +10,11 @@ from mch_tb import cases, rs
 from mch_tb.dimm import NUM_BANK_GROUPS
 from mch_tb.env import GRANULE_LINES, SHARED_GRANULE
 from mch_tb.errlog import FAILED_VALID, REG_CHIP_ERRORS, REG_ERROR_THRESHOLD, REG_SCRUB_CTRL, REG_SCRUB_PERIOD
-from mch_tb.host_fields import LINE_BYTES, Op, Status
+from mch_tb.host_fields import INGRESS_SLOTS, LINE_BYTES, Op, Status
 from mch_tb.model import (
+    HOST_CAP_MIN,
     READ_MARGIN_RESET,
+    REG_ARB_AGE_LIMIT,
     REG_FAILED_CHIP,
     REG_HOST_CAP,
     REG_HOST_CREDITS,
@@ -21,8 +25,8 @@ from mch_tb.model import (
 )
 from mch_tb.phy_fields import Cmd
 from test_alert import STUCK_CYCLES, bring_up, find_lines, start_env, wait_failed
-from test_sub_failed import failure_cycle
-from test_top import Feeder, lines_on_sub, some_hosts
+from test_sub_failed import APB_SAMPLE, PendingProbe, failure_cycle
+from test_top import Feeder, figure, lines_on_sub, some_hosts
 
 CREDIT_LIMIT = 2
 # Cycles that the no-data channel holds the ERROR responses back
@@ -48,6 +52,15 @@ REFILL_PAST_BOUND = 40
 REFILL_READS_BEFORE_PARITY = 80
 REFILL_SPURIOUS_DELAY = 16
 REFILL_READS_BEFORE_STUCK = 12
+# Writes to the failing subchannel over all hosts, every third one partial
+LATE_WRITES = 384
+LATE_PARTIAL_EVERY = 3
+LATE_AGE_LIMIT = 8
+# HOST_PENDING counts a request through the fourth cycle after its grant,
+# when it has entered its queue
+GRANT_TO_INSERT = 4
+# Share of the HOST_PENDING reads that must find the timed host's writes waiting
+BACKLOGGED_SHARE = 0.9
 REFRESH_PERIOD = cases.timing("refresh_rewrite")
 REWRITTEN = cases.timing("refresh_rewrite_values")
 # Bank timings get reads sent after their write, so that ACTs follow the refresh
@@ -639,6 +652,166 @@ async def test_failed_write_entries_free_refilled_stuck(dut):
     """As above, with patrol scrub on and the alert held low for good from
     the cycle after the twelfth merge RD."""
     await refilled_write_entries(dut, stuck=True)
+
+
+# Writes streaming through a failure
+
+class LateWriteDeadlines:
+    """Grant deadlines of one host's writes to a subchannel that fails while
+    they stream. A write is in its queue by its answer and by the first
+    HOST_PENDING read that no longer counts it, and free 16 cycles later, or
+    by F + QUEUE_DEPTH + 16 if it may have been queued at F. With a write cap
+    of 2 the age bound of write j holds once every earlier write of its host
+    is free and the entries queued at F are gone, so it counts from the
+    latest of those cycles and its accept."""
+
+    def __init__(self, env, writes, samples, age_limit, failed_at):
+        self.writes = writes
+        self.slack = age_limit + 4 + 2 * env.num_hosts
+        self.queued_free_by = failed_at + env.queue_depth + FREE_MARGIN
+        accepts = [write.accept for write in writes]
+        self.inserted_by = [write.response_cycle for write in writes]
+        self.waiting_at = [None] * len(writes)
+        for done, waiting in samples:
+            # The register may lag its setup phase by a cycle, so a write
+            # taken in the last cycle before it may or may not be counted
+            sure = bisect_right(accepts, done - APB_SAMPLE - 1)
+            possible = bisect_right(accepts, done - APB_SAMPLE)
+            for index in range(max(sure - waiting, 0)):
+                self.inserted_by[index] = min(self.inserted_by[index], done - APB_SAMPLE)
+            for index in range(max(possible - waiting, 0), sure):
+                self.waiting_at[index] = done - APB_SAMPLE - GRANT_TO_INSERT
+        self.released_by = []
+        for inserted, granted in zip(self.inserted_by, self.waiting_at):
+            after_failure = granted is not None and granted > failed_at
+            self.released_by.append(inserted + FREE_MARGIN if after_failure
+                                    else max(inserted + FREE_MARGIN, self.queued_free_by))
+        self.all_free_by = list(accumulate(self.released_by, max))
+
+    def deadline(self, index):
+        since = max(self.writes[index].accept, self.queued_free_by)
+        if index:
+            since = max(since, self.all_free_by[index - 1])
+        return since + self.slack
+
+    def late(self):
+        return [index for index, cycle in enumerate(self.waiting_at)
+                if cycle is not None and cycle > self.deadline(index)]
+
+    def describe(self, index):
+        write = self.writes[index]
+        text = f"write {index} of host {write.host}, {write} accepted in cycle {write.accept}, was not " \
+               f"granted before cycle {self.waiting_at[index]}, deadline {self.deadline(index)}"
+        if index:
+            text += f" (write {index - 1} was in the queue by cycle {self.inserted_by[index - 1]} and " \
+                    f"answered in cycle {self.writes[index - 1].response_cycle}, and every earlier write " \
+                    f"was free by cycle {self.all_free_by[index - 1]})"
+        return text + f", age bound {self.slack} cycles"
+
+
+async def late_write_entries(dut):
+    run = await FailingSubchannel.start(dut, scrub=False, write_cap=HOST_CAP_MIN)
+    env, sub, dimm, hosts = run.env, run.sub, run.dimm, run.hosts
+    await env.write(REG_ARB_AGE_LIMIT, LATE_AGE_LIMIT)
+    per_host = LATE_WRITES // len(hosts)
+    lines = {host: lines_on_sub(env, host, sub, per_host, start=4096) for host in hosts}
+    credits = env.model.registers.reset_value(REG_HOST_CREDITS)
+    assert credits * len(hosts) == INGRESS_SLOTS, f"{credits} credits for each of {len(hosts)} hosts"
+
+    # Stuck alert, and every host spends all its credits on writes to the
+    # subchannel on every port, so the slots stay full and each host meets
+    # its cap before the failure and after it
+    env.model.may_fail(sub, env.cycle)
+    start = env.cycle
+    dimm.hold_alert(start + 1)
+    measured = hosts[0]
+    probe = PendingProbe(env, measured)
+    writes = {host: [] for host in hosts}
+    for index in range(per_host):
+        for host in hosts:
+            if index % LATE_PARTIAL_EVERY == LATE_PARTIAL_EVERY - 1:
+                write = env.request(host, Op.WRITE_PARTIAL, lines[host][index],
+                                    byte_en=env.rng.getrandbits(LINE_BYTES))
+            else:
+                write = env.request(host, Op.WRITE, lines[host][index])
+            writes[host].append(write)
+    sent = [write for host in hosts for write in writes[host]]
+
+    env.watchdog_limit = 2 * STUCK_CYCLES + 2000
+    seen = await wait_failed(env, sub, STUCK_CYCLES + 2000)
+    failed_at, _ = failure_cycle(env, dimm, True, start)
+    dimm.disarm_refresh_check()
+    dimm.release_alert(env.cycle)
+    await env.wait_for(lambda: all(write.response_cycle is not None for write in sent), 40 * len(sent),
+                       "the writes to the failed subchannel")
+    last_answer = max(write.response_cycle for write in sent)
+    probe.stop()
+    status_probe = StatusProbe(env)
+    await env.wait_cycles(2 * FREE_MARGIN)
+    status_probe.stop()
+
+    after = [write for write in sent if write.accept > seen]
+    wrong = [write for write in after if write.status != Status.ERROR]
+    assert not wrong, f"{wrong[0]} answered {wrong[0].status}, sent after SUBCH_FAILED read set in cycle {seen}"
+
+    # Grants of the measured host against their deadlines
+    own = writes[measured]
+    deadlines = LateWriteDeadlines(env, own, probe.samples, LATE_AGE_LIMIT, failed_at)
+    late = deadlines.late()
+    margins = [deadlines.deadline(index) - cycle for index, cycle in enumerate(deadlines.waiting_at)
+               if cycle is not None]
+    stream = [waiting for done, waiting in probe.samples if own[0].accept < done - APB_SAMPLE <= own[-1].accept]
+    backlogged = sum(1 for waiting in stream if waiting)
+
+    # IDLE from 16 cycles after the last insert
+    others = [write.response_cycle + FREE_MARGIN for write in sent if write.host != measured]
+    free_from = max(deadlines.released_by + others + [deadlines.queued_free_by, last_answer + 1])
+    judged = [(setup, word) for setup, word in status_probe.samples if setup - 1 >= free_from]
+    busy = [setup for setup, word in judged if not word & STATUS_IDLE]
+    idle = [setup for setup, word in status_probe.samples if word & STATUS_IDLE]
+    figure(dut, "failed_late_writes", writes=len(sent), failed_at=failed_at - start,
+           before_failure=sum(1 for write in sent if write.accept <= failed_at), after_seen=len(after),
+           last_answer=last_answer - failed_at,
+           measured=per_host, backlogged=f"{backlogged}/{len(stream)}", late=len(late),
+           least_margin=min(margins, default=None),
+           idle_after_answer=idle[0] - last_answer if idle else None, free_from=free_from - last_answer)
+    assert judged, f"no STATUS read from cycle {free_from + 1} on"
+
+    problems = []
+    final = max(sent, key=lambda write: write.response_cycle)
+    if busy:
+        problems.append(f"STATUS.IDLE clear in the read of cycle {busy[-1]} and set first in that of cycle "
+                        f"{idle[0] if idle else None}, with every write answered by cycle {last_answer} (the last "
+                        f"{final}, accepted in cycle {final.accept}) and every entry due free by cycle {free_from}, "
+                        f"16 cycles after the last insert (F in cycle {failed_at})")
+    problems += [deadlines.describe(index) for index in late]
+    if not stream or backlogged < BACKLOGGED_SHARE * len(stream):
+        problems.append(f"HOST_PENDING[{measured}] read 0 in {len(stream) - backlogged} of {len(stream)} reads "
+                        f"while the host still had writes to send")
+    for problem in problems[:8]:
+        env.log.error(problem)
+
+    # Credits and pending counts are all back
+    await env.wait_for(lambda: all(env.link.credits[port][host] == credits
+                                   for port in range(env.num_ports) for host in hosts),
+                       2 * INGRESS_SLOTS, f"every host holding its {credits} credits on every port")
+    pending = [await env.host_pending(host) for host in hosts]
+    assert not any(pending), f"HOST_PENDING {pending} with every write answered"
+    assert not problems, problems[0]
+    await run.close(failed_at, f"late writes answered by cycle {last_answer}")
+
+
+@cocotb.test()
+async def test_failed_write_entries_free_after_f(dut):
+    """The alert of FAILED_SUB is held low for good while every host spends
+    all its credits on writes to it, a third of them partial, with a write
+    cap of 2 and ARB_AGE_LIMIT at 8. Every write sent after SUBCH_FAILED
+    reads set is answered ERROR. The first host's writes are dated through
+    HOST_PENDING, and each must be granted within the age bound counted from
+    its accept, from 16 cycles after every earlier write of the host was in
+    the queue, and from F + QUEUE_DEPTH + 16. STATUS.IDLE must read set from
+    16 cycles after the last write was in the queue."""
+    await late_write_entries(dut)
 
 
 # Timing writes while refresh runs
