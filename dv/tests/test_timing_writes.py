@@ -429,6 +429,7 @@ RECOVERY_PLAN = (
     ("reopen", Cmd.RD, 8, ("T_RRD_S",)),
     ("replay", Cmd.ACT, 0, ("T_RCD",)),
     ("before", Cmd.ACT, 0, ("T_RCD", "T_RAS")),
+    ("before", Cmd.RD, 0, ("T_RP", "T_RCD")),
 )
 
 
@@ -446,10 +447,13 @@ def recovery_tested(env, sub, action, step, parts):
             f"{text}: reopening ACTs {[str(r) for r in acts]}, write acting from cycle {first}; " \
             f"more than {FAW_ACTS} wanted with the write before the fifth"
     else:
-        pairs = [(a, b) for a, b in zip(replayed, replayed[1:])
-                 if a.command.cmd == Cmd.ACT and b.command.cmd in (Cmd.RD, Cmd.WR)]
-        assert pairs and pairs[0][1].cycle >= first, \
-            f"{text}: replay {[str(r) for r in replayed]} has no ACT and column command after cycle {first}"
+        driven = acts + replayed
+        pairs = [(a, b) for index, a in enumerate(driven) for b in driven[index + 1:]
+                 if a.command.cmd == Cmd.ACT and b.command.cmd in (Cmd.RD, Cmd.WR)
+                 and (a.command.bg, a.command.bank) == (b.command.bg, b.command.bank)]
+        assert any(b.cycle >= first for _, b in pairs), \
+            f"{text}: reopening ACTs and replay {[str(r) for r in driven]} hold no ACT and column " \
+            f"command of one bank with the column command from cycle {first} on"
         if step == "before":
             fall = min(f for f in env.dimms[sub].alert_falls() if f > action.trigger.cycle)
             assert action.phases[-1] < fall, f"{text}: the write came after the alert of cycle {fall}"
@@ -503,9 +507,9 @@ async def test_timing_write_alert_recovery(dut):
     """With scrub and refresh on and the controller idle, a parity error on a
     scrub RD or ACT starts a recovery. T_RP is raised just after its PREab,
     T_FAW or T_RRD_S just after its first reopening ACT (eight banks are
-    open), T_RCD just after the replayed ACT, and T_RCD and T_RAS a few
-    cycles before the alert, while the window still holds the ACT and RD
-    driven before the write. Every command of the recovery from the second
+    open), T_RCD just after the replayed ACT, and T_RCD with T_RAS or T_RP a
+    few cycles before the alert, while the window still holds the faulty ACT
+    or RD driven before the write. Every command of the recovery from the second
     cycle after the access phase keeps the new distances, and reads after it
     come back right."""
     await recovery_writes(dut)
