@@ -11,11 +11,12 @@ from mch_tb.model import (
     CTRL_INIT_START,
     CTRL_REFRESH_EN,
     REG_CTRL,
+    REG_REPLAY_WINDOW,
     TIMING_RESET,
     timing_offset,
 )
 from mch_tb.phy_fields import Cmd
-from test_alert import bring_up, check_alert_counts, start_env, unretired_at, wait_for_fall
+from test_alert import DEFAULT_WINDOW, bring_up, check_alert_counts, start_env, unretired_at, wait_for_fall
 from test_top import wait_idle
 
 IDLE_VALUES = cases.timing("idle_rewrite_values")
@@ -33,6 +34,10 @@ TRIGGER_LIMIT = 1500
 # Cycles that every subchannel runs on after a write before its errors are taken
 SETTLE_CYCLES = 400
 FAW_ACTS = 4
+# A RD within this many cycles of its ACT, and a window long enough that the
+# ACT is still unretired when the RD's alert comes
+ACT_GAP = 10
+LONG_WINDOW = 24
 PRECHARGES = (Cmd.PRE, Cmd.PREAB, Cmd.PRESB)
 REFRESHES = (Cmd.REFAB, Cmd.REFSB, Cmd.RFMAB, Cmd.RFMSB)
 LAST_INIT_MRW = 5
@@ -422,14 +427,29 @@ async def open_banks(env, sub, lines, count):
     await wait_idle(env)
 
 
+def parity_fault(dimm, code, after_act):
+    """Parity predicate: the next command of kind code, and with after_act
+    only a RD whose ACT came at most ACT_GAP cycles before it."""
+    def match(command, cycle, slot):
+        if command.cmd != code:
+            return False
+        if not after_act:
+            return True
+        return any(r.executed and r.command.cmd == Cmd.ACT and cycle - r.cycle <= ACT_GAP
+                   and (r.command.bg, r.command.bank) == (command.bg, command.bank)
+                   for r in dimm.commands[-8:-1])
+    return match
+
+
 RECOVERY_PLAN = (
-    # (step, command with the parity error, banks opened first, writes)
-    ("precharge", Cmd.RD, 8, ("T_RP",)),
-    ("reopen", Cmd.RD, 8, ("T_FAW",)),
-    ("reopen", Cmd.RD, 8, ("T_RRD_S",)),
-    ("replay", Cmd.ACT, 0, ("T_RCD",)),
-    ("before", Cmd.ACT, 0, ("T_RCD", "T_RAS")),
-    ("before", Cmd.RD, 0, ("T_RP", "T_RCD")),
+    # step, command with the parity error, its ACT just before, banks opened first, window, writes
+    ("precharge", Cmd.RD, False, 8, None, ("T_RP",)),
+    ("reopen", Cmd.RD, False, 8, None, ("T_FAW",)),
+    ("reopen", Cmd.RD, False, 8, None, ("T_RRD_S",)),
+    ("replay", Cmd.ACT, False, 0, None, ("T_RCD",)),
+    ("before", Cmd.ACT, False, 0, None, ("T_RCD", "T_RAS")),
+    ("before", Cmd.RD, False, 0, None, ("T_RP", "T_RCD")),
+    ("before", Cmd.RD, True, 0, LONG_WINDOW, ("T_RCD", "T_RAS")),
 )
 
 
@@ -447,15 +467,19 @@ def recovery_tested(env, sub, action, step, parts):
             f"{text}: reopening ACTs {[str(r) for r in acts]}, write acting from cycle {first}; " \
             f"more than {FAW_ACTS} wanted with the write before the fifth"
     else:
-        driven = acts + replayed
-        pairs = [(a, b) for index, a in enumerate(driven) for b in driven[index + 1:]
-                 if a.command.cmd == Cmd.ACT and b.command.cmd in (Cmd.RD, Cmd.WR)
-                 and (a.command.bg, a.command.bank) == (b.command.bg, b.command.bank)]
-        assert any(b.cycle >= first for _, b in pairs), \
-            f"{text}: reopening ACTs and replay {[str(r) for r in driven]} hold no ACT and column " \
-            f"command of one bank with the column command from cycle {first} on"
+        dimm = env.dimms[sub]
+        columns = []
+        for act in [r for r in acts + replayed if r.command.cmd == Cmd.ACT]:
+            key = (act.command.bg, act.command.bank)
+            column = next((r for r in dimm.commands if r.executed and r.clock > act.clock
+                           and r.command.cmd in (Cmd.RD, Cmd.WR) and (r.command.bg, r.command.bank) == key), None)
+            if column is not None:
+                columns.append(column)
+        assert any(column.cycle >= first for column in columns), \
+            f"{text}: no RD or WR from cycle {first} on follows an ACT of the recovery to its bank " \
+            f"(reopening ACTs and replay {[str(r) for r in acts + replayed]})"
         if step == "before":
-            fall = min(f for f in env.dimms[sub].alert_falls() if f > action.trigger.cycle)
+            fall = min(f for f in dimm.alert_falls() if f > action.trigger.cycle)
             assert action.phases[-1] < fall, f"{text}: the write came after the alert of cycle {fall}"
 
 
@@ -466,14 +490,17 @@ async def recovery_writes(dut):
     dimm = env.dimms[sub]
     lines = bank_lines(env, sub)
     problems = []
-    for step, code, banks, names in RECOVERY_PLAN:
+    for step, code, after_act, banks, window, names in RECOVERY_PLAN:
         if banks:
             await open_banks(env, sub, lines, banks)
         else:
             await wait_idle(env)
+        if window is not None:
+            await env.write(REG_REPLAY_WINDOW, window)
+            env.window = window
         since = dimm.cycle
         marks = mark(env)
-        dimm.inject_parity_error(lambda command, cycle, slot, code=code: command.cmd == code)
+        dimm.inject_parity_error(parity_fault(dimm, code, after_act))
         writes = [(name, RECOVERY_VALUES[name]) for name in names]
         if step == "before":
             find = faulty_command(env, sub, code)
@@ -496,6 +523,9 @@ async def recovery_writes(dut):
         if broken:
             problems.append(f"{step} step, after {action.describe()}: " + "; ".join(broken[:3]))
         await restore(env, names)
+        if window is not None:
+            await env.write(REG_REPLAY_WINDOW, DEFAULT_WINDOW)
+            env.window = DEFAULT_WINDOW
     await stop_scrub(env)
     raise_problems(env, problems)
     await check_alert_counts(env)
@@ -509,7 +539,8 @@ async def test_timing_write_alert_recovery(dut):
     T_FAW or T_RRD_S just after its first reopening ACT (eight banks are
     open), T_RCD just after the replayed ACT, and T_RCD with T_RAS or T_RP a
     few cycles before the alert, while the window still holds the faulty ACT
-    or RD driven before the write. Every command of the recovery from the second
+    or RD driven before the write. In the last step REPLAY_WINDOW is 24, so
+    the window holds both a scrub ACT and the faulty RD 7 cycles after it. Every command of the recovery from the second
     cycle after the access phase keeps the new distances, and reads after it
     come back right."""
     await recovery_writes(dut)
