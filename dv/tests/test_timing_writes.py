@@ -17,6 +17,7 @@ from mch_tb.model import (
 )
 from mch_tb.phy_fields import Cmd
 from test_alert import DEFAULT_WINDOW, bring_up, check_alert_counts, start_env, unretired_at, wait_for_fall
+from test_rowhammer import REG_RAA_REF_DECREMENT, REG_RAA_THRESHOLDS, REG_RH_CTRL, RH_ENABLE, RH_RFM_ALL_BANK
 from test_top import wait_idle
 
 IDLE_VALUES = cases.timing("idle_rewrite_values")
@@ -41,6 +42,12 @@ LONG_WINDOW = 24
 PRECHARGES = (Cmd.PRE, Cmd.PREAB, Cmd.PRESB)
 REFRESHES = (Cmd.REFAB, Cmd.REFSB, Cmd.RFMAB, Cmd.RFMSB)
 LAST_INIT_MRW = 5
+# Refreshes leave the activation counts alone, so that every second scrub
+# ACT to a bank asks for an RFM while the controller is idle. An INITIAL of 1
+# would ask for one at every ACT, and the RFM would then keep the RD after
+# the ACT from its bank.
+RFM_INITIAL = 2
+RFM_MAX = 96
 
 
 # Triggered writes
@@ -351,6 +358,52 @@ async def test_timing_write_after_mode_register_write(dut):
     The first command of every subchannel comes 400 nCK after its last MRW,
     and the reads come back right."""
     await mode_register_write(dut)
+
+
+async def rfm_writes(dut):
+    env = await bring_up(dut, refresh=True, timing=REFRESH_PERIOD)
+    await env.write(REG_RAA_THRESHOLDS, RFM_INITIAL | RFM_MAX << 16)
+    await env.write(REG_RAA_REF_DECREMENT, 0)
+    await start_scrub(env)
+    sub = 0
+    dimm = env.dimms[sub]
+    lines = bank_lines(env, sub)
+    problems = []
+    for mode, code, name in ((0, Cmd.RFMSB, "T_RFCSB"), (RH_RFM_ALL_BANK, Cmd.RFMAB, "T_RFC")):
+        await wait_idle(env)
+        await env.write(REG_RH_CTRL, RH_ENABLE | mode)
+        await wait_idle(env)
+        value = IDLE_VALUES[name]
+        marks = mark(env)
+        action = await write_after(env, sub, first_executed(is_command(code)), [(name, value)], f"an {code.name}")
+        covered = DimmCore._banks_of(action.trigger.command)
+        requests = send_reads(env, spread(lines, set(lines) - covered, 4))
+        await check_served(env, requests, action.describe())
+        await env.wait_cycles(SETTLE_CYCLES)
+        still_running(action, name, value)
+        paired = after(dimm, action.first_new, lambda r: r.command.cmd == Cmd.ACT
+                       and (r.command.bg, r.command.bank) in covered)
+        assert paired, f"{action.describe()}: no ACT to a bank of the {code.name} from cycle {action.first_new} on"
+        env.log.info(f"{action.describe()}; next ACT to its banks {paired[0]}")
+        broken = errors_since(env, marks)
+        if broken:
+            problems.append(f"after {action.describe()}: " + "; ".join(broken[:3]))
+        await wait_idle(env)
+        await env.write(REG_RH_CTRL, 0)
+        await restore(env, [name])
+    await stop_scrub(env)
+    raise_problems(env, problems)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_timing_write_after_rfm(dut):
+    """With RAA_THRESHOLDS.INITIAL at 2 and RAA_REF_DECREMENT at 0, every
+    second scrub ACT to a bank brings an RFM while the controller is idle. T_RFCSB is raised from 208 to 400 nCK three
+    cycles after an RFMsb, and T_RFC from 472 to 600 nCK after an RFMab, each
+    followed by reads to the banks that the RFM covers. Their ACTs keep the
+    new distance from the RFM, and the reads come back right."""
+    await rfm_writes(dut)
 
 
 # Writes during an alert recovery
