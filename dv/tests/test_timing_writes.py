@@ -353,8 +353,9 @@ async def mode_register_write(dut):
 
 @cocotb.test()
 async def test_timing_write_after_mode_register_write(dut):
-    """T_MRD is raised from 23 to 400 nCK three cycles after the last MRW of the
-    init table, with reads queued behind init and scrub on from INIT_DONE.
+    """T_MRD is raised from 23 to 400 nCK three cycles after the last MRW of
+    the init table, with reads queued behind init and scrub turned on once
+    INIT_DONE is set.
     The first command of every subchannel comes 400 nCK after its last MRW,
     and the reads come back right."""
     await mode_register_write(dut)
@@ -399,9 +400,10 @@ async def rfm_writes(dut):
 @cocotb.test()
 async def test_timing_write_after_rfm(dut):
     """With RAA_THRESHOLDS.INITIAL at 2 and RAA_REF_DECREMENT at 0, every
-    second scrub ACT to a bank brings an RFM while the controller is idle. T_RFCSB is raised from 208 to 400 nCK three
-    cycles after an RFMsb, and T_RFC from 472 to 600 nCK after an RFMab, each
-    followed by reads to the banks that the RFM covers. Their ACTs keep the
+    second scrub ACT to a bank brings an RFM while the controller is idle.
+    T_RFCSB is raised from 208 to 400 nCK three cycles after an RFMsb, and
+    T_RFC from 472 to 600 nCK after an RFMab, each followed by reads to the
+    banks that the RFM covers. Their ACTs keep the
     new distance from the RFM, and the reads come back right."""
     await rfm_writes(dut)
 
