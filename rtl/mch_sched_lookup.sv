@@ -2,13 +2,14 @@
 // tracker, and we register whether it is a row hit, a row conflict or a closed
 // bank, with the slots at which its next command may start as far as the
 // tracker knows. Per bank we also register which banks have hits, aged hits
-// and aged conflicts waiting among the entries that the next cycle's mode
-// serves, and the bank of the head (the entry that aged first) if the head is
+// and aged conflicts waiting among the counted entries (those that the next
+// cycle's mode serves, and an aged WR at the head), and the bank of the head (the entry that aged first) if the head is
 // here and a row conflict, for the page policy of the next stage. Each bank is
 // also registered one-hot, as a bank group and a bank within it, so that the
 // next stage reads per-bank flags without decoding the bank. The aged flags
 // of the page picks are registered once for each pick, masked to row misses,
-// closed banks and row conflicts.
+// closed banks and row conflicts. For the mode we also register whether the
+// head's column may go and whether any WR can place its next command.
 module mch_sched_lookup
   import mch_pkg::*;
 #(
@@ -26,10 +27,13 @@ module mch_sched_lookup
     input logic           [QUEUE_DEPTH-1:0]                queue_lookup_aged_i,
     input logic           [QUEUE_DEPTH-1:0]                sched_lookup_pick_aged_i,
     input logic           [QUEUE_DEPTH-1:0]                sched_lookup_eligible_i,
+    input logic           [QUEUE_DEPTH-1:0]                sched_lookup_counted_i,
     input logic           [QUEUE_DEPTH-1:0]                sched_lookup_head_i,
     input mch_dram_addr_t [QUEUE_DEPTH-1:0]                queue_lookup_dram_i,
     input logic           [QUEUE_DEPTH-1:0][NUM_BANKS-1:0] queue_lookup_bank_sel_i,
     input logic           [       BG_W-1:0]                sched_lookup_last_group_i,
+    input logic           [QUEUE_DEPTH-1:0]                sched_lookup_act_held_i,
+    input logic           [QUEUE_DEPTH-1:0]                sched_lookup_col_held_i,
 
     input logic [NUM_BANKS-1:0]            track_lookup_open_i,
     input logic [NUM_BANKS-1:0][ROW_W-1:0] track_lookup_row_i,
@@ -62,8 +66,10 @@ module mch_sched_lookup
     output logic [  NUM_BANKS-1:0]                      lookup_sched_aged_hits_o,
     output logic [  NUM_BANKS-1:0]                      lookup_sched_aged_conflicts_o,
     output logic [  NUM_BANKS-1:0]                      lookup_sched_head_conflict_o,
+    output logic                                        lookup_sched_head_col_ready_o,
     output logic                                        lookup_sched_read_ready_o,
-    output logic                                        lookup_sched_write_ready_o
+    output logic                                        lookup_sched_write_ready_o,
+    output logic                                        lookup_sched_write_go_o
 );
 
   // Per entry
@@ -120,14 +126,35 @@ module mch_sched_lookup
     assign pre_slots_s1[i] = bank_pre_slots & track_lookup_any_slots_i;
   end
 
+  // Entries whose next command may go
+  // A held entry has no ACT, and no PRE either, so only a row hit of it can
+  // go, and not while a forced refresh holds its bank.
+  logic [QUEUE_DEPTH-1:0] rcd_done_s1;
+  logic [QUEUE_DEPTH-1:0] can_go_s1;
+
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_rcd
+    always_comb begin
+      logic [SLOTS-1:0] bank_col_slots;
+      bank_col_slots = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        bank_col_slots |= {SLOTS{queue_lookup_bank_sel_i[i][b]}} & track_lookup_col_slots_i[b];
+      end
+      rcd_done_s1[i] = |bank_col_slots;
+    end
+  end
+
+  assign can_go_s1 = ~sched_lookup_col_held_i & (hit_s1 | ~sched_lookup_act_held_i);
+
   // Per bank, over the entries of the current mode
+  // The counted entries may add the head to those of the mode, so that its
+  // row is kept open for it. Entries that cannot reopen a row close none.
   logic [  NUM_BANKS-1:0] hits_s1;
   logic [  NUM_BANKS-1:0] aged_hits_s1;
   logic [  NUM_BANKS-1:0] aged_conflicts_s1;
   logic [  NUM_BANKS-1:0] head_conflict_s1;
   logic [QUEUE_DEPTH-1:0] waiting;
 
-  assign waiting = queue_lookup_ready_i & sched_lookup_eligible_i;
+  assign waiting = queue_lookup_ready_i & sched_lookup_counted_i;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic [QUEUE_DEPTH-1:0] here;
@@ -138,8 +165,10 @@ module mch_sched_lookup
 
     assign hits_s1[b] = |(here & waiting & hit_s1);
     assign aged_hits_s1[b] = |(here & waiting & queue_lookup_aged_i & hit_s1);
-    assign aged_conflicts_s1[b] = |(here & waiting & queue_lookup_aged_i & open_s1 & ~hit_s1);
-    assign head_conflict_s1[b] = |(here & sched_lookup_head_i & open_s1 & ~hit_s1);
+    assign aged_conflicts_s1[b] = |(here & waiting & queue_lookup_aged_i & open_s1 & ~hit_s1
+                                    & ~sched_lookup_act_held_i);
+    assign head_conflict_s1[b] = |(here & sched_lookup_head_i & open_s1 & ~hit_s1
+                                   & ~sched_lookup_act_held_i);
   end
 
   // Stage 2 registers
@@ -166,8 +195,10 @@ module mch_sched_lookup
       lookup_sched_aged_hits_o      <= '0;
       lookup_sched_aged_conflicts_o <= '0;
       lookup_sched_head_conflict_o  <= '0;
+      lookup_sched_head_col_ready_o <= 1'b0;
       lookup_sched_read_ready_o     <= 1'b0;
       lookup_sched_write_ready_o    <= 1'b0;
+      lookup_sched_write_go_o       <= 1'b0;
     end else if (sched_lookup_enable_i) begin
       lookup_sched_ready_o <= queue_lookup_ready_i;
       lookup_sched_write_o <= queue_lookup_write_i;
@@ -190,8 +221,11 @@ module mch_sched_lookup
       lookup_sched_aged_hits_o <= aged_hits_s1;
       lookup_sched_aged_conflicts_o <= aged_conflicts_s1;
       lookup_sched_head_conflict_o <= head_conflict_s1;
+      lookup_sched_head_col_ready_o <= |(sched_lookup_head_i & hit_s1 & rcd_done_s1
+                                         & ~sched_lookup_col_held_i);
       lookup_sched_read_ready_o <= |(queue_lookup_ready_i & ~queue_lookup_write_i);
       lookup_sched_write_ready_o <= |(queue_lookup_ready_i & queue_lookup_write_i);
+      lookup_sched_write_go_o <= |(queue_lookup_ready_i & queue_lookup_write_i & can_go_s1);
     end
   end
 

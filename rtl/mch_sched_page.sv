@@ -1,9 +1,10 @@
 // Non-column commands of the select stage. A refresh request goes first, else
 // each queue picks its oldest ready ACT or PRE by class and the higher class
-// of the two winners is placed, at the earliest slot that its timing allows
-// and the column command of the cycle leaves free. In a cycle without a column
-// command or refresh, the oldest candidate of the other kind goes beside it,
-// so an ACT and a PRE can share a cycle.
+// of the two winners is placed (an aged WR at the head wins a tie), at the
+// earliest slot that its timing allows and the column command of the cycle
+// leaves free. In a cycle without a column command or refresh, the oldest
+// candidate of the other kind goes beside it, so an ACT and a PRE can share a
+// cycle.
 module mch_sched_page
   import mch_pkg::*;
 #(
@@ -64,6 +65,7 @@ module mch_sched_page
     input logic [QUEUE_DEPTH-1:0] rq_page_aged_hits_waiting_i,
     input logic [QUEUE_DEPTH-1:0] wq_page_hits_waiting_i,
     input logic [QUEUE_DEPTH-1:0] wq_page_aged_hits_waiting_i,
+    input logic                   sched_page_head_write_i,
     input logic [  NUM_BANKS-1:0] sched_page_ref_banks_i,
 
     input mch_ref_req_t             sched_page_ref_i,
@@ -287,7 +289,17 @@ module mch_sched_page
   logic [    ROW_W-1:0] page_row;
   logic [   HOST_W-1:0] page_host;
 
-  assign from_wq    = wq_valid && (!rq_valid || (wq_class > rq_class));
+  // An aged WR at the head goes before the aged reads that are younger than
+  // it. Ties of class otherwise go to the read queue.
+  logic head_write_candidate;
+  logic head_write_act;
+  logic head_write_pre;
+
+  assign head_write_candidate = sched_page_head_write_i && (|(wq_candidate & wq_page_head_i));
+  assign head_write_act = head_write_candidate && (|(wq_candidate & wq_page_head_i & ~wq_page_open_i));
+  assign head_write_pre = head_write_candidate && (|(wq_candidate & wq_page_head_i & wq_page_open_i));
+
+  assign from_wq    = wq_valid && (!rq_valid || (wq_class > rq_class) || head_write_candidate);
   assign page_place = rq_valid || wq_valid;
 
   logic [BANK_ID_W-1:0] rq_bank;
@@ -358,8 +370,10 @@ module mch_sched_page
   logic   [   HOST_W-1:0] wq_act_host;
   logic   [   HOST_W-1:0] act_host;
 
-  assign act_from_wq = wq_act_valid && (!rq_act_valid || (wq_act_class > rq_act_class));
-  assign pre_from_wq = wq_pre_valid && (!rq_pre_valid || (wq_pre_class > rq_pre_class));
+  assign act_from_wq = wq_act_valid && (!rq_act_valid || (wq_act_class > rq_act_class)
+                                        || head_write_act);
+  assign pre_from_wq = wq_pre_valid && (!rq_pre_valid || (wq_pre_class > rq_pre_class)
+                                        || head_write_pre);
   assign act_valid   = rq_act_valid || wq_act_valid;
   assign pre_valid   = rq_pre_valid || wq_pre_valid;
 

@@ -297,6 +297,12 @@ module mch_scheduler
   assign wq_eligible_s1 = write_mode_s1 ? (wq_write_s1 | {QUEUE_DEPTH{mrd_in_write_mode_s1}})
                                         : ~wq_write_s1;
 
+  // An aged WR at the head opens its row in read mode, so its hit must keep
+  // read traffic from closing that row before tRCD has passed
+  logic [QUEUE_DEPTH-1:0] wq_counted_s1;
+
+  assign wq_counted_s1 = wq_eligible_s1 | (wq_head_s1 & {QUEUE_DEPTH{head_write_s1}});
+
   // Stage 1: lookups
   logic   [       BG_W-1:0]                      last_group_q;
 
@@ -347,6 +353,13 @@ module mch_scheduler
   logic   [  NUM_BANKS-1:0]                      wq_head_conflict_s2;
   logic                                          mrd_any_ready_s2;
   logic                                          wr_any_ready_s2;
+  logic                                          wr_any_go_s2;
+  logic                                          head_col_ready_s2;
+  logic                                          rq_unused_head_col_ready_s2;
+  logic                                          rq_unused_write_go_s2;
+  logic   [QUEUE_DEPTH-1:0]                      rq_act_held_s1;
+  logic   [QUEUE_DEPTH-1:0]                      wq_act_held_s1;
+  logic   [QUEUE_DEPTH-1:0]                      wq_col_held_s1;
 
   mch_sched_lookup #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
@@ -361,8 +374,11 @@ module mch_scheduler
       .queue_lookup_dram_i           (rq_dram_s1),
       .queue_lookup_bank_sel_i       (queue_sched_rd_bank_sel_i),
       .sched_lookup_eligible_i       (rq_eligible_s1),
+      .sched_lookup_counted_i        (rq_eligible_s1),
       .sched_lookup_head_i           (rq_head_s1),
       .sched_lookup_last_group_i     (last_group_q),
+      .sched_lookup_act_held_i       (rq_act_held_s1),
+      .sched_lookup_col_held_i       ('0),
       .track_lookup_open_i           (track_open),
       .track_lookup_row_i            (track_row),
       .track_lookup_act_slots_i      (track_act_slots),
@@ -393,8 +409,10 @@ module mch_scheduler
       .lookup_sched_aged_hits_o      (rq_aged_hits_s2),
       .lookup_sched_aged_conflicts_o (rq_aged_conflicts_s2),
       .lookup_sched_head_conflict_o  (rq_head_conflict_s2),
+      .lookup_sched_head_col_ready_o (rq_unused_head_col_ready_s2),
       .lookup_sched_read_ready_o     (rq_any_ready_s2),
-      .lookup_sched_write_ready_o    (rq_unused_write_ready_s2)
+      .lookup_sched_write_ready_o    (rq_unused_write_ready_s2),
+      .lookup_sched_write_go_o       (rq_unused_write_go_s2)
   );
 
   mch_sched_lookup #(
@@ -410,8 +428,11 @@ module mch_scheduler
       .queue_lookup_dram_i           (wq_dram_s1),
       .queue_lookup_bank_sel_i       (queue_sched_wr_bank_sel_i),
       .sched_lookup_eligible_i       (wq_eligible_s1),
+      .sched_lookup_counted_i        (wq_counted_s1),
       .sched_lookup_head_i           (wq_head_s1),
       .sched_lookup_last_group_i     (last_group_q),
+      .sched_lookup_act_held_i       (wq_act_held_s1),
+      .sched_lookup_col_held_i       (wq_col_held_s1),
       .track_lookup_open_i           (track_open),
       .track_lookup_row_i            (track_row),
       .track_lookup_act_slots_i      (track_act_slots),
@@ -442,8 +463,10 @@ module mch_scheduler
       .lookup_sched_aged_hits_o      (wq_aged_hits_s2),
       .lookup_sched_aged_conflicts_o (wq_aged_conflicts_s2),
       .lookup_sched_head_conflict_o  (wq_head_conflict_s2),
+      .lookup_sched_head_col_ready_o (head_col_ready_s2),
       .lookup_sched_read_ready_o     (mrd_any_ready_s2),
-      .lookup_sched_write_ready_o    (wr_any_ready_s2)
+      .lookup_sched_write_ready_o    (wr_any_ready_s2),
+      .lookup_sched_write_go_o       (wr_any_go_s2)
   );
 
   // Stage 1: refresh
@@ -471,6 +494,11 @@ module mch_scheduler
     assign rq_in_ref_s1[i] = ref_banks_s1[rq_bank_s1[i]];
     assign wq_in_ref_s1[i] = ref_banks_s1[wq_bank_s1[i]];
   end
+
+  // Entries that get no ACT or PRE, and WRs that a forced refresh stops
+  assign rq_act_held_s1 = rq_held_s1 | rq_in_ref_s1;
+  assign wq_act_held_s1 = wq_held_s1 | wq_in_ref_s1;
+  assign wq_col_held_s1 = wq_in_ref_s1 & {QUEUE_DEPTH{ref_sched_req_i.force_now}};
 
   always_comb begin
     ref_close_slots_s1   = track_any_slots;
@@ -535,6 +563,7 @@ module mch_scheduler
 
   logic unused_config;
   assign unused_config = ^{regs_sched_cfg_i.age_cap, rq_unused_write_s2, rq_unused_write_ready_s2,
+                           rq_unused_head_col_ready_s2, rq_unused_write_go_s2,
                            track_unused_mrw_slots};
 
   // Stage 2: commands in flight
@@ -734,6 +763,11 @@ module mch_scheduler
   );
 
   // Stage 2: refresh or ACT or PRE
+  // An aged WR at the head gets its PRE and ACT in either mode
+  logic [QUEUE_DEPTH-1:0] wq_page_eligible_s2;
+
+  assign wq_page_eligible_s2 = wq_eligible_s2 | (wq_head_s2 & {QUEUE_DEPTH{head_write_s2}});
+
   mch_sched_cmd_t other_next;
   logic           other_refresh;
   logic           other_act;
@@ -764,7 +798,7 @@ module mch_scheduler
       .rq_page_pre_slots_i        (rq_pre_slots_s2),
       .rq_page_held_i             (rq_held_s2),
       .rq_page_in_ref_i           (rq_in_ref_s2),
-      .wq_page_eligible_i         (wq_eligible_s2),
+      .wq_page_eligible_i         (wq_page_eligible_s2),
       .wq_page_ready_i            (wq_ready_s2),
       .wq_page_open_i             (wq_open_s2),
       .wq_page_hit_i              (wq_hit_s2),
@@ -793,6 +827,7 @@ module mch_scheduler
       .rq_page_aged_hits_waiting_i(rq_aged_hits_waiting),
       .wq_page_hits_waiting_i     (wq_hits_waiting),
       .wq_page_aged_hits_waiting_i(wq_aged_hits_waiting),
+      .sched_page_head_write_i    (head_write_s2),
       .sched_page_ref_banks_i     (ref_banks),
       .sched_page_ref_i           (ref_s2),
       .sched_page_ref_close_i     (ref_close_s2),
@@ -841,9 +876,14 @@ module mch_scheduler
   // The register holds the write drain. A read or merge read at the head
   // ends it, then a side with nothing ready gives way, and last the
   // watermarks switch with hysteresis. A WR at the head only interrupts read
-  // mode, so reads resume after it instead of a drain down to LOW.
+  // mode, so reads resume after it instead of a drain down to LOW. It does so
+  // once its own column may go, and until then reads keep the data bus while
+  // its PRE and ACT are placed. A drain whose ready WRs are all held is
+  // suspended rather than ended, so that reads go meanwhile and the drain
+  // still runs down to LOW afterwards.
   logic read_side_ready;
   logic drain_next;
+  logic drain_held;
 
   assign read_side_ready = rq_any_ready_s2 || mrd_any_ready_s2;
 
@@ -862,7 +902,8 @@ module mch_scheduler
     end
   end
 
-  assign write_mode_next = drain_next || head_write_s2;
+  assign drain_held = wr_any_ready_s2 && !wr_any_go_s2;
+  assign write_mode_next = (drain_next && !drain_held) || (head_write_s2 && head_col_ready_s2);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
