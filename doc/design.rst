@@ -634,6 +634,28 @@ where an ACT wins over a PRE of the same class. A row conflict is precharged
 only when no row hit to its bank waits, or no aged hit if the conflicting
 entry is aged, or at once if it is the entry that aged first.
 
+**Read and write mode.** A subchannel serves reads until its write queue
+holds ``HIGH`` writes and then drains writes down to ``LOW`` (``drain_q``). An
+aged WR at the head interrupts read mode for itself alone, and only once its
+column may go: its row is open and ``T_RCD`` has passed, and no forced
+refresh holds its bank. Until then its PRE and ACT are placed in read mode
+beside the reads, its ACT or PRE wins a tie of class against the reads, and
+its row hit keeps reads to other rows of that bank from closing the row. For
+example, at a ``T_RCD`` of 80 nCK a row-miss WR would otherwise hold write
+mode for about 28 cycles while it opens its row, with one or two WRs placed
+in that time, and rows opened for reads just before a forced refresh would
+be closed unused.
+
+A held entry (row hammer, or its bank in a refresh request) gets no ACT, so it
+may not close its bank either. It sets neither the head's nor the aged
+conflict's closing. A drain whose ready WRs are all held row misses, or WRs
+to the banks of a forced refresh, is suspended. ``drain_q`` stays set and
+reads go, and write mode comes back as soon as one WR can go. We suspend
+rather than end it, because a forced REFab holds every WR and ending the drain
+there would lose its hysteresis. The lookups register whether the head's
+column may go and whether any WR can place its next command, so the next
+mode still comes from stage 2 registers alone.
+
 In a cycle without a column command or refresh command, the oldest candidate
 of the other kind goes beside the first one, so an ACT and a PRE (to different
 banks) can share a cycle. With nearly every access a row miss, each line needs
