@@ -2,8 +2,8 @@
 // tracker, and we register whether it is a row hit, a row conflict or a closed
 // bank, with the slots at which its next command may start as far as the
 // tracker knows. Per bank we also register which banks have hits, aged hits
-// and aged conflicts waiting among the counted entries (those that the next
-// cycle's mode serves, and an aged WR at the head), and the bank of the head (the entry that aged first) if the head is
+// and aged conflicts waiting among the entries that the next cycle's mode
+// serves, the bank of a WR at the head that is a row hit, and the bank of the head (the entry that aged first) if the head is
 // here and a row conflict, for the page policy of the next stage. Each bank is
 // also registered one-hot, as a bank group and a bank within it, so that the
 // next stage reads per-bank flags without decoding the bank. The aged flags
@@ -27,7 +27,6 @@ module mch_sched_lookup
     input logic           [QUEUE_DEPTH-1:0]                queue_lookup_aged_i,
     input logic           [QUEUE_DEPTH-1:0]                sched_lookup_pick_aged_i,
     input logic           [QUEUE_DEPTH-1:0]                sched_lookup_eligible_i,
-    input logic           [QUEUE_DEPTH-1:0]                sched_lookup_counted_i,
     input logic           [QUEUE_DEPTH-1:0]                sched_lookup_head_i,
     input mch_dram_addr_t [QUEUE_DEPTH-1:0]                queue_lookup_dram_i,
     input logic           [QUEUE_DEPTH-1:0][NUM_BANKS-1:0] queue_lookup_bank_sel_i,
@@ -66,6 +65,7 @@ module mch_sched_lookup
     output logic [  NUM_BANKS-1:0]                      lookup_sched_aged_hits_o,
     output logic [  NUM_BANKS-1:0]                      lookup_sched_aged_conflicts_o,
     output logic [  NUM_BANKS-1:0]                      lookup_sched_head_conflict_o,
+    output logic [  NUM_BANKS-1:0]                      lookup_sched_head_write_hit_o,
     output logic                                        lookup_sched_head_col_ready_o,
     output logic                                        lookup_sched_read_ready_o,
     output logic                                        lookup_sched_write_ready_o,
@@ -146,15 +146,16 @@ module mch_sched_lookup
   assign can_go_s1 = ~sched_lookup_col_held_i & (hit_s1 | ~sched_lookup_act_held_i);
 
   // Per bank, over the entries of the current mode
-  // The counted entries may add the head to those of the mode, so that its
-  // row is kept open for it. Entries that cannot reopen a row close none.
+  // Entries that cannot reopen a row close none. A WR at the head is counted
+  // apart from the mode, because it opens its row in read mode as well.
   logic [  NUM_BANKS-1:0] hits_s1;
   logic [  NUM_BANKS-1:0] aged_hits_s1;
   logic [  NUM_BANKS-1:0] aged_conflicts_s1;
   logic [  NUM_BANKS-1:0] head_conflict_s1;
+  logic [  NUM_BANKS-1:0] head_write_hit_s1;
   logic [QUEUE_DEPTH-1:0] waiting;
 
-  assign waiting = queue_lookup_ready_i & sched_lookup_counted_i;
+  assign waiting = queue_lookup_ready_i & sched_lookup_eligible_i;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic [QUEUE_DEPTH-1:0] here;
@@ -169,6 +170,7 @@ module mch_sched_lookup
                                     & ~sched_lookup_act_held_i);
     assign head_conflict_s1[b] = |(here & sched_lookup_head_i & open_s1 & ~hit_s1
                                    & ~sched_lookup_act_held_i);
+    assign head_write_hit_s1[b] = |(here & sched_lookup_head_i & queue_lookup_write_i & hit_s1);
   end
 
   // Stage 2 registers
@@ -195,6 +197,7 @@ module mch_sched_lookup
       lookup_sched_aged_hits_o      <= '0;
       lookup_sched_aged_conflicts_o <= '0;
       lookup_sched_head_conflict_o  <= '0;
+      lookup_sched_head_write_hit_o <= '0;
       lookup_sched_head_col_ready_o <= 1'b0;
       lookup_sched_read_ready_o     <= 1'b0;
       lookup_sched_write_ready_o    <= 1'b0;
@@ -221,6 +224,7 @@ module mch_sched_lookup
       lookup_sched_aged_hits_o <= aged_hits_s1;
       lookup_sched_aged_conflicts_o <= aged_conflicts_s1;
       lookup_sched_head_conflict_o <= head_conflict_s1;
+      lookup_sched_head_write_hit_o <= head_write_hit_s1;
       lookup_sched_head_col_ready_o <= |(sched_lookup_head_i & hit_s1 & rcd_done_s1
                                          & ~sched_lookup_col_held_i);
       lookup_sched_read_ready_o <= |(queue_lookup_ready_i & ~queue_lookup_write_i);

@@ -297,12 +297,6 @@ module mch_scheduler
   assign wq_eligible_s1 = write_mode_s1 ? (wq_write_s1 | {QUEUE_DEPTH{mrd_in_write_mode_s1}})
                                         : ~wq_write_s1;
 
-  // An aged WR at the head opens its row in read mode, so its hit must keep
-  // read traffic from closing that row before tRCD has passed
-  logic [QUEUE_DEPTH-1:0] wq_counted_s1;
-
-  assign wq_counted_s1 = wq_eligible_s1 | (wq_head_s1 & {QUEUE_DEPTH{head_write_s1}});
-
   // Stage 1: lookups
   logic   [       BG_W-1:0]                      last_group_q;
 
@@ -354,6 +348,8 @@ module mch_scheduler
   logic                                          mrd_any_ready_s2;
   logic                                          wr_any_ready_s2;
   logic                                          wr_any_go_s2;
+  logic   [  NUM_BANKS-1:0]                      rq_unused_head_write_hit_s2;
+  logic   [  NUM_BANKS-1:0]                      wq_head_write_hit_s2;
   logic                                          head_col_ready_s2;
   logic                                          rq_unused_head_col_ready_s2;
   logic                                          rq_unused_write_go_s2;
@@ -374,7 +370,6 @@ module mch_scheduler
       .queue_lookup_dram_i           (rq_dram_s1),
       .queue_lookup_bank_sel_i       (queue_sched_rd_bank_sel_i),
       .sched_lookup_eligible_i       (rq_eligible_s1),
-      .sched_lookup_counted_i        (rq_eligible_s1),
       .sched_lookup_head_i           (rq_head_s1),
       .sched_lookup_last_group_i     (last_group_q),
       .sched_lookup_act_held_i       (rq_act_held_s1),
@@ -409,6 +404,7 @@ module mch_scheduler
       .lookup_sched_aged_hits_o      (rq_aged_hits_s2),
       .lookup_sched_aged_conflicts_o (rq_aged_conflicts_s2),
       .lookup_sched_head_conflict_o  (rq_head_conflict_s2),
+      .lookup_sched_head_write_hit_o (rq_unused_head_write_hit_s2),
       .lookup_sched_head_col_ready_o (rq_unused_head_col_ready_s2),
       .lookup_sched_read_ready_o     (rq_any_ready_s2),
       .lookup_sched_write_ready_o    (rq_unused_write_ready_s2),
@@ -428,7 +424,6 @@ module mch_scheduler
       .queue_lookup_dram_i           (wq_dram_s1),
       .queue_lookup_bank_sel_i       (queue_sched_wr_bank_sel_i),
       .sched_lookup_eligible_i       (wq_eligible_s1),
-      .sched_lookup_counted_i        (wq_counted_s1),
       .sched_lookup_head_i           (wq_head_s1),
       .sched_lookup_last_group_i     (last_group_q),
       .sched_lookup_act_held_i       (wq_act_held_s1),
@@ -463,6 +458,7 @@ module mch_scheduler
       .lookup_sched_aged_hits_o      (wq_aged_hits_s2),
       .lookup_sched_aged_conflicts_o (wq_aged_conflicts_s2),
       .lookup_sched_head_conflict_o  (wq_head_conflict_s2),
+      .lookup_sched_head_write_hit_o (wq_head_write_hit_s2),
       .lookup_sched_head_col_ready_o (head_col_ready_s2),
       .lookup_sched_read_ready_o     (mrd_any_ready_s2),
       .lookup_sched_write_ready_o    (wr_any_ready_s2),
@@ -564,6 +560,7 @@ module mch_scheduler
   logic unused_config;
   assign unused_config = ^{regs_sched_cfg_i.age_cap, rq_unused_write_s2, rq_unused_write_ready_s2,
                            rq_unused_head_col_ready_s2, rq_unused_write_go_s2,
+                           rq_unused_head_write_hit_s2,
                            track_unused_mrw_slots};
 
   // Stage 2: commands in flight
@@ -659,8 +656,10 @@ module mch_scheduler
   logic [QUEUE_DEPTH-1:0] wq_col_blocked;
 
   assign ref_banks = refresh_banks(ref_s2.valid, ref_s2.all_bank, ref_s2.bank);
-  assign hits_waiting = rq_hits_s2 | wq_hits_s2;
-  assign aged_hits_waiting = rq_aged_hits_s2 | wq_aged_hits_s2;
+  // An aged WR at the head opens its row in read mode too, and its hit keeps
+  // reads to other rows from closing that row before its WR
+  assign hits_waiting = rq_hits_s2 | wq_hits_s2 | wq_head_write_hit_s2;
+  assign aged_hits_waiting = rq_aged_hits_s2 | wq_aged_hits_s2 | wq_head_write_hit_s2;
   assign aged_conflicts = rq_aged_conflicts_s2 | wq_aged_conflicts_s2;
 
   // Aged hits go before aged conflicts. Otherwise two aged entries to
