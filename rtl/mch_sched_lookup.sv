@@ -66,6 +66,7 @@ module mch_sched_lookup
     output logic [  NUM_BANKS-1:0]                      lookup_sched_aged_conflicts_o,
     output logic [  NUM_BANKS-1:0]                      lookup_sched_head_conflict_o,
     output logic [  NUM_BANKS-1:0]                      lookup_sched_head_write_hit_o,
+    output logic                                        lookup_sched_head_held_o,
     output logic                                        lookup_sched_head_col_ready_o,
     output logic                                        lookup_sched_read_ready_o,
     output logic                                        lookup_sched_write_ready_o,
@@ -82,6 +83,7 @@ module mch_sched_lookup
   logic [QUEUE_DEPTH-1:0][          SLOTS-1:0] col_slots_s1;
   logic [QUEUE_DEPTH-1:0][          SLOTS-1:0] act_slots_s1;
   logic [QUEUE_DEPTH-1:0][          SLOTS-1:0] pre_slots_s1;
+  logic [QUEUE_DEPTH-1:0]                      rcd_done_s1;
 
   // The per-bank state is selected with the queue's registered one-hot bank
   // rather than the address bits, which would otherwise drive every select and
@@ -124,30 +126,21 @@ module mch_sched_lookup
     assign act_slots_s1[i] = bank_act_slots & track_lookup_act_group_slots_i[group]
                              & track_lookup_any_slots_i;
     assign pre_slots_s1[i] = bank_pre_slots & track_lookup_any_slots_i;
+    assign rcd_done_s1[i] = |bank_col_slots;
   end
 
   // Entries whose next command may go
   // A held entry has no ACT, and no PRE either, so only a row hit of it can
   // go, and not while a forced refresh holds its bank.
-  logic [QUEUE_DEPTH-1:0] rcd_done_s1;
   logic [QUEUE_DEPTH-1:0] can_go_s1;
-
-  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_rcd
-    always_comb begin
-      logic [SLOTS-1:0] bank_col_slots;
-      bank_col_slots = '0;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        bank_col_slots |= {SLOTS{queue_lookup_bank_sel_i[i][b]}} & track_lookup_col_slots_i[b];
-      end
-      rcd_done_s1[i] = |bank_col_slots;
-    end
-  end
 
   assign can_go_s1 = ~sched_lookup_col_held_i & (hit_s1 | ~sched_lookup_act_held_i);
 
   // Per bank, over the entries of the current mode
-  // Entries that cannot reopen a row close none. A WR at the head is counted
-  // apart from the mode, because it opens its row in read mode as well.
+  // Entries that cannot reopen a row close none. The head's own held flag is
+  // registered apart and applied in the next stage, which keeps the slow held
+  // compare off the head's bank flags. A WR at the head is counted apart from
+  // the mode, because it opens its row in read mode as well.
   logic [  NUM_BANKS-1:0] hits_s1;
   logic [  NUM_BANKS-1:0] aged_hits_s1;
   logic [  NUM_BANKS-1:0] aged_conflicts_s1;
@@ -168,8 +161,7 @@ module mch_sched_lookup
     assign aged_hits_s1[b] = |(here & waiting & queue_lookup_aged_i & hit_s1);
     assign aged_conflicts_s1[b] = |(here & waiting & queue_lookup_aged_i & open_s1 & ~hit_s1
                                     & ~sched_lookup_act_held_i);
-    assign head_conflict_s1[b] = |(here & sched_lookup_head_i & open_s1 & ~hit_s1
-                                   & ~sched_lookup_act_held_i);
+    assign head_conflict_s1[b] = |(here & sched_lookup_head_i & open_s1 & ~hit_s1);
     assign head_write_hit_s1[b] = |(here & sched_lookup_head_i & queue_lookup_write_i & hit_s1);
   end
 
@@ -198,6 +190,7 @@ module mch_sched_lookup
       lookup_sched_aged_conflicts_o <= '0;
       lookup_sched_head_conflict_o  <= '0;
       lookup_sched_head_write_hit_o <= '0;
+      lookup_sched_head_held_o      <= 1'b0;
       lookup_sched_head_col_ready_o <= 1'b0;
       lookup_sched_read_ready_o     <= 1'b0;
       lookup_sched_write_ready_o    <= 1'b0;
@@ -225,6 +218,7 @@ module mch_sched_lookup
       lookup_sched_aged_conflicts_o <= aged_conflicts_s1;
       lookup_sched_head_conflict_o <= head_conflict_s1;
       lookup_sched_head_write_hit_o <= head_write_hit_s1;
+      lookup_sched_head_held_o <= |(sched_lookup_head_i & sched_lookup_act_held_i);
       lookup_sched_head_col_ready_o <= |(sched_lookup_head_i & hit_s1 & rcd_done_s1
                                          & ~sched_lookup_col_held_i);
       lookup_sched_read_ready_o <= |(queue_lookup_ready_i & ~queue_lookup_write_i);

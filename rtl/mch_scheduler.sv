@@ -350,6 +350,8 @@ module mch_scheduler
   logic                                          wr_any_go_s2;
   logic   [  NUM_BANKS-1:0]                      rq_unused_head_write_hit_s2;
   logic   [  NUM_BANKS-1:0]                      wq_head_write_hit_s2;
+  logic                                          rq_head_held_s2;
+  logic                                          wq_head_held_s2;
   logic                                          head_col_ready_s2;
   logic                                          rq_unused_head_col_ready_s2;
   logic                                          rq_unused_write_go_s2;
@@ -405,6 +407,7 @@ module mch_scheduler
       .lookup_sched_aged_conflicts_o (rq_aged_conflicts_s2),
       .lookup_sched_head_conflict_o  (rq_head_conflict_s2),
       .lookup_sched_head_write_hit_o (rq_unused_head_write_hit_s2),
+      .lookup_sched_head_held_o      (rq_head_held_s2),
       .lookup_sched_head_col_ready_o (rq_unused_head_col_ready_s2),
       .lookup_sched_read_ready_o     (rq_any_ready_s2),
       .lookup_sched_write_ready_o    (rq_unused_write_ready_s2),
@@ -459,6 +462,7 @@ module mch_scheduler
       .lookup_sched_aged_conflicts_o (wq_aged_conflicts_s2),
       .lookup_sched_head_conflict_o  (wq_head_conflict_s2),
       .lookup_sched_head_write_hit_o (wq_head_write_hit_s2),
+      .lookup_sched_head_held_o      (wq_head_held_s2),
       .lookup_sched_head_col_ready_o (head_col_ready_s2),
       .lookup_sched_read_ready_o     (mrd_any_ready_s2),
       .lookup_sched_write_ready_o    (wr_any_ready_s2),
@@ -667,7 +671,8 @@ module mch_scheduler
   // the exception, and its bank is closed even with aged hits waiting, which
   // bounds its wait by one row miss.
   assign aged_closing = aged_conflicts & ~aged_hits_waiting;
-  assign head_closing = rq_head_conflict_s2 | wq_head_conflict_s2;
+  assign head_closing = (rq_head_conflict_s2 & {NUM_BANKS{!rq_head_held_s2}})
+                        | (wq_head_conflict_s2 & {NUM_BANKS{!wq_head_held_s2}});
 
   // A forced refresh and an aged conflict both stop column commands to the
   // banks they must close. Each RD restarts tRTP, so a stream of row hits
