@@ -3,13 +3,15 @@
 // bank, with the slots at which its next command may start as far as the
 // tracker knows. Per bank we also register which banks have hits, aged hits
 // and aged conflicts waiting among the entries that the next cycle's mode
-// serves, the bank of a WR at the head that is a row hit, and the bank of the head (the entry that aged first) if the head is
-// here and a row conflict, for the page policy of the next stage. Each bank is
+// serves, the bank of a WR at the head that is a row hit, and the bank of the
+// head (the entry that aged first) if the head is here and a row conflict,
+// for the page policy of the next stage. Each bank is
 // also registered one-hot, as a bank group and a bank within it, so that the
 // next stage reads per-bank flags without decoding the bank. The aged flags
 // of the page picks are registered once for each pick, masked to row misses,
 // closed banks and row conflicts. For the mode we also register whether the
-// head's column may go and whether any WR can place its next command.
+// head's column may go, whether a WR at the head waits for T_RCD, and whether
+// any WR can place its next command.
 module mch_sched_lookup
   import mch_pkg::*;
 #(
@@ -68,6 +70,7 @@ module mch_sched_lookup
     output logic [  NUM_BANKS-1:0]                      lookup_sched_head_write_hit_o,
     output logic                                        lookup_sched_head_held_o,
     output logic                                        lookup_sched_head_col_ready_o,
+    output logic                                        lookup_sched_head_opening_o,
     output logic                                        lookup_sched_read_ready_o,
     output logic                                        lookup_sched_write_ready_o,
     output logic                                        lookup_sched_write_go_o
@@ -192,6 +195,7 @@ module mch_sched_lookup
       lookup_sched_head_write_hit_o <= '0;
       lookup_sched_head_held_o      <= 1'b0;
       lookup_sched_head_col_ready_o <= 1'b0;
+      lookup_sched_head_opening_o   <= 1'b0;
       lookup_sched_read_ready_o     <= 1'b0;
       lookup_sched_write_ready_o    <= 1'b0;
       lookup_sched_write_go_o       <= 1'b0;
@@ -221,6 +225,8 @@ module mch_sched_lookup
       lookup_sched_head_held_o <= |(sched_lookup_head_i & sched_lookup_act_held_i);
       lookup_sched_head_col_ready_o <= |(sched_lookup_head_i & hit_s1 & rcd_done_s1
                                          & ~sched_lookup_col_held_i);
+      lookup_sched_head_opening_o <= |(sched_lookup_head_i & queue_lookup_write_i & hit_s1
+                                       & ~rcd_done_s1 & ~sched_lookup_col_held_i);
       lookup_sched_read_ready_o <= |(queue_lookup_ready_i & ~queue_lookup_write_i);
       lookup_sched_write_ready_o <= |(queue_lookup_ready_i & queue_lookup_write_i);
       lookup_sched_write_go_o <= |(queue_lookup_ready_i & queue_lookup_write_i & can_go_s1);

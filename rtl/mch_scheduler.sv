@@ -97,6 +97,9 @@ module mch_scheduler
     logic all;
     logic index;
     logic act;
+    logic act_read;
+    logic act_write;
+    logic act_head;
     logic refresh;
   } other_kind_t;
 
@@ -290,6 +293,8 @@ module mch_scheduler
   logic [QUEUE_DEPTH-1:0] rq_eligible_s1;
   logic [QUEUE_DEPTH-1:0] wq_eligible_s1;
 
+  logic                   write_mode_s2;
+
   assign place_s2 = run_s2 && !phy_sched_hold_i;
   assign write_mode_s1 = place_s2 ? write_mode_next : drain_q;
   assign mrd_in_write_mode_s1 = !(|(wq_ready_s1 & wq_write_s1));
@@ -353,7 +358,9 @@ module mch_scheduler
   logic                                          rq_head_held_s2;
   logic                                          wq_head_held_s2;
   logic                                          head_col_ready_s2;
+  logic                                          head_opening_s2;
   logic                                          rq_unused_head_col_ready_s2;
+  logic                                          rq_unused_head_opening_s2;
   logic                                          rq_unused_write_go_s2;
   logic   [QUEUE_DEPTH-1:0]                      rq_act_held_s1;
   logic   [QUEUE_DEPTH-1:0]                      wq_act_held_s1;
@@ -409,6 +416,7 @@ module mch_scheduler
       .lookup_sched_head_write_hit_o (rq_unused_head_write_hit_s2),
       .lookup_sched_head_held_o      (rq_head_held_s2),
       .lookup_sched_head_col_ready_o (rq_unused_head_col_ready_s2),
+      .lookup_sched_head_opening_o   (rq_unused_head_opening_s2),
       .lookup_sched_read_ready_o     (rq_any_ready_s2),
       .lookup_sched_write_ready_o    (rq_unused_write_ready_s2),
       .lookup_sched_write_go_o       (rq_unused_write_go_s2)
@@ -464,6 +472,7 @@ module mch_scheduler
       .lookup_sched_head_write_hit_o (wq_head_write_hit_s2),
       .lookup_sched_head_held_o      (wq_head_held_s2),
       .lookup_sched_head_col_ready_o (head_col_ready_s2),
+      .lookup_sched_head_opening_o   (head_opening_s2),
       .lookup_sched_read_ready_o     (mrd_any_ready_s2),
       .lookup_sched_write_ready_o    (wr_any_ready_s2),
       .lookup_sched_write_go_o       (wr_any_go_s2)
@@ -522,6 +531,12 @@ module mch_scheduler
   logic         [QUEUE_DEPTH-1:0] rq_pick_aged_s2;
   logic                           head_read_s2;
   logic                           head_write_s2;
+  logic         [  NUM_BANKS-1:0] bank_col_ready_s1;
+  logic         [  NUM_BANKS-1:0] bank_col_ready_s2;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_col_ready
+    assign bank_col_ready_s1[b] = track_col_slots[b][0];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -545,6 +560,7 @@ module mch_scheduler
       rq_pick_aged_s2 <= '0;
       head_read_s2    <= 1'b0;
       head_write_s2   <= 1'b0;
+      bank_col_ready_s2 <= '0;
     end else if (sched_run) begin
       ref_s2          <= ref_sched_req_i;
       rq_in_ref_s2    <= rq_in_ref_s1;
@@ -558,12 +574,14 @@ module mch_scheduler
       rq_pick_aged_s2 <= rq_pick_aged_s1;
       head_read_s2    <= head_read_s1;
       head_write_s2   <= head_write_s1;
+      bank_col_ready_s2 <= bank_col_ready_s1;
     end
   end
 
   logic unused_config;
   assign unused_config = ^{regs_sched_cfg_i.age_cap, rq_unused_write_s2, rq_unused_write_ready_s2,
-                           rq_unused_head_col_ready_s2, rq_unused_write_go_s2,
+                           rq_unused_head_col_ready_s2, rq_unused_head_opening_s2,
+                           rq_unused_write_go_s2,
                            rq_unused_head_write_hit_s2,
                            track_unused_mrw_slots};
 
@@ -767,15 +785,23 @@ module mch_scheduler
   );
 
   // Stage 2: refresh or ACT or PRE
-  // An aged WR at the head gets its PRE and ACT in either mode
+  // An aged WR at the head gets its PRE and ACT in either mode. The side that
+  // the mode is about to leave gets no new ACT, but its PREs still go.
+  logic                   read_act_stop;
+  logic                   write_act_stop;
+  logic [QUEUE_DEPTH-1:0] rq_page_eligible_s2;
   logic [QUEUE_DEPTH-1:0] wq_page_eligible_s2;
 
-  assign wq_page_eligible_s2 = wq_eligible_s2 | (wq_head_s2 & {QUEUE_DEPTH{head_write_s2}});
+  assign rq_page_eligible_s2 = rq_eligible_s2 & (rq_open_s2 | {QUEUE_DEPTH{!read_act_stop}});
+  assign wq_page_eligible_s2 = (wq_eligible_s2 & (wq_open_s2 | {QUEUE_DEPTH{!write_act_stop}}))
+                               | (wq_head_s2 & {QUEUE_DEPTH{head_write_s2 && !write_mode_s2}});
 
   mch_sched_cmd_t other_next;
   logic           other_refresh;
   logic           other_act;
   logic           other_scrub;
+  logic           other_act_read;
+  logic           other_act_write;
   mch_sched_cmd_t pair_pre;
   logic           pair_pre_ready;
 
@@ -788,7 +814,7 @@ module mch_scheduler
       .queue_page_mrd_cand_i      (queue_sched_mrd_cand_i),
       .queue_page_rd_older_i      (queue_sched_rd_older_i),
       .queue_page_wr_older_i      (wq_older_s1),
-      .rq_page_eligible_i         (rq_eligible_s2),
+      .rq_page_eligible_i         (rq_page_eligible_s2),
       .rq_page_ready_i            (rq_ready_s2),
       .rq_page_open_i             (rq_open_s2),
       .rq_page_hit_i              (rq_hit_s2),
@@ -843,6 +869,8 @@ module mch_scheduler
       .page_sched_refresh_o       (other_refresh),
       .page_sched_act_o           (other_act),
       .page_sched_act_scrub_o     (other_scrub),
+      .page_sched_act_read_o      (other_act_read),
+      .page_sched_act_write_o     (other_act_write),
       .page_sched_pre_o           (pair_pre),
       .page_sched_pre_ready_o     (pair_pre_ready)
   );
@@ -876,6 +904,71 @@ module mch_scheduler
     col_next.ret_slot = (col_place && !col_write) ? ret_slot : '0;
   end
 
+  // Stage 3: rows opened for each mode
+  // A bank is marked from an ACT until a column command goes once its row is
+  // ready, or the bank is closed. Reads and writes each have their own
+  // marks. The mode changes only once the marks of the side it leaves are
+  // clear, because the first column command of the other side waits for the
+  // turnaround, and a forced refresh can close the row meanwhile. The tracker
+  // sees an ACT two cycles late, so a bank with a command in flight does not
+  // count as ready.
+  logic [NUM_BANKS-1:0] bank_col_ready_s3;
+  logic [NUM_BANKS-1:0] read_rows_q;
+  logic [NUM_BANKS-1:0] write_rows_q;
+  logic [NUM_BANKS-1:0] rows_opened;
+  logic [NUM_BANKS-1:0] rows_served;
+  logic                 col_column_s3;
+  logic                 read_act_s3;
+  logic                 write_act_s3;
+  logic                 read_rows_wait;
+  logic                 write_rows_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_col_ready_s3 <= '0;
+    end else if (run_s2) begin
+      bank_col_ready_s3 <= bank_col_ready_s2 & ~busy_any;
+    end
+  end
+
+  assign col_column_s3 = col_s3.valid && (col_kind_s3.read || col_kind_s3.write);
+  assign read_act_s3 = other_s3.valid && other_kind_s3.act && other_kind_s3.act_read;
+  assign write_act_s3 = other_s3.valid && other_kind_s3.act && other_kind_s3.act_write;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic col_here;
+      logic other_here;
+      col_here = {col_s3.cmd.bg, col_s3.cmd.bank} == BANK_ID_W'(b);
+      other_here = {other_s3.cmd.bg, other_s3.cmd.bank} == BANK_ID_W'(b);
+      rows_opened[b] = other_s3.valid && other_kind_s3.act && other_here;
+      rows_served[b] = closing[b] || (ref_s2.force_now && ref_banks[b])
+                       || (col_column_s3 && (col_here || bank_col_ready_s3[b]))
+                       || (col_s3.valid && col_kind_s3.pre && col_here)
+                       || (other_s3.valid && !other_kind_s3.act
+                           && ((other_kind_s3.one && other_here) || other_kind_s3.all
+                               || (other_kind_s3.index && (other_s3.cmd.bank == BANK_W'(b)))));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_rows_q  <= '0;
+      write_rows_q <= '0;
+    end else if (!sched_run) begin
+      read_rows_q  <= '0;
+      write_rows_q <= '0;
+    end else if ((|read_rows_q) || (|write_rows_q) || (|rows_opened)) begin
+      read_rows_q  <= (read_rows_q & ~rows_served) | (rows_opened & {NUM_BANKS{read_act_s3}});
+      write_rows_q <= (write_rows_q & ~rows_served) | (rows_opened & {NUM_BANKS{write_act_s3}});
+    end
+  end
+
+  // Full return slots are an exception of the refresh rule, and they must not
+  // hold writes back for as long as a host holds its data channel
+  assign read_rows_wait = ((|read_rows_q) || read_act_s3) && rq_any_ready_s2 && ret_available;
+  assign write_rows_wait = ((|write_rows_q) || write_act_s3) && wr_any_go_s2;
+
   // Stage 2: read and write mode
   // The register holds the write drain. A read or merge read at the head
   // ends it, then a side with nothing ready gives way, and last the
@@ -888,6 +981,11 @@ module mch_scheduler
   logic read_side_ready;
   logic drain_next;
   logic drain_held;
+  logic drain_wanted;
+  logic head_wanted;
+  logic write_wanted;
+  logic drain_wanted_q;
+  logic write_wanted_q;
 
   assign read_side_ready = rq_any_ready_s2 || mrd_any_ready_s2;
 
@@ -906,8 +1004,60 @@ module mch_scheduler
     end
   end
 
-  assign drain_held = wr_any_ready_s2 && !wr_any_go_s2;
-  assign write_mode_next = (drain_next && !drain_held) || (head_write_s2 && head_col_ready_s2);
+  assign drain_held   = wr_any_ready_s2 && !wr_any_go_s2;
+  assign drain_wanted = drain_next && !drain_held;
+  assign head_wanted  = head_write_s2 && head_col_ready_s2;
+  assign write_wanted = drain_wanted || head_wanted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_wanted_q <= 1'b0;
+      write_wanted_q <= 1'b0;
+    end else if (sched_run) begin
+      drain_wanted_q <= drain_wanted;
+      write_wanted_q <= write_wanted;
+    end
+  end
+
+  // A drain starts, and write mode ends, one cycle after they are first
+  // wanted and only once the marks of the side being left are clear. The
+  // ACTs of that side stop from the registered want, so the cycle between
+  // covers the last ACT that the stop missed, through its stage 3 term.
+  // Aged heads are not kept waiting: a head WR interrupts at once, and a
+  // head RD ends write mode at once.
+  always_comb begin
+    if (!write_mode_s2) begin
+      write_mode_next = head_wanted || (drain_wanted && drain_wanted_q && !read_rows_wait);
+    end else begin
+      write_mode_next = write_wanted || (!head_read_s2 && (write_wanted_q || write_rows_wait));
+    end
+  end
+
+  // The head WR's row is seen open by the lookup three cycles after its ACT
+  logic head_act_s3;
+  logic head_act_s4;
+
+  assign head_act_s3 = other_s3.valid && other_kind_s3.act && other_kind_s3.act_head;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_act_s4 <= 1'b0;
+    end else if (head_act_s4 != head_act_s3) begin
+      head_act_s4 <= head_act_s3;
+    end
+  end
+
+  assign read_act_stop = drain_wanted_q || head_wanted || head_act_s3 || head_act_s4
+                         || (head_write_s2 && head_opening_s2);
+  assign write_act_stop = write_mode_s2 && (!write_wanted_q || head_read_s2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_mode_s2 <= 1'b0;
+    end else if (sched_run) begin
+      write_mode_s2 <= write_mode_s1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -979,6 +1129,9 @@ module mch_scheduler
           all: other_refresh && ref_s2.all_bank,
           index: other_refresh && !ref_s2.all_bank,
           act: other_act && !sched_drop,
+          act_read: other_act_read,
+          act_write: other_act_write && write_mode_s2,
+          act_head: other_act_write && !write_mode_s2,
           refresh: other_refresh && !ref_close_s2
       };
 
