@@ -652,8 +652,9 @@ module mch_scheduler_chk
   // Aged entries in the order they aged
   // The head is the ready entry of either queue that aged first, and it must
   // be sent within one row miss plus the pipeline. The count starts again
-  // while init, a refresh and its tRFC, or a full read return buffer hold the
-  // scheduler. Entries that aged in the same cycle may go in any order.
+  // while init, a refresh and its tRFC, or, for a read at the head, a full
+  // read return buffer hold the scheduler. Entries that aged in the same
+  // cycle may go in any order.
   localparam longint HEAD_PIPELINE = 16;
 
   longint                   rd_aged_at  [QUEUE_DEPTH];
@@ -670,6 +671,7 @@ module mch_scheduler_chk
   longint                   head_at;
   longint                   head_at_q;
   logic                     head_issued;
+  logic                     head_reads;
   logic                     head_held;
   longint                   head_limit;
   longint                   head_wait_q;
@@ -723,6 +725,16 @@ module mch_scheduler_chk
     end
   end
 
+  // Only a head that reads needs a return slot. Entries that aged together
+  // count as reading if any of them does.
+  always_comb begin
+    head_reads = 1'b0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      head_reads |= rd_waiting[i] && (rd_stamp[i] == head_at);
+      head_reads |= wq_waiting[i] && !(wr_ready[i] && !wr_issued_q[i]) && (wq_stamp[i] == head_at);
+    end
+  end
+
   always_comb begin
     int index;
     index = int'(sched_queue_issue_o.index);
@@ -756,7 +768,8 @@ module mch_scheduler_chk
 
   assign head_held = !phy_sched_init_done_i || phy_sched_hold_i || phy_sched_stall_i
                      || ref_sched_req_i.valid
-                     || refresh_recovery || (rdp_sched_ret_free_i == '0) || row_hammer_hold;
+                     || refresh_recovery || (head_reads && (rdp_sched_ret_free_i == '0))
+                     || row_hammer_hold;
 
   // Head bound in nCK
   // A row miss takes its phases one after the other: the PRE, the ACT, tRCD,
