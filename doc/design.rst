@@ -656,6 +656,32 @@ there would lose its hysteresis. The lookups register whether the head's
 column may go and whether any WR can place its next command, so the next
 mode still comes from stage 2 registers alone.
 
+A change of mode also waits for the rows that were just opened for the side
+being left. The first column command after a change waits for the turnaround
+(``T_CWL`` + 8 + ``T_WTR_L`` from a WR to a RD, 12 cycles at the reset timing,
+against a ``T_RCD`` of 7 cycles), so a row opened a few cycles before the
+change could otherwise sit unused until a forced refresh closes it. We keep
+one mark per bank for each side (``read_rows_q``, ``write_rows_q``). An ACT
+placed for a RD sets the read mark of its bank, and an ACT placed in write
+mode for a WR sets the write mark. A mark clears when a RD or WR goes to its
+bank, or when any RD or WR goes once the bank's column is allowed, or when
+the bank is closed, closing or in a forced refresh. A drain then starts only
+once no read mark is set, and write mode ends only once no write mark is set.
+From the cycle in which the change is first wanted, the side being left gets
+no new ACT, so each wait is at most about ceil(``T_RCD``/4) + 2 cycles. For
+example, if a drain is wanted in cycle 100 and a row was opened for a RD in
+cycle 98, its RD can go in cycle 105, the mark clears, and the first WR
+follows after ``T_RTW``.
+
+Aged heads are exempt, because the Interface Specification sends aged requests
+ahead of all others in either mode. An aged WR interrupts read mode as soon as
+its column may go, and an aged RD at the head ends write mode at once. While
+the head WR's own row waits for ``T_RCD``, no row is opened for a RD, so the
+rows it can leave behind are those opened up to a few cycles before the head
+WR aged. A read mark does not hold writes back while every return slot is
+taken, because a host may hold its data channel for any time. Full return
+slots are an exception of the refresh rule anyway.
+
 In a cycle without a column command or refresh command, the oldest candidate
 of the other kind goes beside the first one, so an ACT and a PRE (to different
 banks) can share a cycle. With nearly every access a row miss, each line needs
