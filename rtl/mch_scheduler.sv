@@ -913,6 +913,9 @@ module mch_scheduler
   // sees an ACT two cycles late, so a bank with a command in flight does not
   // count as ready.
   logic [NUM_BANKS-1:0] bank_col_ready_s3;
+  logic [BANK_ID_W-1:0] col_bank_s3;
+  logic [BANK_ID_W-1:0] other_bank_s3;
+  logic                 other_close_s3;
   logic [NUM_BANKS-1:0] read_rows_q;
   logic [NUM_BANKS-1:0] write_rows_q;
   logic [NUM_BANKS-1:0] rows_opened;
@@ -931,23 +934,27 @@ module mch_scheduler
     end
   end
 
-  assign col_column_s3 = col_s3.valid && (col_kind_s3.read || col_kind_s3.write);
-  assign read_act_s3 = other_s3.valid && other_kind_s3.act && other_kind_s3.act_read;
-  assign write_act_s3 = other_s3.valid && other_kind_s3.act && other_kind_s3.act_write;
+  // The kind flags of stage 3 already carry their command's valid bit, and
+  // the banks come from copies, so the marks add no load to the tracker's
+  // inputs
+  assign col_column_s3 = col_kind_s3.read || col_kind_s3.write;
+  assign read_act_s3 = other_kind_s3.act && other_kind_s3.act_read;
+  assign write_act_s3 = other_kind_s3.act && other_kind_s3.act_write;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       logic col_here;
       logic other_here;
-      col_here = {col_s3.cmd.bg, col_s3.cmd.bank} == BANK_ID_W'(b);
-      other_here = {other_s3.cmd.bg, other_s3.cmd.bank} == BANK_ID_W'(b);
-      rows_opened[b] = other_s3.valid && other_kind_s3.act && other_here;
+      col_here = col_bank_s3 == BANK_ID_W'(b);
+      other_here = other_bank_s3 == BANK_ID_W'(b);
+      rows_opened[b] = other_kind_s3.act && other_here;
       rows_served[b] = closing[b] || (ref_s2.force_now && ref_banks[b])
                        || (col_column_s3 && (col_here || bank_col_ready_s3[b]))
-                       || (col_s3.valid && col_kind_s3.pre && col_here)
-                       || (other_s3.valid && !other_kind_s3.act
+                       || (col_kind_s3.pre && col_here)
+                       || (other_close_s3
                            && ((other_kind_s3.one && other_here) || other_kind_s3.all
-                               || (other_kind_s3.index && (other_s3.cmd.bank == BANK_W'(b)))));
+                               || (other_kind_s3.index
+                                   && (other_bank_s3[BANK_W-1:0] == BANK_W'(b)))));
     end
   end
 
@@ -1037,7 +1044,7 @@ module mch_scheduler
   logic head_act_s3;
   logic head_act_s4;
 
-  assign head_act_s3 = other_s3.valid && other_kind_s3.act && other_kind_s3.act_head;
+  assign head_act_s3 = other_kind_s3.act && other_kind_s3.act_head;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1164,6 +1171,20 @@ module mch_scheduler
         other_s3.ret_slot <= other_next.ret_slot;
         other_s3.host     <= other_next.host;
         other_scrub_s3    <= other_scrub;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_bank_s3    <= '0;
+      other_bank_s3  <= '0;
+      other_close_s3 <= 1'b0;
+    end else begin
+      other_close_s3 <= other_keep && !other_act;
+      if (run_s2) begin
+        col_bank_s3   <= {lane_next.cmd.bg, lane_next.cmd.bank};
+        other_bank_s3 <= {other_next.cmd.bg, other_next.cmd.bank};
       end
     end
   end
