@@ -80,8 +80,11 @@ module mch_sched_page
     output logic           page_sched_refresh_o,
     output logic           page_sched_act_o,
     output logic           page_sched_act_scrub_o,
-    output logic           page_sched_act_read_o,
-    output logic           page_sched_act_write_o,
+    output logic           page_sched_main_read_o,
+    output logic           page_sched_main_write_o,
+    output logic           page_sched_pair_read_o,
+    output logic           page_sched_pair_write_o,
+    output logic           page_sched_pair_act_o,
     output mch_sched_cmd_t page_sched_pre_o,
     output logic           page_sched_pre_ready_o
 );
@@ -569,17 +572,15 @@ module mch_sched_page
   assign page_sched_act_scrub_o = (!column_page_place_i && pair_without_column && page_open)
                                   ? act_scrub : page_scrub;
 
-  // Whether the lane 1 ACT opens a row for a RD or for a WR, also meaningful
-  // only with a valid ACT
-  logic act_for_write;
-  logic page_for_write;
-
-  assign act_for_write = act_from_wq && (|(wq_act_grant & wq_page_write_i));
-  assign page_for_write = from_wq && (|(wq_grant & wq_page_write_i));
-  assign page_sched_act_read_o = (!column_page_place_i && pair_without_column && page_open)
-                                 ? !act_from_wq : !from_wq;
-  assign page_sched_act_write_o = (!column_page_place_i && pair_without_column && page_open)
-                                  ? act_for_write : page_for_write;
+  // Whether the lane 1 ACT opens a row for a RD or for a WR, for the main
+  // pick and for the ACT of a pair. Stage 3 selects between them with the
+  // column command it registered, which keeps the late column select off
+  // these flags.
+  assign page_sched_main_read_o  = !from_wq;
+  assign page_sched_main_write_o = from_wq && (|(wq_grant & wq_page_write_i));
+  assign page_sched_pair_read_o  = !act_from_wq;
+  assign page_sched_pair_write_o = act_from_wq && (|(wq_act_grant & wq_page_write_i));
+  assign page_sched_pair_act_o   = pair_without_column && page_open;
 
   always_comb begin
     page_sched_pre_o          = '0;

@@ -97,11 +97,25 @@ module mch_scheduler
     logic all;
     logic index;
     logic act;
-    logic act_read;
-    logic act_write;
-    logic act_head;
     logic refresh;
   } other_kind_t;
+
+  // Stage 3 flags of the marks, registered apart from the kind flags above,
+  // which feed the tracker and the in-flight table
+  typedef struct packed {
+    logic column;
+    logic pre;
+    logic act;
+    logic close;
+    logic one;
+    logic all;
+    logic index;
+    logic pair_act;
+    logic main_read;
+    logic main_write;
+    logic pair_read;
+    logic pair_write;
+  } mark_kind_t;
 
   col_kind_t                                col_kind_s3;
   other_kind_t                              other_kind_s3;
@@ -800,8 +814,11 @@ module mch_scheduler
   logic           other_refresh;
   logic           other_act;
   logic           other_scrub;
-  logic           other_act_read;
-  logic           other_act_write;
+  logic           other_main_read;
+  logic           other_main_write;
+  logic           other_pair_read;
+  logic           other_pair_write;
+  logic           other_pair_act;
   mch_sched_cmd_t pair_pre;
   logic           pair_pre_ready;
 
@@ -869,8 +886,11 @@ module mch_scheduler
       .page_sched_refresh_o       (other_refresh),
       .page_sched_act_o           (other_act),
       .page_sched_act_scrub_o     (other_scrub),
-      .page_sched_act_read_o      (other_act_read),
-      .page_sched_act_write_o     (other_act_write),
+      .page_sched_main_read_o     (other_main_read),
+      .page_sched_main_write_o    (other_main_write),
+      .page_sched_pair_read_o     (other_pair_read),
+      .page_sched_pair_write_o    (other_pair_write),
+      .page_sched_pair_act_o      (other_pair_act),
       .page_sched_pre_o           (pair_pre),
       .page_sched_pre_ready_o     (pair_pre_ready)
   );
@@ -913,14 +933,17 @@ module mch_scheduler
   // sees an ACT two cycles late, so a bank with a command in flight does not
   // count as ready.
   logic [NUM_BANKS-1:0] bank_col_ready_s3;
+  logic                 write_mode_s3;
+  mark_kind_t           mark_kind_s3;
   logic [BANK_ID_W-1:0] col_bank_s3;
   logic [BANK_ID_W-1:0] other_bank_s3;
-  logic                 other_close_s3;
   logic [NUM_BANKS-1:0] read_rows_q;
   logic [NUM_BANKS-1:0] write_rows_q;
   logic [NUM_BANKS-1:0] rows_opened;
   logic [NUM_BANKS-1:0] rows_served;
   logic                 col_column_s3;
+  logic                 act_read_s3;
+  logic                 act_write_s3;
   logic                 read_act_s3;
   logic                 write_act_s3;
   logic                 read_rows_wait;
@@ -929,17 +952,20 @@ module mch_scheduler
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_col_ready_s3 <= '0;
+      write_mode_s3     <= 1'b0;
     end else if (run_s2) begin
       bank_col_ready_s3 <= bank_col_ready_s2 & ~busy_any;
+      write_mode_s3     <= write_mode_s2;
     end
   end
 
-  // The kind flags of stage 3 already carry their command's valid bit, and
-  // the banks come from copies, so the marks add no load to the tracker's
-  // inputs
-  assign col_column_s3 = col_kind_s3.read || col_kind_s3.write;
-  assign read_act_s3 = other_kind_s3.act && other_kind_s3.act_read;
-  assign write_act_s3 = other_kind_s3.act && other_kind_s3.act_write;
+  assign col_column_s3 = mark_kind_s3.column;
+  assign act_read_s3 = (mark_kind_s3.pair_act && !col_column_s3) ? mark_kind_s3.pair_read
+                                                                  : mark_kind_s3.main_read;
+  assign act_write_s3 = (mark_kind_s3.pair_act && !col_column_s3) ? mark_kind_s3.pair_write
+                                                                   : mark_kind_s3.main_write;
+  assign read_act_s3 = mark_kind_s3.act && act_read_s3;
+  assign write_act_s3 = mark_kind_s3.act && act_write_s3 && write_mode_s3;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -947,13 +973,13 @@ module mch_scheduler
       logic other_here;
       col_here = col_bank_s3 == BANK_ID_W'(b);
       other_here = other_bank_s3 == BANK_ID_W'(b);
-      rows_opened[b] = other_kind_s3.act && other_here;
+      rows_opened[b] = mark_kind_s3.act && other_here;
       rows_served[b] = closing[b] || (ref_s2.force_now && ref_banks[b])
                        || (col_column_s3 && (col_here || bank_col_ready_s3[b]))
-                       || (col_kind_s3.pre && col_here)
-                       || (other_close_s3
-                           && ((other_kind_s3.one && other_here) || other_kind_s3.all
-                               || (other_kind_s3.index
+                       || (mark_kind_s3.pre && col_here)
+                       || (mark_kind_s3.close
+                           && ((mark_kind_s3.one && other_here) || mark_kind_s3.all
+                               || (mark_kind_s3.index
                                    && (other_bank_s3[BANK_W-1:0] == BANK_W'(b)))));
     end
   end
@@ -1044,7 +1070,7 @@ module mch_scheduler
   logic head_act_s3;
   logic head_act_s4;
 
-  assign head_act_s3 = other_kind_s3.act && other_kind_s3.act_head;
+  assign head_act_s3 = mark_kind_s3.act && act_write_s3 && !write_mode_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1136,9 +1162,6 @@ module mch_scheduler
           all: other_refresh && ref_s2.all_bank,
           index: other_refresh && !ref_s2.all_bank,
           act: other_act && !sched_drop,
-          act_read: other_act_read,
-          act_write: other_act_write && write_mode_s2,
-          act_head: other_act_write && !write_mode_s2,
           refresh: other_refresh && !ref_close_s2
       };
 
@@ -1177,11 +1200,24 @@ module mch_scheduler
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      col_bank_s3    <= '0;
-      other_bank_s3  <= '0;
-      other_close_s3 <= 1'b0;
+      mark_kind_s3  <= '0;
+      col_bank_s3   <= '0;
+      other_bank_s3 <= '0;
     end else begin
-      other_close_s3 <= other_keep && !other_act;
+      mark_kind_s3 <= '{
+          column: lane_keep && (col_kind_next.read || col_kind_next.write),
+          pre: lane_keep && col_kind_next.pre,
+          act: other_kind_next.act,
+          close: other_keep && !other_act,
+          one: other_kind_next.one,
+          all: other_kind_next.all,
+          index: other_kind_next.index,
+          pair_act: other_pair_act,
+          main_read: other_main_read,
+          main_write: other_main_write,
+          pair_read: other_pair_read,
+          pair_write: other_pair_write
+      };
       if (run_s2) begin
         col_bank_s3   <= {lane_next.cmd.bg, lane_next.cmd.bank};
         other_bank_s3 <= {other_next.cmd.bg, other_next.cmd.bank};
