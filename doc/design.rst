@@ -953,6 +953,16 @@ have been seen after ``CTRL.REFRESH_EN`` is set nothing is predicted and an
 ACT can still be wasted, and so can one in the interval after a write of
 ``T_REFI``.
 
+The lead assumes that the RD can go as soon as ``T_RCD`` allows. A WR placed
+just before the row is ready keeps the RD out for the write-to-read
+turnaround, which at the reset timing is longer than ``T_RCD``. The
+scheduler avoids this by not changing mode while rows just opened for the
+side it leaves wait for a column command (see Scheduler and tracker). An
+aged WR at the head is exempt, so a row opened a few cycles before it takes
+write mode can still be closed unused. Only a lead of
+ceil(max(``T_RCD``, ``T_CWL`` + 8 + ``T_WTR_L``)/4) + 1 cycles would cover that
+case, and the Interface Specification states the shorter one.
+
 The refresh checker asserts that the scheduler places no ACT to a held bank
 (the ACT report comes three cycles after the hold), that the hold covers the
 banks still to be refreshed, that it is set in every cycle after a forced
