@@ -1438,16 +1438,20 @@ Interface Specification states that every access completes without one.
      - medium
      - A partial write whose merge RD was out at F waited for its merge line
        and then for its turn in the one-per-cycle release behind writes that
-       arrived after F, and was still held at F + 48.
-     - Entries inserted before the failure are released ahead of later ones,
-       by an order taken from a register of the previous cycle. The small
-       build with a stuck alert and scrub on still frees three entries up to
-       five cycles late, and a write that arrives after F has no bound of 16
-       cycles from its insert when new writes keep the release busy. Both are
-       open.
-     - ``port_rules_default``: ``test_failed_write_entries_free_refilled``.
-       ``port_rules_small``: ``test_failed_write_entries_free_refilled_stuck``
-       (listed as failing). Write queue checker, ``failed_entry_freed_a``
+       arrived after F, and was still held at F + 48. On the small build six
+       entries waited for their lines until F + 28. By count, one release
+       per cycle cannot serve the entries queued at F and the writes that
+       keep arriving after it.
+     - Once the failure has settled, a merge whose RD is out is dropped
+       without waiting for its line, which then lands on an entry whose data
+       is never used. A write inserted after F leaves its entry in the next
+       cycle, and the arbiter returns its entry and host cap itself (W-6 to
+       W-10). A forward that waits for a return slot at F can still hold its
+       entry while the data channel is held (W-6, open).
+     - ``port_rules_*``: ``test_failed_write_entries_free``,
+       ``test_failed_write_entries_free_refilled``, their ``_stuck`` forms and
+       ``test_failed_write_entries_free_after_f``. Write queue checker,
+       ``failed_entry_freed_a`` and ``later_write_freed_a``
    * - P-8
      - low
      - The refresh checker allowed the debt only one above the limit, but
@@ -1469,14 +1473,19 @@ Interface Specification states that every access completes without one.
      - high
      - A write of ``T_REFSBRD``, ``T_RFCSB`` or ``T_RFC`` while refresh runs
        left the next refresh at the old distance, because the tracker loads
-       a distance when the earlier command is driven.
-     - Open. A change that stalls placement for a few cycles after a timing
-       write and then raises every counter to the largest new distance was
-       reviewed (V-4 to V-7) and built. It met the rule from DFI cycle
-       t + 3, one cycle late, one same-bank case still failed, and
-       ``make synth`` missed by 172.0 ps, so it was not taken.
+       a distance when the earlier command is driven. The same held for
+       every timing register, and for the reopen and replay gaps of a
+       recovery.
+     - The register file flags a timing write from its setup phase, so the
+       subchannels drop the placement of the access phase's cycle. Each
+       subchannel then places nothing until the largest new distance has
+       passed, and the steps of a recovery wait for the guard until the
+       window holds no command from before the write (W-1 to W-5). An
+       earlier change that reloaded the tracker's counters met the rule
+       only from DFI cycle t + 3 (V-4 to V-7) and was not taken.
      - ``port_rules_*``: ``test_timing_write_all_bank_refresh``,
-       ``test_timing_write_same_bank_refresh`` (listed as failing)
+       ``test_timing_write_same_bank_refresh``. ``timing_writes_*``, every
+       case. ``phy_guard`` unit tests. Guard checker, recovery checker
    * - P-11
      - medium
      - The constraints set no load on outputs and no transition on inputs,
@@ -1553,3 +1562,88 @@ Interface Specification states that every access completes without one.
        new values. The released design behaves the same.
      - Open. Timing writes are allowed only while the controller is idle.
      - None
+   * - W-1
+     - high
+     - In the settle after a timing write, the recovery's flag cleared as
+       soon as the replay window was empty, but reopening ACTs never enter
+       the window, so with eight banks reopening and ``T_FAW`` raised from
+       32 to 64 the later ACTs kept the old gap.
+     - The flag is set from the cycle after the write through the settle
+       and one cycle beyond it, and the guard is never clear during the
+       settle, so the next reopen waits for the largest new distance and
+       later ones take the new gap.
+     - ``timing_writes_*``: ``test_timing_write_alert_recovery`` (writes
+       after the recovery's PREab and after its first reopening ACT). No
+       case drives a reopen with an empty window
+   * - W-2
+     - low
+     - The window checker's ``replay_keeps_spacing`` would fire on every
+       replayed step that waits for the guard after a timing write.
+     - The check skips those steps, and the recovery checker asserts that
+       each of them waits for the guard.
+     - ``timing_writes_*``: ``test_timing_write_alert_recovery``
+   * - W-3
+     - low
+     - Holding the guard's clear low from the access phase needed the
+       register file's flag on the recovery's step decision.
+     - The flag goes only to the scheduler's drop. The guard and the
+       recovery take registered copies, which are in time because a step
+       chosen in cycle t reaches the DFI in t + 1.
+     - ``make synth``
+   * - W-4
+     - low
+     - After a lowering write a forced refresh can wait out the old
+       distance, longer than the scheduler checker's bound from the new
+       values (as V-7).
+     - The checker keeps the larger old bound after a timing write until a
+       forced refresh has been placed.
+     - None. No case forces a refresh just after a lowering write
+   * - W-5
+     - low
+     - The settle's wording did not hold during init, left the close and
+       resume bounds of a recovery unqualified, gave 530 cycles where the
+       largest legal values give 276, and settled after ``T_CL`` and
+       ``T_REFI``, which set no distance.
+     - The Interface Specification limits the quiet cycles to after
+       ``STATUS.INIT_DONE``, states the bounds without a timing write, and
+       gives the settle's length. Only offsets 0x0104 to 0x0154 start it.
+     - ``phy_guard`` unit tests (settle length at the reset and the largest
+       legal values)
+   * - W-6
+     - medium
+     - At F a read whose forward waits for a return slot keeps its count on
+       the write entry. With the port's data channel held the slots stay
+       busy, so the entry can still be held at F + 48.
+     - Open. The read return would have to stop claiming slots after the
+       settle and the read queue take such a forward back to POISON.
+     - None
+   * - W-7
+     - low
+     - A write inserted between F and the end of the settle could not ask for
+       its release before the settle ended, so later writes waited about nine
+       cycles, not two.
+     - Writes inserted after F no longer go through the release (W-10).
+     - ``port_rules_*``: ``test_failed_write_entries_free_after_f``. Write
+       queue checker, ``later_write_freed_a``
+   * - W-8
+     - low
+     - The write queue checker's flag of an owed merge line stayed set when
+       the drop and the line's own done fell in one cycle, which weakened
+       ``merge_done_expected_a`` for the rest of the failure.
+     - The flag is set only when no DRAM merge done names the entry in the
+       same cycle.
+     - Write queue checker
+   * - W-9
+     - low
+     - Assertions and text of the write queue still described one release
+       per cycle and the order of entries queued before F.
+     - They were rewritten for the arbiter's return of later writes.
+     - Write queue and host arbiter checkers
+   * - W-10
+     - low
+     - A second release pick for writes inserted after F costs a pick and a
+       new field of the release, while such a write has no effect at all.
+     - Taken. The arbiter registers a return of the entry and host cap in the
+       insert cycle, and the write leaves its entry in the next cycle.
+     - Host arbiter checker, ``queue_free`` and ``held_count`` checks
+

@@ -1103,6 +1103,11 @@ to every pair of commands whose later one is on the DFI from *t* + 2, where
        writing to it. The write queue checker holds every entry to
        ``QUEUE_DEPTH`` + 16 cycles of F, and ``STATUS.IDLE`` must read set
        once every request is answered.
+   * - ``test_failed_write_entries_free_after_f``
+     - Every host streams writes through a stuck-alert failure at a write cap
+       of 2. Host 0's grants, dated by ``HOST_PENDING``, must meet the age
+       bound counted from the release of its earlier writes, and
+       ``STATUS.IDLE`` must read set 16 cycles after the last insert.
    * - ``test_timing_write_all_bank_refresh``,
        ``test_timing_write_same_bank_refresh``
      - While a refresh debt is paid back, ``T_REFSBRD``, ``T_RFCSB``,
@@ -1127,6 +1132,42 @@ to every pair of commands whose later one is on the DFI from *t* + 2, where
      - With ``SCHED_AGE_CAP`` 0 and row-miss timings at 1,023 nCK, aged row
        misses behind younger ACTs and row hits are served with the right
        data and every timing kept.
+
+``dv/tests/test_timing_writes.py`` runs as ``timing_writes_default`` and
+``timing_writes_small``. Each case writes a timing register a set number of
+cycles after a chosen command on the DFI, checks that the new distance from
+that command still reaches past *t* + 2 and that a command it governs comes
+later, and then reads back with the data checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - What it checks
+   * - ``test_timing_write_scrub_refresh``
+     - With scrub and refresh running on an idle controller, ``T_RP``,
+       ``T_RC``, ``T_RRD_S`` and ``T_FAW`` are raised just after a PRE or an
+       ACT.
+   * - ``test_timing_write_after_mode_register_write``
+     - ``T_MRD`` is raised three cycles after the last MRW of the init table.
+   * - ``test_timing_write_after_rfm``
+     - ``T_RFCSB`` and ``T_RFC`` are raised just after an RFMsb and an RFMab.
+   * - ``test_timing_write_alert_recovery``
+     - Writes land after a recovery's PREab, after its first reopening ACT
+       with eight banks open, after a replayed ACT, and a few cycles before
+       an alert while the window still holds the commands to replay.
+   * - ``test_timing_write_back_to_back``
+     - Two writes in consecutive transfers, raising and lowering values.
+
+``dv/tests/test_refresh_accounting.py`` runs as ``refresh_accounting_default``
+and ``refresh_accounting_small``. It reads ``REFRESH_DEBT`` and
+``REFRESH_LOST`` all through a run of debt limits 1, 4 and 8 under reads and
+idle, lines each reading up with the refreshes the DIMM model has seen, and
+needs refreshes, debt and lost ticks to add up to the ticks since
+``CTRL.REFRESH_EN`` at every settled reading. It also holds the debt to the
+limit plus one. It runs at the reset timing and at the widest timing set, with
+all-bank and same-bank refresh.
 
 The scrub-rate case ``test_scrub_period_every_window_with_refresh`` of
 ``scrub_log_*`` counts scrub RDs at the PHY port in four windows of 2,500
