@@ -30,7 +30,12 @@ both builds from their ports against the Interface Specification after the
 release, and from a reading of the layout constraints. The V-cases come from
 the review of two changes before their RTL, a write-mode policy for a held
 head WR (V-1 to V-3) and the way a timing write reaches running distances
-(V-4 to V-7). Neither change was taken, as P-4 and P-10 say. Each
+(V-4 to V-7). The first is in the design with the change below, the
+second was not taken (P-10). The W-cases come from the review of three
+changes before their RTL: a settle after every timing write (W-1 to W-5),
+the release of a failed subchannel's write entries (W-6 to W-10), and a
+change of mode that waits for the rows just opened (W-11 to W-14 on its
+first form, W-15 and W-16 on the form that was built). Each
 finding below held for the plan or change, and its fix
 is in the design or, for a part not built yet, in the Interface
 Specification, except where the row says it is open. The last column names
@@ -1210,7 +1215,8 @@ the test or run that covers it, or says that none does yet.
        The drain's exit has the same blind spot, because ``wr_any_ready_s2``
        counts a held write as ready. In these runs it kept no RD row hit out
        during a hold, and a drain is among the hold's exceptions. A second,
-       reviewed change was tried later and not taken either (P-4).
+       reviewed change was tried later and not taken either. A third is in
+       the design (P-4).
      - ``refresh_hold_default``: ``test_forced_refresh_hold_all_bank`` and
        ``test_forced_refresh_hold_same_bank`` (listed as failing)
    * - G-9
@@ -1400,18 +1406,20 @@ Interface Specification states that every access completes without one.
        closed unused by the forced refresh while the subchannel placed no RD
        or WR at all (7 rows all-bank and 2 same-bank in the default build).
        The cause is G-8.
-     - Open. A write-mode change that lets a held head WR give up write mode
-       and opens its row in read mode was reviewed (V-1 to V-3) and tried
-       with the review's fixes. The full-queue cases then closed 63 and 21
-       rows instead of 79 and 38, but the check above still found 10 and 1,
-       in 7 of them because a WR that could go took write mode shortly
-       before the force and its turnaround outlasted the hold's lead. The
-       all-bank worst read rose from 764 to 993 cycles and ``make synth``
-       missed by 108.7 ps, so the change was not taken.
-     - ``timing_rules_*``: ``test_forced_refresh_no_idle_rows_all_bank``,
-       ``test_forced_refresh_no_idle_rows_same_bank`` and the scheduler's
-       ``test_held_writes_leave_reads_going`` and
-       ``test_held_conflict_leaves_its_bank_open`` (listed as failing)
+     - Partly mended. An aged WR takes write mode only once its column can
+       go, and opens its row in read mode (V-1 to V-3). The scheduler leaves
+       a mode only once the rows it opened for that mode have had a column
+       command, opens no rows for a mode it wants to leave, and an aged head
+       changes the mode at once (W-11 to W-16). The same-bank case and the
+       small build now pass. One row of the default build's all-bank case
+       is still closed unused (not traced), and the full-queue cases close
+       24 and 18 rows instead of 79 and 38, most of them after other
+       traffic, which the rule allows.
+     - ``timing_rules_*``: ``test_forced_refresh_no_idle_rows_all_bank``
+       (default build listed as failing), ``..._same_bank``. Scheduler
+       testbench: ``test_held_writes_leave_reads_going``,
+       ``test_held_conflict_leaves_its_bank_open``,
+       ``test_head_write_keeps_its_row``
    * - P-5
      - medium
      - With chip 4 stuck and ``FAILED_CHIP[0]`` written mid-stream, bursts
@@ -1518,22 +1526,21 @@ Interface Specification states that every access completes without one.
        another row of the head WR's bank closed the row that had just been
        opened for the WR, whose next ACT then closed the RD's row, again and
        again.
-     - The head WR's row counts as a waiting hit of its bank (change not
-       taken, see P-4).
+     - The head WR's row counts as a waiting hit of its bank.
      - Scheduler testbench: ``test_head_write_keeps_its_row``
    * - V-2
      - medium
      - The change took the aged class away from aged RDs whenever a WR was
        at the head, so a younger RD could pass an aged one.
-     - The head WR's own ACT or PRE wins a tie instead (change not taken).
-     - None, since the change was not taken
+     - The aged class stays with aged RDs. A head WR interrupts read mode at
+       once, and RD ACTs stop from the head WR's own ACT to its column.
+     - Scheduler testbench, ``test_head_write_keeps_its_row``
    * - V-3
      - medium
      - A held head WR still closed its bank for RD hits, so a forced REFab
        closed that row unused.
-     - A held entry closes no bank (change not taken).
+     - A held entry closes no bank.
      - Scheduler testbench: ``test_held_conflict_leaves_its_bank_open``
-       (listed as failing)
    * - V-4
      - high
      - In the timing-write change, later reopening ACTs and replayed commands
@@ -1646,4 +1653,51 @@ Interface Specification states that every access completes without one.
      - Taken. The arbiter registers a return of the entry and host cap in the
        insert cycle, and the write leaves its entry in the next cycle.
      - Host arbiter checker, ``queue_free`` and ``held_count`` checks
+   * - W-11
+     - high
+     - In the mode change, read marks held a drain back with no limit. With
+       the port's read data held and every return slot full, no RD could be
+       placed, so no WR was placed either, aged ones included, and the
+       aged-head checker restarted its count on the full slots.
+     - Read marks hold nothing back while no return slot is free, and the
+       checker restarts on full slots only for a head that reads.
+     - Scheduler testbench. Scheduler checker, ``a_aged_head_served``
+   * - W-12
+     - medium
+     - Holding an aged head WR back for read marks let RDs that were not aged
+       go ahead of it.
+     - An aged head changes the mode at once in both directions. Only drains
+       and changes for requests that are not aged wait for the marks.
+     - Scheduler testbench
+   * - W-13
+     - medium
+     - With read marks alone the listed cases still failed, because rows
+       opened for WRs were left when write mode ended.
+     - Write marks keep write mode until those rows have had their WR, and
+       no WR rows are opened while write mode is to end.
+     - ``timing_rules_*``: ``test_forced_refresh_no_idle_rows_*``
+   * - W-14
+     - low
+     - The stop of RD ACTs put the watermark compares in front of the page
+       pick.
+     - The drain's part is registered, so a drain starts a cycle later, and
+       the head's wait for ``T_RCD`` is registered in the lookup.
+     - ``make synth``
+   * - W-15
+     - low
+     - An aged head WR that needs an ACT gets none while write mode waits for
+       the marks of other WRs. It waits for those WRs and a turn to read
+       mode, about 8 cycles more at the reset timing and 24 at a ``T_RCD`` of
+       80 nCK, inside the aged-head bound.
+     - Open. The head WR could stay eligible for its ACT in both modes.
+     - None
+   * - W-16
+     - low
+     - WRs that are not aged open rows during an aged WR's interrupt, and
+       write mode then waits for them, so reads resume about 9 cycles later
+       per interrupt at the reset timing.
+     - Open. Only a drain would open rows for WRs that are not the head. A
+       trial of both fixes in a copy of the tree gave 91.0% utilization
+       against 90.6%.
+     - None
 
