@@ -1661,14 +1661,16 @@ Interface Specification states that every access completes without one.
        aged-head checker restarted its count on the full slots.
      - Read marks hold nothing back while no return slot is free, and the
        checker restarts on full slots only for a head that reads.
-     - Scheduler testbench. Scheduler checker, ``a_aged_head_served``
+     - No case of its own. Scheduler checker, ``a_aged_head_served``, in
+       every run, and the scheduler testbench's
+       ``test_forced_refresh_with_return_slots_taken``
    * - W-12
      - medium
      - Holding an aged head WR back for read marks let RDs that were not aged
        go ahead of it.
      - An aged head changes the mode at once in both directions. Only drains
        and changes for requests that are not aged wait for the marks.
-     - Scheduler testbench
+     - No case of its own. The scheduler testbench's aged-request cases
    * - W-13
      - medium
      - With read marks alone the listed cases still failed, because rows
