@@ -39,8 +39,10 @@ corrects any one failed x4 chip. It is written in SystemVerilog and runs on one
   forwarding from the write buffer, read-modify-write merging of partial
   writes, and writes held until older reads of their line have retired.
 - Scheduler per subchannel: first-ready first-come with an age cap across both
-  queues, bank-group interleaving, write drain with watermarks, two commands
-  per cycle in four DRAM-clock slots, and a tracker for every timing register.
+  queues, bank-group interleaving, write drain with watermarks, a change of
+  mode only once the rows just opened for the side being left are used, two
+  commands per cycle in four DRAM-clock slots, and a tracker for every timing
+  register.
 - All-bank and same-bank refresh with postponement up to a debt of eight,
   payback when idle, and forced refreshes at the limit that close their banks
   even under a stream of row hits. New ACTs to those banks are held from
@@ -67,6 +69,12 @@ corrects any one failed x4 chip. It is written in SystemVerilog and runs on one
   host) read over APB, with interrupt sources for records, a failed chip, PHY errors, lost
   refresh ticks, row-hammer events and a failed subchannel.
 - Init table played by each subchannel after the PHY reports init complete.
+- Timing register writes while the controller runs: the register file flags
+  a timing write from its APB setup phase, and each subchannel then places
+  nothing until the largest new distance has passed (124 cycles at the reset
+  values), so every command keeps the new distances, also from commands
+  driven before the write. Recovery steps after such a write wait for every
+  new distance.
 - Command parity alerts: every command stays in a 64-entry replay window
   until it retires. On an alert the subchannel stops, precharges, reopens
   the banks of the window's start, replays the unretired commands at their
@@ -387,40 +395,27 @@ bank that unrolls over 32 entries or 32 banks.
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_failures.yaml`,
-so they are reported but do not fail `make test`. Fifteen cases fail, each
+so they are reported but do not fail `make test`. Six cases fail, each
 under one of the items below.
 
-- Timing writes (design review, P-10): a write of `T_RFC`, `T_RFCSB` or
-  `T_REFSBRD` while refresh runs leaves the next refresh at the old
-  distance, which breaks the new timing at the DRAM. The same holds for
-  every timing register, because the tracker loads each distance when the
-  earlier command is driven. The Interface Specification allows these
-  writes while the controller is idle, and refresh still runs then. Four
-  cases fail (`port_rules_default` and `port_rules_small`:
-  `test_timing_write_all_bank_refresh`, `test_timing_write_same_bank_refresh`).
-  A reviewed change that stalls placement after a timing write and raises
-  every counter to the largest new distance met the rule one cycle late at
-  the DFI, left one same-bank case failing and missed 400 MHz in synthesis,
-  so it was not taken. Until this is mended, software must not write a
-  timing register while refresh is enabled.
-- Forced refresh and a held head WR (design review, G-8 and P-4): with every
-  host streaming and refreshes forced, rows are still opened and closed
-  unused by the forced refresh while the subchannel places no RD or WR, 7
-  rows all-bank and 2 same-bank in the default build and 1 all-bank in the
-  small build (`timing_rules_default` and `timing_rules_small`:
-  `test_forced_refresh_no_idle_rows_all_bank`, and
-  `timing_rules_default.test_forced_refresh_no_idle_rows_same_bank`). The
-  two full-queue cases of `refresh_hold_default` count rows closed unused in
-  general and fail as well, and the scheduler's own
-  `test_held_writes_leave_reads_going` and
-  `test_held_conflict_leaves_its_bank_open` (depth 32 and 8) show the cause:
-  an aged WR at the head keeps the scheduler in write mode while the hold
-  keeps that WR from its ACT, and a held entry still closes its bank for RD
-  hits. This costs latency and cannot hang, because the stall ends when
-  the refresh is done. A reviewed change of the write mode cut the
-  full-queue rows from 79 and 38 to 63 and 21 but still left rows closed
-  with nothing placed, raised the all-bank worst read from 764 to 993
-  cycles and missed 400 MHz in synthesis, so it was not taken.
+- Forced refresh and rows left by an aged WR (design review, G-8, P-4 and
+  W-11 to W-16): the scheduler now changes mode only once the rows just
+  opened for the side it leaves have had a column command, but an aged head
+  is exempt, as the Interface Specification sends aged requests first. With
+  every host streaming and a REFab forced at every tick, one row in the
+  default build is still opened and closed unused while the subchannel
+  places no RD or WR
+  (`timing_rules_default.test_forced_refresh_no_idle_rows_all_bank`). The
+  same-bank case and the small build pass. The two full-queue cases of
+  `refresh_hold_default` count every row closed unused, also where other
+  traffic kept its column command back, and still find 24 (all-bank) and 18
+  (same-bank) rows, against 79 and 38 before. Their worst reads are 868 and
+  899 cycles, for which no bound is specified. The review of the change
+  found two costs that were not mended: an aged head WR that needs an ACT
+  gets none while write mode waits for the marks of other WRs, and WRs that
+  are not aged open rows during an aged WR's interrupt, which write mode
+  then waits for. Each keeps ready reads out for about 8 to 9 cycles per
+  interrupt at the reset timing.
 - Timing: `make synth` of this tree misses 400 MHz at the slow corner
   before placement, with a worst slack of -112.9 ps on a path from the PHY
   sequencer's lost-beat flags (`u_phy_seq.lost_q`, one register driving 38
@@ -448,20 +443,29 @@ under one of the items below.
   load-dependent time after its due point, and a scrub that falls due
   while two are already due is skipped. A bound on a scrub's completion
   under load would be a change of the scheduler's policy and was not made.
-- Failed subchannel write entries (design review, P-7): entries queued
-  before the failure are now released ahead of later writes, which mends
-  the default build's case. On the small build, a subchannel failed by a
-  stuck alert with scrub on still frees three entries up to five cycles
-  after `QUEUE_DEPTH` + 16, and the write-queue checker stops
-  `port_rules_small.test_failed_write_entries_free_refilled_stuck`
-  (listed). By count, a write that arrives after the failure has no bound
-  of 16 cycles from its insert while new writes keep the one-per-cycle
-  release busy. That rule is not asserted.
-- Refresh accounting: a trial run not in the suite, at the widest timing set
-  with `T_REFI` written to 1,600 nCK after init and a debt limit of 8,
-  counted 9 refreshes, a debt of 7 and no lost tick where 22 or 23 ticks had
-  fallen due. Either ticks are lost without `REFRESH_LOST` or the
-  testbench's count is wrong at those timings. It was not looked into.
+- Failed subchannel write entries (design review, W-6): a read whose
+  forward waits for a return slot when the subchannel fails keeps its
+  count on the write entry, so with the port's data channel held the entry
+  can be held past `QUEUE_DEPTH` + 16 cycles of F. No case drives it. The
+  mend would stop new slot claims after the failure and send such a forward
+  to POISON.
+- Refresh debt at the widest spacing: with `T_RP` at 1,023 nCK and
+  `T_REFI` at 1,600 nCK a forced REFsb round closes one bank index at a time,
+  each REFsb `T_RP` after its PREsb, and takes about 1,030 cycles, so two
+  more ticks come meanwhile and the debt reads 6 at a limit of 4, more than
+  the one over the limit that the Interface Specification allows. At limit
+  8 the same rounds lose 2 to 5 ticks, which are counted in
+  `REFRESH_LOST`. Refreshes, debt and lost ticks add up to the ticks at
+  every reading, so the earlier trial's mismatch did not reproduce
+  (`refresh_accounting_default` and `refresh_accounting_small`:
+  `test_refresh_accounting_widest_same_bank`, listed).
+- Refresh management at the smallest threshold: in one run outside the
+  suite, with `RAA_THRESHOLDS.INITIAL` at 1 on the small build, four reads
+  were never answered before the testbench's watchdog at cycle 3,220. In
+  every refresh interval ACTs went to bank 0 of three bank groups, then a
+  PREsb and an RFMsb, and no RD. Each ACT seems to ask for an RFM, which
+  holds the RD back. The specification allows an `INITIAL` of 1. This was
+  not investigated, and no case in the suite drives it.
 - Failed subchannel: the read bound (`QUEUE_DEPTH` + 39 counted cycles) is
   checked with the queue full at F and reads still arriving. In
   `test_failed_full_queue_always_ready` the queue is full and 21 lines wait
