@@ -1691,15 +1691,20 @@ Interface Specification states that every access completes without one.
        the marks of other WRs. It waits for those WRs and a turn to read
        mode, about 8 cycles more at the reset timing and 24 at a ``T_RCD`` of
        80 nCK, inside the aged-head bound.
-     - Open. The head WR could stay eligible for its ACT in both modes.
+     - Open. Keeping the head WR eligible for its ACT in both modes mends
+       the case but, in a trial in a copy of the tree, raised the rows closed
+       unused in the all-bank full-queue case from 24 to 33 and its worst read
+       from 868 to 1,059 cycles, which were not traced.
      - None
    * - W-16
      - low
      - WRs that are not aged open rows during an aged WR's interrupt, and
        write mode then waits for them, so reads resume about 9 cycles later
        per interrupt at the reset timing.
-     - Open. Only a drain would open rows for WRs that are not the head. A
-       trial of both fixes in a copy of the tree gave 91.0% utilization
-       against 90.6%.
+     - Open. Letting only a drain open rows for WRs stalled some subchannels
+       for 200 to 600 cycles with full queues in a trial, not traced.
+       Stopping only the ACTs of WRs that are not aged mended the case and
+       gave 91.2% utilization against 90.6%, but left one REFab whose banks
+       saw no command for 94 cycles, also not traced.
      - None
 
