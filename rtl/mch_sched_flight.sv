@@ -195,11 +195,22 @@ module mch_sched_flight
     end
   end
 
+  // The older lane 1 command's opcode is decoded as it is registered,
+  // because its refresh flag gates every ACT candidate of the select stage
+  logic other_refresh_q;
+  logic other_act_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      other_q <= '0;
+      other_q         <= '0;
+      other_refresh_q <= 1'b0;
+      other_act_q     <= 1'b0;
     end else if (sched_flight_other_i.valid || other_q.valid) begin
-      other_q <= sched_flight_other_i;
+      other_q         <= sched_flight_other_i;
+      other_refresh_q <= sched_flight_other_i.valid
+                         && (sched_flight_other_i.cmd.cmd inside {CMD_REFAB, CMD_REFSB,
+                                                                  CMD_RFMAB, CMD_RFMSB});
+      other_act_q     <= sched_flight_other_i.valid && (sched_flight_other_i.cmd.cmd == CMD_ACT);
     end
   end
 
@@ -347,8 +358,7 @@ module mch_sched_flight
   assign flight_sched_wq_picked_o = sched_flight_wq_picked_i | wq_picked_old_q;
 
   always_comb begin
-    flight_sched_refresh_o = sched_flight_other_refresh_i
-        || (other_q.valid && (other_q.cmd.cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB}));
+    flight_sched_refresh_o = sched_flight_other_refresh_i || other_refresh_q;
     flight_sched_ret_named_o = '0;
     if (sched_flight_col_read_i) begin
       flight_sched_ret_named_o[sched_flight_col_i.ret_slot] = 1'b1;
@@ -565,7 +575,7 @@ module mch_sched_flight
   // The fourth ACT back may be one the tracker has not seen yet
   logic [1:0] acts;
 
-  assign acts = 2'(sched_flight_other_act_i) + 2'(other_q.valid && (other_q.cmd.cmd == CMD_ACT));
+  assign acts = 2'(sched_flight_other_act_i) + 2'(other_act_q);
 
   always_comb begin
     unique case (acts)
