@@ -301,8 +301,8 @@ module mch_sched_page
   logic head_write_pre;
 
   assign head_write_candidate = sched_page_head_write_i && (|(wq_candidate & wq_page_head_i));
-  assign head_write_act = head_write_candidate && (|(wq_candidate & wq_page_head_i & ~wq_page_open_i));
-  assign head_write_pre = head_write_candidate && (|(wq_candidate & wq_page_head_i & wq_page_open_i));
+  assign head_write_act = sched_page_head_write_i && (|(wq_candidate & wq_page_head_i & ~wq_page_open_i));
+  assign head_write_pre = sched_page_head_write_i && (|(wq_candidate & wq_page_head_i & wq_page_open_i));
 
   assign from_wq    = wq_valid && (!rq_valid || (wq_class > rq_class) || head_write_candidate);
   assign page_place = rq_valid || wq_valid;
@@ -573,9 +573,8 @@ module mch_sched_page
                                   ? act_scrub : page_scrub;
 
   // Whether the lane 1 ACT opens a row for a RD or for a WR, for the main
-  // pick and for the ACT of a pair. Stage 3 selects between them with the
-  // column command it registered, which keeps the late column select off
-  // these flags.
+  // pick and for the ACT of a pair. The column select between them is left
+  // to the scheduler.
   assign page_sched_main_read_o  = !from_wq;
   assign page_sched_main_write_o = from_wq && (|(wq_grant & wq_page_write_i));
   assign page_sched_pair_read_o  = !act_from_wq;

@@ -106,15 +106,11 @@ module mch_scheduler
     logic column;
     logic pre;
     logic act;
-    logic close;
     logic one;
     logic all;
     logic index;
-    logic pair_act;
-    logic main_read;
-    logic main_write;
-    logic pair_read;
-    logic pair_write;
+    logic act_read;
+    logic act_write;
   } mark_kind_t;
 
   col_kind_t                                col_kind_s3;
@@ -942,8 +938,6 @@ module mch_scheduler
   logic [NUM_BANKS-1:0] rows_opened;
   logic [NUM_BANKS-1:0] rows_served;
   logic                 col_column_s3;
-  logic                 act_read_s3;
-  logic                 act_write_s3;
   logic                 read_act_s3;
   logic                 write_act_s3;
   logic                 read_rows_wait;
@@ -959,13 +953,15 @@ module mch_scheduler
     end
   end
 
+  // Banks closed by lane 1 are found from that command's own valid and ACT
+  // flops. A flop of its own for this flag would need one more gate after
+  // the ACT select, the latest signal of stage 2.
+  logic other_close_s3;
+
   assign col_column_s3 = mark_kind_s3.column;
-  assign act_read_s3 = (mark_kind_s3.pair_act && !col_column_s3) ? mark_kind_s3.pair_read
-                                                                  : mark_kind_s3.main_read;
-  assign act_write_s3 = (mark_kind_s3.pair_act && !col_column_s3) ? mark_kind_s3.pair_write
-                                                                   : mark_kind_s3.main_write;
-  assign read_act_s3 = mark_kind_s3.act && act_read_s3;
-  assign write_act_s3 = mark_kind_s3.act && act_write_s3 && write_mode_s3;
+  assign other_close_s3 = other_s3.valid && !other_kind_s3.act;
+  assign read_act_s3 = mark_kind_s3.act && mark_kind_s3.act_read;
+  assign write_act_s3 = mark_kind_s3.act && mark_kind_s3.act_write && write_mode_s3;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -977,7 +973,7 @@ module mch_scheduler
       rows_served[b] = closing[b] || (ref_s2.force_now && ref_banks[b])
                        || (col_column_s3 && (col_here || bank_col_ready_s3[b]))
                        || (mark_kind_s3.pre && col_here)
-                       || (mark_kind_s3.close
+                       || (other_close_s3
                            && ((mark_kind_s3.one && other_here) || mark_kind_s3.all
                                || (mark_kind_s3.index
                                    && (other_bank_s3[BANK_W-1:0] == BANK_W'(b)))));
@@ -1070,7 +1066,7 @@ module mch_scheduler
   logic head_act_s3;
   logic head_act_s4;
 
-  assign head_act_s3 = mark_kind_s3.act && act_write_s3 && !write_mode_s3;
+  assign head_act_s3 = mark_kind_s3.act && mark_kind_s3.act_write && !write_mode_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1123,6 +1119,16 @@ module mch_scheduler
   other_kind_t    other_kind_next;
 
   assign lane_next = col_place ? col_next : pair_pre;
+
+  // Whether the lane 1 ACT opens a row for a RD or a WR. The pair's ACT only
+  // goes without a column command, and the late column select is left to the
+  // last gate before the flops, because their stage 3 flags feed back into
+  // the ACT picks of the next cycle.
+  logic pair_or_main_read;
+  logic pair_or_main_write;
+
+  assign pair_or_main_read  = other_pair_act ? other_pair_read : other_main_read;
+  assign pair_or_main_write = other_pair_act ? other_pair_write : other_main_write;
 
   // The lane's valid bit is built from the picks below
   logic unused_lane_valid;
@@ -1208,15 +1214,11 @@ module mch_scheduler
           column: lane_keep && (col_kind_next.read || col_kind_next.write),
           pre: lane_keep && col_kind_next.pre,
           act: other_kind_next.act,
-          close: other_keep && !other_act,
           one: other_kind_next.one,
           all: other_kind_next.all,
           index: other_kind_next.index,
-          pair_act: other_pair_act,
-          main_read: other_main_read,
-          main_write: other_main_write,
-          pair_read: other_pair_read,
-          pair_write: other_pair_write
+          act_read: col_place ? other_main_read : pair_or_main_read,
+          act_write: col_place ? other_main_write : pair_or_main_write
       };
       if (run_s2) begin
         col_bank_s3   <= {lane_next.cmd.bg, lane_next.cmd.bank};
