@@ -113,7 +113,7 @@ checks were run on this tree as follows:
 
 | Check | Result | Make target |
 | --- | --- | --- |
-| Synthesis of the full default build at 400 MHz, slow corner | misses, worst slack -112.9 ps | `make synth` |
+| Synthesis of the full default build at 400 MHz, slow corner | meets, worst slack +2.2 ps | `make synth` |
 | Layout of all seven units at WC and BC | every net routed, no DRC, worst setup +90.3 ps, worst hold +5.2 ps | `make pnr` |
 | Routed netlists against their RTL | every unit proved equal (exit 0) | `make equiv` |
 | Synthesized small top | leaves reset from X with every control output known, and passes the stuck-chip case | `make gate` |
@@ -162,7 +162,7 @@ that measured each. `make test` runs them all.
 | Patrol scrub at a period of 64 under 16 streaming hosts | at least 2,500 / 64 - 1 scrubs per subchannel in 2,500 cycles | 39, 39, 40 and 39 (met with no margin); 39 and 39 at the small build | `make test`, `scrub_log_default.test_scrub_period_under_load`, `scrub_log_small.test_scrub_period_under_load` |
 | The same with refresh on, every window of 2,500 cycles of four after the first 2,000 | at least 39 per subchannel in every window | missed: worst window 38 (default build), 39 (small build) | `make test`, `scrub_log_default.test_scrub_period_every_window_with_refresh`, `scrub_log_small.test_scrub_period_every_window_with_refresh` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
-| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | missed: worst slack -112.9 ps, from the PHY sequencer's lost-beat flags into the read window's fill count | `make synth` |
+| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | met: worst slack +2.2 ps, from the PHY's read-valid input into the read window's retirement register | `make synth` |
 | Line and branch coverage of `rtl/` | 90% each | 99.2% of lines and 98.8% of branches, 64 of 64 cover points, run reports FAIL (see Coverage) | `make coverage` |
 | Layout at both corners | every net routed, no DRC, no negative slack | all seven units pass at WC and BC, worst setup +90.3 ps and worst hold +5.2 ps (see Layout and sign-off) | `make pnr` |
 | CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 59.4 minutes | `.ci/run` under `taskset -c 0,1` |
@@ -416,21 +416,17 @@ under one of the items below.
   are not aged open rows during an aged WR's interrupt, which write mode
   then waits for. Each keeps ready reads out for about 8 to 9 cycles per
   interrupt at the reset timing.
-- Timing: `make synth` of this tree misses 400 MHz at the slow corner
-  before placement, with a worst slack of -112.9 ps on a path from the PHY
-  sequencer's lost-beat flags (`u_phy_seq.lost_q`, one register driving 38
-  loads and an inverter driving 53) into the read window's fill count.
-  With the port loads and input edges of the layout constraints, the old
-  register read mux missed by 173.2 ps. The read is now split over the setup
-  and access phases, and that path has at least +181 ps. A second attempt
-  drove the host data port from a fixed head register instead of a FIFO's
-  read mux. It met synthesis's own layout estimate (+29 ps against -172 ps
-  now, on the response unit's data FIFO to the host port) but its timing
-  report missed by 208.6 ps on the same window count, so it was not taken.
-  With two attempts made, the miss stays listed. Synthesis of the full top
-  moved by up to 300 ps between trees that differed only in units far from
-  the worst path, so its figure is a poor guide here. Every unit's layout
-  meets setup and hold at both corners (see Layout and sign-off).
+- Timing: `make synth` of this tree meets 400 MHz at the slow corner
+  before placement with +2.2 ps, at the read window's retirement register
+  from the PHY's read-valid input. The margin is thin, and the figure is a
+  poor guide. Synthesis of the full top moved by tens to hundreds of ps
+  between trees of this work whose changes were far from the worst path
+  (from -148.5 to +47.8 ps), because high-fanout nets are not buffered
+  before placement (for example the write lookup's aged flag drives 34
+  loads and then an inverter 57). A change that took the window's
+  retirement and the tracker's precharge wait off their late inputs met
+  both paths but left -86.8 ps elsewhere, so it was not taken. Every unit's
+  layout meets setup and hold at both corners (see Layout and sign-off).
 - Patrol scrub: at a period of 64 under 16 streaming hosts with refresh
   on, over four windows of 2,500 cycles after the first 2,000, the default
   build counted a worst window of 38 scrubs against the target of 39
