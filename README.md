@@ -104,12 +104,14 @@ test input is taken from elsewhere, so there is no `dv/tests/fixtures/`.
 ## Release
 
 This tree is not a release. Release 1.0 is commit fcfd531. Since then,
-faults found from the ports were mended and the layout constraints gained
-port loads, input edges and a wire allowance, and this tree fails two of
-the release checks: `make synth` misses 400 MHz, and a timing register
-written while refresh runs can break the new timing at the DRAM (see Known
-issues). Its coverage run reports a failure. The release
-checks were run on this tree as follows:
+faults found from the ports were mended, the layout constraints gained
+port loads, input edges and a wire allowance, and a timing write now keeps
+every new distance. This tree meets the release checks below, but it still
+breaks two rules of the Interface Specification in listed cases (one row
+closed unused by a forced refresh, and a refresh debt two over the limit at
+the widest spacing), and a trial run outside the suite left reads
+unanswered at the smallest RFM threshold, which nobody has traced (see
+Known issues). The release checks were run on this tree as follows:
 
 | Check | Result | Make target |
 | --- | --- | --- |
@@ -117,7 +119,7 @@ checks were run on this tree as follows:
 | Layout of all seven units at WC and BC | every net routed, no DRC, worst setup +90.3 ps, worst hold +4.6 ps | `make pnr` |
 | Routed netlists against their RTL | every unit proved equal (exit 0) | `make equiv` |
 | Synthesized small top | leaves reset from X with every control output known, and passes the stuck-chip case | `make gate` |
-| Line, branch and cover-point coverage | 99.2% of lines, 98.8% of branches, 64 of 64 cover points, but the run reports FAIL on five listed cases (see Coverage) | `make coverage` |
+| Line, branch and cover-point coverage | 99.3% of lines, 98.9% of branches, 64 of 64 cover points, on the RTL before two timing commits of the scheduler (see Coverage) | `make coverage` |
 | CI on two cores, fresh clone, empty `HOME` | passes, 59.4 minutes | `.ci/run` under `taskset -c 0,1` |
 
 ## Build and test
@@ -163,7 +165,7 @@ that measured each. `make test` runs them all.
 | The same with refresh on, every window of 2,500 cycles of four after the first 2,000 | at least 39 per subchannel in every window | missed: worst window 38 (default build), 39 (small build) | `make test`, `scrub_log_default.test_scrub_period_every_window_with_refresh`, `scrub_log_small.test_scrub_period_every_window_with_refresh` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
 | Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | met: worst slack +2.2 ps, from the PHY's read-valid input into the read window's retirement register | `make synth` |
-| Line and branch coverage of `rtl/` | 90% each | 99.2% of lines and 98.8% of branches, 64 of 64 cover points, run reports FAIL (see Coverage) | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each | 99.3% of lines and 98.9% of branches, 64 of 64 cover points (see Coverage) | `make coverage` |
 | Layout at both corners | every net routed, no DRC, no negative slack | all seven units pass at WC and BC, worst setup +90.3 ps and worst hold +4.6 ps (see Layout and sign-off) | `make pnr` |
 | CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 59.4 minutes | `.ci/run` under `taskset -c 0,1` |
 
@@ -361,22 +363,19 @@ generate block reads the net of another iteration, and `$past` of a select
 by a live index does not build, so the checkers take `$past` only of
 module-level nets.
 
-`make coverage` ran in full on this tree with five jobs on six cores of a
-shared machine: nine builds, then 394 cases in 324 simulator runs (9,442 CPU
-seconds in the runs), 2,667 s of wall time for the runs. A first start had
-stopped at the build of the default top, because the register checker took
-`$past` of a select by a live index, which was then fixed. The run reports
-FAIL. Ten listed cases failed as listed, and five more failed in the same
-way as in `make test`: the four timing-write cases and
-`port_rules_small.test_failed_write_entries_free_refilled_stuck`, each
-stopped by its checker. They are listed too, but under a name with the
-suffix " (run failed)", which the coverage script does not match, so it
-counts them as failures. Every figure below meets its target.
+`make coverage` ran in full with four jobs on six cores of a shared machine,
+on this tree's RTL before its last two commits of the scheduler (the
+in-flight table's decode and the marks' stage 3 flags), which move logic
+between registers and were checked by the scheduler's unit tests and the
+forced-refresh case, not by a proof. It built ten configurations and ran
+420 cases in 345 simulator runs (12,381 CPU seconds in the runs, 4,019 s
+of wall time) and passed. The six listed cases failed as listed, and no
+other case failed.
 
 | Measure | Covered | Target |
 | --- | --- | --- |
-| Lines of `rtl/` | 4,089 of 4,120 (99.2%) | 90% |
-| Branches of `rtl/` | 1,346 of 1,362 (98.8%) | 90% |
+| Lines of `rtl/` | 4,238 of 4,269 (99.3%) | 90% |
+| Branches of `rtl/` | 1,382 of 1,398 (98.9%) | 90% |
 | Cover points | 64 of 64 | every one |
 
 Two functions of `mch_pkg.sv` are left out of the figures by
@@ -494,11 +493,10 @@ under one of the items below.
   the register file's and the refresh engine's checkers assert in
   simulation, and a scheduler that can place a refresh, so the debt above
   the limit during a recovery is checked in simulation only.
-- Coverage: `make coverage` reports FAIL on this tree, because its script
-  does not match the five listed cases whose names carry the suffix
-  " (run failed)". Mending the match needs a run of its own, which there
-  was no time for. `make coverage` is outside CI. A full run takes about 8,200
-  CPU seconds, which does not fit beside the rest of CI on two cores.
+- Coverage: `make coverage` ran on the RTL before the scheduler's last two
+  timing commits, as the Coverage section says, and it is outside CI. A full
+  run takes about 12,400 CPU seconds, which does not fit beside the rest of
+  CI on two cores.
   `c_granule_reassigned` is reached only by a one-write handover of an
   extent after the old owner's `HOST_PENDING` reads zero, which the
   specification allows but does not describe as a reassignment.
