@@ -603,7 +603,7 @@ returned by the DIMM model at ``T_CL`` and write data is expected at
      - REFsb or RFMsb to ACT of another bank index or to the next REFsb or
        RFMsb
    * - ``T_REFI``
-     - average refresh interval, see Refresh
+     - average refresh interval, at least twice one refresh, see Refresh
 
 A column command needs its bank open. ACT needs its bank closed. REFab and
 RFMab need every bank closed, REFsb and RFMsb every bank of their index. The DIMM model checks each
@@ -649,7 +649,11 @@ index. A round of REFsb that has started is finished before a change of
 The current debt is in ``REFRESH_DEBT``.
 
 The debt stays within the limit in normal operation, and a subchannel then
-never goes more than (limit + 1) x ``T_REFI`` without a refresh. When software
+never goes more than (limit + 1) x ``T_REFI`` without a refresh. ``T_REFI``
+must be at least twice the time of one refresh, ``T_RP`` + ``T_RFC`` for REFab
+and 4 x (``T_RP`` + ``T_REFSBRD``) for a round of REFsb (996 nCK for REFab and
+592 nCK for REFsb at the reset values). With less, refresh fills the DRAM's
+time, and neither the debt bound nor the service of requests holds. When software
 lowers the limit below the current debt, refreshes are forced one after
 another until the debt is within the new limit. A tick that comes while a
 forced refresh is still waiting is added all the same, so the debt can pass
@@ -1658,8 +1662,8 @@ table keeps its own spacing, which firmware sets.
    * - 0x0100 + 4i
      - timing
      - RW
-     - bits 9:0 (bits 15:0 for ``T_REFI``), in the order and with the reset
-       values of the timing table below
+     - bits 9:0 (bits 15:0 for ``T_REFI``, whose least value Refresh gives),
+       in the order and with the reset values of the timing table below
    * - 0x0200 + 4i
      - ``MAP_SEL[i]``, i = 0 to 7
      - RW
