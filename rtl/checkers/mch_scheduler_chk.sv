@@ -844,8 +844,24 @@ module mch_scheduler_chk
   longint force_bound;
   longint force_wait_q;
   logic   force_waiting;
+  logic   rfm_waiting_q;
+  logic   rfm_displaced;
 
   assign force_waiting = ref_sched_req_i.valid && ref_sched_req_i.force_now;
+
+  // A refresh forced by the debt goes ahead of a waiting RFM, so the request
+  // turns from the RFM to the refresh without dropping. The refresh is counted
+  // from the cycle it is first driven, as if it had come alone, and the RFM
+  // gets a count of its own when it is asked for again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rfm_waiting_q <= 1'b0;
+    end else begin
+      rfm_waiting_q <= force_waiting && ref_sched_req_i.rfm;
+    end
+  end
+
+  assign rfm_displaced = rfm_waiting_q && force_waiting && !ref_sched_req_i.rfm;
 
   always_comb begin
     longint chain;
@@ -862,6 +878,8 @@ module mch_scheduler_chk
     end else if (!force_waiting || sched_ref_done_o || !phy_sched_init_done_i || phy_sched_hold_i
                  || phy_sched_stall_i) begin
       force_wait_q <= 0;
+    end else if (rfm_displaced) begin
+      force_wait_q <= 1;
     end else begin
       force_wait_q <= force_wait_q + 1;
     end
@@ -894,7 +912,7 @@ module mch_scheduler_chk
 
   a_forced_refresh_placed :
   assert property (@(posedge clk) disable iff (!rst_n) force_wait_q <= force_bound)
-  else $error("a forced refresh waited %0d cycles, limit %0d", force_wait_q, force_bound);
+  else $error("forced wait %0d cycles, limit %0d", $sampled(force_wait_q), $sampled(force_bound));
 
 endmodule
 
