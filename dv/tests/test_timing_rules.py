@@ -276,11 +276,11 @@ def row_hammer_lines(env):
     return lines
 
 
-@cocotb.test()
-async def test_rfm_holds_its_banks(dut):
-    """Row-hammer limits low enough that RFMs are asked for all the time, and
-    REFsb rounds. A PREsb closes a bank index for a refresh or an RFM, and no
-    ACT reopens that index until a refresh or RFM covering it is placed."""
+async def run_row_hammer_traffic(dut, cycles, hosts=8, depth=3):
+    """Row-hammer limits low enough that RFMs are asked for all the time,
+    REFsb rounds forced at a debt limit of 4, and reads and writes of the
+    given hosts to the rows of row_hammer_lines. Returns the environment and
+    the clock of every subchannel at the start of the traffic."""
     env = MchEnv(dut)
     await env.start()
     await env.setup(refresh=True, same_bank=True, debt_limit=4, timing=cases.timing("fast_row_hammer"))
@@ -294,10 +294,19 @@ async def test_rfm_holds_its_banks(dut):
     lines = row_hammer_lines(env)
     for addr in lines:
         env.preload(addr)
-    feeder = Feeder(env, some_hosts(env, 8), lambda host: random_request(env, host, lines), depth=3)
-    await env.wait_cycles(3000)
+    feeder = Feeder(env, some_hosts(env, hosts), lambda host: random_request(env, host, lines), depth=depth)
+    await env.wait_cycles(cycles)
     feeder.stop()
     await env.drain()
+    return env, since
+
+
+@cocotb.test()
+async def test_rfm_holds_its_banks(dut):
+    """Row-hammer limits low enough that RFMs are asked for all the time, and
+    REFsb rounds. A PREsb closes a bank index for a refresh or an RFM, and no
+    ACT reopens that index until a refresh or RFM covering it is placed."""
+    env, since = await run_row_hammer_traffic(dut, 3000)
 
     found = {sub: reopened_before_rfm(dimm, mark) for sub, (dimm, mark) in enumerate(zip(env.dimms, since))}
     rfms = [d.stats["RFM"] for d in env.dimms]
@@ -314,6 +323,63 @@ async def test_rfm_holds_its_banks(dut):
         env.log.info(f"subchannel {sub} commands from cycle {pre - 2}: {trace}")
     assert not shown, \
         f"{len(shown)} ACTs to a bank index closed by a PREsb before its refresh or RFM: " + "; ".join(shown[:6])
+    await env.finish()
+
+
+# Forced refresh ahead of a waiting RFM
+
+def displaced_rfms(dimm, since_clock):
+    """PREsbs that closed a bank index for an RFMsb which a forced REFsb of
+    another index then went ahead of. Only an RFM leaves its index closed
+    while a REFsb of another index is placed, because a refresh is never
+    displaced. Returns (PREsb cycle, index, REFsb cycle, REFsb index, cycle
+    of the index's next RFMsb or None)."""
+    records = [r for r in dimm.commands if r.executed and r.clock >= since_clock]
+    closing = {}
+    found = []
+    for position, record in enumerate(records):
+        command = record.command
+        code = command.cmd
+        if code == Cmd.PRESB:
+            closing.setdefault(command.bank, record.cycle)
+        elif code == Cmd.REFSB:
+            for bank, closed in list(closing.items()):
+                if bank == command.bank:
+                    continue
+                placed = next((r.cycle for r in records[position + 1:]
+                               if r.command.cmd == Cmd.RFMSB and r.command.bank == bank), None)
+                found.append((closed, bank, record.cycle, command.bank, placed))
+                del closing[bank]
+            closing.pop(command.bank, None)
+        elif code == Cmd.RFMSB:
+            closing.pop(command.bank, None)
+        elif code in (Cmd.REFAB, Cmd.RFMAB):
+            closing.clear()
+    return found
+
+
+@cocotb.test()
+async def test_forced_refresh_ahead_of_waiting_rfm(dut):
+    """The settings of test_rfm_holds_its_banks with every host sending, four
+    requests deep, for 8,000 cycles, so that ticks force REFsb rounds while
+    RFMsbs wait with their banks closed. The forced round goes first and the
+    RFM is placed after it, and the scheduler checker's bound on a forced
+    request holds across the change from the RFM to the refresh."""
+    env, since = await run_row_hammer_traffic(dut, 8000, hosts=16, depth=4)
+
+    found = {sub: displaced_rfms(dimm, mark) for sub, (dimm, mark) in enumerate(zip(env.dimms, since))}
+    figure(dut, "forced_refresh_ahead_of_rfm", rfms="/".join(str(d.stats["RFM"]) for d in env.dimms),
+           displaced="/".join(str(len(rows)) for rows in found.values()))
+    for sub, rows in found.items():
+        for closed, bank, refresh, index, placed in rows:
+            env.log.info(f"subchannel {sub}: PREsb of index {bank} in cycle {closed}, REFsb {index} in {refresh}, "
+                         f"RFMsb {bank} in {placed}")
+    assert any(found.values()), "no forced REFsb went ahead of an RFMsb whose bank index was closed, " \
+        "the case needs at least one"
+    unplaced = [f"subchannel {sub}: PREsb of index {bank} in cycle {closed}, REFsb {index} in {refresh}"
+                for sub, rows in found.items() for closed, bank, refresh, index, placed in rows if placed is None]
+    assert not unplaced, \
+        f"{len(unplaced)} RFMsbs displaced by a forced REFsb were never placed: " + "; ".join(unplaced[:6])
     await env.finish()
 
 
