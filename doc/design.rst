@@ -978,7 +978,12 @@ is placed within ``FORCE_PIPELINE`` (8) + ceil((max(``T_RFC``,
 ``T_RFCSB``) + ``T_RAS`` + ``T_RTP`` + ``T_CWL`` + 8 + ``T_WR`` +
 ``T_RP``)/4) cycles of running, 169 at the reset timing, whatever the queues
 and return slots hold. Only init, a hold and a stall from the sequencer
-restart the count.
+restart the count. When a tick forces a refresh while an RFM waits, the
+request turns from the RFM to the refresh without dropping. The refresh is
+then counted from that cycle like a new request, and the RFM is counted
+again when it is asked for after the refresh. Note that one count over both
+would leave the refresh only what the RFM had not used of the bound, which
+is 14 cycles at near-zero timing.
 
 Here is an example with the reset values (``initial_threshold`` 32,
 ``max_threshold`` 96, ``ref_decrement`` 16) and ``RFM_ALL_BANK`` clear. Bank 1

@@ -35,7 +35,9 @@ second was not taken (P-10). The W-cases come from the review of three
 changes before their RTL: a settle after every timing write (W-1 to W-5),
 the release of a failed subchannel's write entries (W-6 to W-10), and a
 change of mode that waits for the rows just opened (W-11 to W-14 on its
-first form, W-15 and W-16 on the form that was built). Each
+first form, W-15 and W-16 on the form that was built). The X-cases come
+from driving both builds from their ports against the Interface
+Specification after that change of mode. Each
 finding below held for the plan or change, and its fix
 is in the design or, for a part not built yet, in the Interface
 Specification, except where the row says it is open. The last column names
@@ -1707,4 +1709,18 @@ Interface Specification states that every access completes without one.
        gave 91.2% utilization against 90.6%, but left one REFab whose banks
        saw no command for 94 cycles, also not traced.
      - None
-
+   * - X-1
+     - low
+     - The scheduler checker kept one count while the forced request turned
+       from a waiting RFMsb to the REFsb round that a tick forced, which the
+       Interface Specification places first (Refresh management). At
+       near-zero timing
+       ``a_forced_refresh_placed`` fired at 15 cycles against its bound of
+       14, though the REFsb itself had waited about ten. The assertion was
+       wrong, not the design.
+     - The count restarts as for a new request when the request turns from
+       an RFM to a refresh, and the RFM is counted again when it is asked
+       for after the refresh. A delay of 16 cycles planted on the displacing
+       REFsb in a copy of the scheduler still fires the assertion.
+     - ``timing_rules_*``: ``test_forced_refresh_ahead_of_waiting_rfm``.
+       Scheduler checker, ``a_forced_refresh_placed``

@@ -1124,6 +1124,13 @@ to every pair of commands whose later one is on the DFI from *t* + 2, where
    * - ``test_rfm_holds_its_banks``
      - Under RFM traffic at near-zero timing, no ACT goes to a bank index
        after its PREsb until a refresh or RFM covers it.
+   * - ``test_forced_refresh_ahead_of_waiting_rfm``
+     - The same settings with every host sending, four requests deep, for
+       8,000 cycles. At least one forced REFsb must go ahead of an RFMsb whose
+       bank index a PREsb has already closed, and every such RFMsb must be
+       placed afterwards. The scheduler checker bounds the forced REFsb from
+       the cycle it displaces the RFM, and the RFM again once it is asked for
+       after the round.
    * - ``test_debt_through_long_recovery``
      - Twelve alert pulses keep a subchannel in settle for about 3,000
        cycles. ``REFRESH_DEBT`` rises, is back within the limit within one
