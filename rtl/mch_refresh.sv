@@ -7,14 +7,16 @@
 // RFM when a count passes its threshold or the row-hammer tracker wants one,
 // after forced refreshes and before idle payback. We also time the ticks and
 // hold new ACTs to the banks of a forced refresh from T_RCD ahead of the tick
-// until their REF, since a row opened later would be closed unused.
+// until their REF, since a row opened later would be closed unused. An RFM
+// holds its banks' ACTs at once but is asked for only after a lead, so that
+// the row whose ACT called for it gets its RD or WR first.
 module mch_refresh
   import mch_pkg::*;
 (
     input  logic                             clk,
     input  logic                             rst_n,
     input  mch_refresh_cfg_t                 regs_ref_cfg_i,
-    input  logic             [    NCK_W-1:0] regs_ref_t_rcd_i,
+    input  mch_timing_cfg_t                  regs_ref_timing_i,
     input  mch_rh_cfg_t                      regs_ref_rh_i,
     input  mch_raa_cfg_t                     regs_ref_raa_i,
     input  logic                             tick_ref_refresh_i,
@@ -276,12 +278,12 @@ module mch_refresh
     end
   end
 
-  // Asked RFM
-  // Once an RFM has been asked for, the scheduler closes its banks, so we
-  // keep its source, kind and bank until it is placed. A count that passes
-  // its threshold in a lower bank, or the other source's turn, would
-  // otherwise move the request to banks that nobody has closed. A forced
-  // refresh still goes first, and the same RFM is asked for again after it.
+  // Chosen RFM
+  // Once an RFM is chosen its banks are held and then closed, so we keep its
+  // source, kind and bank until it is placed. A count that passes its
+  // threshold in a lower bank, or the other source's turn, would otherwise
+  // move the request to banks that nobody has closed. A forced refresh still
+  // goes first, and the same RFM is asked for again after it.
   logic              rfm_kept_q;
   logic              rfm_kept_all_bank_q;
   logic [BANK_W-1:0] rfm_kept_bank_q;
@@ -328,19 +330,128 @@ module mch_refresh
     end
   end
 
+  // RFM lead
+  // A forced request stops the RD and WR of its banks at once. So we ask for
+  // the RFM only once no ACT has been driven to them for ceil(T_RCD/4), plus
+  // the longest column spacing that other traffic can put in front of the
+  // row's RD or WR, plus two cycles for a change of mode. Until then its
+  // banks take no new ACT but keep their RD and WR.
+  localparam int LEAD_W = NCK_W;
+  localparam int SPACING_W = NCK_W + 2;
+  localparam int INDICES = 1 << BANK_W;
+  localparam logic [LEAD_W-1:0] QUIET_MAX = '1;
+  localparam logic [SPACING_W-1:0] ROUNDING = SPACING_W'(SLOTS_PER_CYCLE - 1);
+
+  logic [SPACING_W-1:0]             write_to_read;
+  logic [SPACING_W-1:0]             spacing;
+  logic [SPACING_W-1:0]             rcd_cycles;
+  logic [SPACING_W-1:0]             spacing_cycles;
+  logic [   LEAD_W-1:0]             lead_next;
+  logic [   LEAD_W-1:0]             lead_q;
+  logic [  INDICES-1:0][LEAD_W-1:0] quiet_q;
+  logic [  INDICES-1:0]             index_quiet;
+  logic                             rfm_lead_done;
+
+  always_comb begin
+    write_to_read = SPACING_W'(regs_ref_timing_i.t_cwl) + SPACING_W'(BEATS_PER_BURST / 2)
+                    + SPACING_W'(regs_ref_timing_i.t_wtr_l);
+    spacing = SPACING_W'(regs_ref_timing_i.t_rtw);
+    if (write_to_read > spacing) begin
+      spacing = write_to_read;
+    end
+    if (SPACING_W'(regs_ref_timing_i.t_ccd_l_wr) > spacing) begin
+      spacing = SPACING_W'(regs_ref_timing_i.t_ccd_l_wr);
+    end
+    if (SPACING_W'(regs_ref_timing_i.t_ccd_l) > spacing) begin
+      spacing = SPACING_W'(regs_ref_timing_i.t_ccd_l);
+    end
+  end
+
+  assign rcd_cycles = (SPACING_W'(regs_ref_timing_i.t_rcd) + ROUNDING) >> $clog2(SLOTS_PER_CYCLE);
+  assign spacing_cycles = (spacing + ROUNDING) >> $clog2(SLOTS_PER_CYCLE);
+  assign lead_next = LEAD_W'(rcd_cycles + spacing_cycles + SPACING_W'(2));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_q <= '0;
+    end else if (lead_q != lead_next) begin
+      lead_q <= lead_next;
+    end
+  end
+
+  // Cycles since the last ACT to each bank index, recovery ACTs included
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= '{default: QUIET_MAX};
+    end else begin
+      for (int i = 0; i < INDICES; i++) begin
+        if (phy_ref_act_i.valid && (phy_ref_act_i.bank == BANK_W'(i))) begin
+          quiet_q[i] <= '0;
+        end else if (quiet_q[i] != QUIET_MAX) begin
+          quiet_q[i] <= quiet_q[i] + LEAD_W'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < INDICES; i++) begin
+      index_quiet[i] = quiet_q[i] >= lead_q;
+    end
+  end
+
+  // ACTs placed before the hold reach the report up to three cycles after
+  // it, so the lead is judged only from then on
+  localparam int SETTLE = 3;
+
+  logic [1:0] settle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+    end else if (rfm_new) begin
+      settle_q <= 2'(SETTLE);
+    end else if (settle_q != '0) begin
+      settle_q <= settle_q - 2'd1;
+    end
+  end
+
+  assign rfm_lead_done = rfm_kept && (settle_q == '0)
+                         && (rfm_all_bank ? (&index_quiet) : index_quiet[rfm_bank]);
+
   // Request to the scheduler
   // It drops for at least the cycle after each done, so the queues are looked
   // at again before the next refresh. A forced refresh goes before an RFM,
-  // and an RFM before idle payback.
+  // and an RFM before idle payback. While an RFM waits for its lead nothing
+  // is asked for, unless a refresh is forced.
   logic refresh_wanted;
   logic refresh_forced;
+  logic rfm_leading;
+  logic request_open;
 
   assign force_next = debt_next >= debt_limit;
   assign refresh_wanted = active && (debt_next != '0) && (queue_ref_idle_i || force_next);
   assign refresh_forced = refresh_wanted && force_next;
   assign rfm_chosen = !refresh_forced && rfm_wanted;
-  assign request_next = !phy_ref_failed_i && !sched_ref_done_i && (refresh_wanted || rfm_wanted);
-  assign rfm_new = request_next && rfm_chosen && !rfm_kept;
+  assign rfm_leading = rfm_chosen && !rfm_lead_done;
+  assign request_open = !phy_ref_failed_i && !sched_ref_done_i;
+  assign request_next = request_open && (refresh_wanted || rfm_wanted) && !rfm_leading;
+  assign rfm_new = request_open && rfm_chosen && !rfm_kept;
+
+  // Banks of the chosen RFM, held from its choice until it is placed
+  logic [NUM_BANKS-1:0] rfm_hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rfm_hold_q <= '0;
+    end else if (rfm_done || phy_ref_failed_i || !phy_ref_init_done_i) begin
+      rfm_hold_q <= '0;
+    end else if (rfm_new) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        rfm_hold_q[b] <= rfm_all_bank || (BANK_W'(b) == rfm_bank);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,7 +490,7 @@ module mch_refresh
   logic [  AHEAD_W-1:0] hold_ahead_next;
   logic [  AHEAD_W-1:0] hold_ahead_q;
 
-  assign rcd_sum = {1'b0, regs_ref_t_rcd_i} + AHEAD_ROUNDING;
+  assign rcd_sum = {1'b0, regs_ref_timing_i.t_rcd} + AHEAD_ROUNDING;
   assign hold_ahead_next = AHEAD_W'(rcd_sum >> $clog2(SLOTS_PER_CYCLE));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -477,8 +588,18 @@ module mch_refresh
                            regs_ref_rh_i.limit, regs_ref_rh_i.clear_period, request_d2_q.valid,
                            request_d2_q.force_now, raa_bank[BANK_ID_W-1:BANK_W]};
 
+  logic unused_timing;
+  assign unused_timing = ^{regs_ref_timing_i.t_cl, regs_ref_timing_i.t_rp, regs_ref_timing_i.t_ras,
+                           regs_ref_timing_i.t_rc, regs_ref_timing_i.t_rrd_s,
+                           regs_ref_timing_i.t_rrd_l, regs_ref_timing_i.t_faw,
+                           regs_ref_timing_i.t_ccd_s, regs_ref_timing_i.t_wtr_s,
+                           regs_ref_timing_i.t_rtp, regs_ref_timing_i.t_wr,
+                           regs_ref_timing_i.t_mrd, regs_ref_timing_i.t_mrw,
+                           regs_ref_timing_i.t_rfc, regs_ref_timing_i.t_rfcsb,
+                           regs_ref_timing_i.t_refsbrd, regs_ref_timing_i.t_refi};
+
   assign ref_sched_req_o = request_q;
-  assign ref_sched_act_block_o = block_q | refresh_hold_q;
+  assign ref_sched_act_block_o = block_q | refresh_hold_q | rfm_hold_q;
   assign ref_regs_debt_o = debt_q;
   assign ref_regs_lost_o = lost_q;
 

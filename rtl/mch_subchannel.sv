@@ -318,7 +318,7 @@ module mch_subchannel
       .clk                  (clk),
       .rst_n                (rst_n),
       .regs_ref_cfg_i       (refresh_cfg_q),
-      .regs_ref_t_rcd_i     (timing_cfg_q.t_rcd),
+      .regs_ref_timing_i    (timing_cfg_q),
       .regs_ref_rh_i        (rh_cfg_q),
       .regs_ref_raa_i       (raa_cfg_q),
       .tick_ref_refresh_i   (tick_sub_refresh_i),

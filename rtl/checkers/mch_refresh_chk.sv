@@ -5,7 +5,7 @@ module mch_refresh_chk
     input logic                                        clk,
     input logic                                        rst_n,
     input mch_refresh_cfg_t                            regs_ref_cfg_i,
-    input logic             [    NCK_W-1:0]            regs_ref_t_rcd_i,
+    input mch_timing_cfg_t                             regs_ref_timing_i,
     input mch_raa_cfg_t                                regs_ref_raa_i,
     input logic                                        tick_ref_refresh_i,
     input logic                                        phy_ref_failed_i,
@@ -30,7 +30,8 @@ module mch_refresh_chk
     input logic                                        interval_known_q,
     input logic             [   REFI_W-1:0]            since_tick_q,
     input logic             [   REFI_W-1:0]            interval_q,
-    input logic             [NUM_BANKS-1:0]            refresh_hold_q
+    input logic             [NUM_BANKS-1:0]            refresh_hold_q,
+    input logic             [NUM_BANKS-1:0]            rfm_hold_q
 );
 
   localparam logic [DEBT_W-1:0] DEBT_MAX = DEBT_W'(MAX_REFRESH_DEBT);
@@ -265,8 +266,12 @@ module mch_refresh_chk
     (rfm_asked_q && rfm_request)
       |-> ((ref_sched_req_o.bank == rfm_asked_bank_q)
            && (ref_sched_req_o.all_bank == rfm_asked_all_bank_q)))
-  else $error("RFM request moved to bank index %0d before the RFM of index %0d was placed",
-              ref_sched_req_o.bank, rfm_asked_bank_q);
+  else
+    $error(
+        "RFM request moved to bank index %0d before the RFM of index %0d was placed",
+        ref_sched_req_o.bank,
+        rfm_asked_bank_q
+    );
 
   // Only a forced refresh or the pause after a done shows instead of it
   rfm_asked_again :
@@ -280,7 +285,72 @@ module mch_refresh_chk
   block_follows_count :
   assert property (@(posedge clk) disable iff (!rst_n) ref_sched_act_block_o == ($past(
       counting ? block_expected(raa_q, regs_ref_raa_i.max_threshold) : '0
-  ) | refresh_hold_q));
+  ) | refresh_hold_q | rfm_hold_q));
+
+  // RFM lead
+  // An RFM is asked for only once no placed ACT has been reported to its
+  // banks for the lead. Recovery ACTs also restart the engine's count, so
+  // leaving them out here only makes the check weaker.
+  localparam int INDICES = 1 << BANK_W;
+
+  int   rfm_lead;
+  int   spacing;
+  int   index_age_q            [INDICES];
+  logic rfm_request_previous_q;
+
+  function automatic int bigger(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  always_comb begin
+    spacing = int'(regs_ref_timing_i.t_cwl) + BEATS_PER_BURST / 2 + int'(regs_ref_timing_i.t_wtr_l);
+    spacing = bigger(spacing, int'(regs_ref_timing_i.t_rtw));
+    spacing = bigger(spacing, int'(regs_ref_timing_i.t_ccd_l_wr));
+    spacing = bigger(spacing, int'(regs_ref_timing_i.t_ccd_l));
+    rfm_lead = (int'(regs_ref_timing_i.t_rcd) + 3) / 4 + (spacing + 3) / 4 + 2;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      index_age_q <= '{default: 1 << 20};
+      rfm_request_previous_q <= 1'b0;
+    end else begin
+      for (int i = 0; i < INDICES; i++) begin
+        if (phy_ref_act_i.valid && !phy_ref_act_i.replayed && (phy_ref_act_i.bank == BANK_W'(i))) begin
+          index_age_q[i] <= 0;
+        end else if (index_age_q[i] < (1 << 20)) begin
+          index_age_q[i] <= index_age_q[i] + 1;
+        end
+      end
+      rfm_request_previous_q <= rfm_request;
+    end
+  end
+
+  function automatic int youngest_act(logic all_bank, logic [BANK_W-1:0] bank);
+    int age;
+    age = all_bank ? (1 << 20) : index_age_q[bank];
+    for (int i = 0; i < INDICES; i++) begin
+      if (all_bank && (index_age_q[i] < age)) begin
+        age = index_age_q[i];
+      end
+    end
+    return age;
+  endfunction
+
+  rfm_after_lead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rfm_request && !rfm_request_previous_q)
+      |-> (youngest_act(
+      ref_sched_req_o.all_bank, ref_sched_req_o.bank
+  ) > rfm_lead))
+  else
+    $error(
+        "RFM asked for %0d cycles after an ACT to its banks, lead %0d",
+        youngest_act(
+            ref_sched_req_o.all_bank, ref_sched_req_o.bank
+        ),
+        rfm_lead
+    );
 
   // ACT hold ahead of a forced refresh
   function automatic logic [NUM_BANKS-1:0] banks_from(logic [BANK_W-1:0] bank);
@@ -306,14 +376,14 @@ module mch_refresh_chk
   logic [NUM_BANKS-1:0] hold_d3_q;
   logic [BANK_ID_W-1:0] act_bank;
 
-  assign hold_lead = (int'(regs_ref_t_rcd_i) + SLOTS_PER_CYCLE - 1) >> 2;
+  assign hold_lead = (int'(regs_ref_timing_i.t_rcd) + SLOTS_PER_CYCLE - 1) >> 2;
   assign forced = active && !phy_ref_failed_i && (debt_q >= debt_limit);
   assign act_bank = {phy_ref_act_i.bg, phy_ref_act_i.bank};
 
   // Conditions under which the next tick is predicted and will force
   assign steady = active && !phy_ref_failed_i && interval_known_q
                   && (debt_q + DEBT_W'(1) >= debt_limit) && (debt_q == debt_previous_q)
-                  && (debt_limit == limit_previous_q) && (regs_ref_t_rcd_i == t_rcd_previous_q);
+                  && (debt_limit == limit_previous_q) && (regs_ref_timing_i.t_rcd == t_rcd_previous_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -328,7 +398,7 @@ module mch_refresh_chk
       hold_d3_q         <= '0;
     end else begin
       forced_previous_q <= forced;
-      t_rcd_previous_q  <= regs_ref_t_rcd_i;
+      t_rcd_previous_q  <= regs_ref_timing_i.t_rcd;
       debt_previous_q   <= debt_q;
       ahead_run_q       <= ((refresh_hold_q != '0) && !forced_previous_q) ? ahead_run_q + 1 : 0;
       hold_run_q        <= (refresh_hold_q != '0) ? hold_run_q + 1 : 0;
