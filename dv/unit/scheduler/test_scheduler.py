@@ -42,6 +42,11 @@ SCHED_CMD_FIELDS = (("valid", 1), ("slot", 2), ("cmd", CMD_W), ("src", 2), ("ind
 ISSUE_FIELDS = (("valid", 1), ("src", 2), ("index", 5), ("ret_slot", 4))
 REF_FIELDS = (("valid", 1), ("force_now", 1), ("all_bank", 1), ("rfm", 1), ("bank", 2))
 SCHED_CFG_FIELDS = (("wr_high", 6), ("wr_low", 6), ("age_cap", 16))
+HOT_ROW_FIELDS = (("valid", 1), ("bg", 3), ("bank", 2), ("row", 16))
+HOT_ROW_W = 22
+HOT_PLACES = 4
+RAA_FIELDS = (("initial", 10), ("max", 10), ("ref_decrement", 10))
+RFM_FIELDS = (("valid", 1), ("all_bank", 1), ("bg", 3), ("bank", 2))
 
 # Cycles from a registered input change to the first placement that must honour it.
 # The scheduler registers its inputs and then selects and places in two more stages.
@@ -519,6 +524,10 @@ class Bench:
         self.placed = []
         self.keep_placed = True
         self.act_block = set()
+        self.hot_rows = []
+        self.engine = None
+        self.tracker_rfm = None
+        self.rfm_reported = []
         self.counts = Counter()
         self.pairs = []
         self.wr_count_seen = {}
@@ -623,7 +632,18 @@ class Bench:
         dut.queue_sched_wr_count_i.value = queue_values["wr_count"]
         dut.rdp_sched_ret_free_i.value = self.ret.drive(now)
         dut.ref_sched_req_i.value = ref_word
-        dut.rh_sched_hot_i.value = 0
+        hot_word = 0
+        for place, (bg, bank, row) in enumerate(self.hot_rows[:HOT_PLACES]):
+            hot_word |= pack(HOT_ROW_FIELDS, {"valid": 1, "bg": bg, "bank": bank, "row": row}) \
+                << (place * HOT_ROW_W)
+        dut.rh_sched_hot_i.value = hot_word
+        dut.engine_i.value = int(self.engine is not None)
+        dut.regs_ref_raa_i.value = pack(RAA_FIELDS, self.engine or {})
+        dut.regs_ref_rh_enable_i.value = int(self.engine is not None)
+        rfm_word = 0
+        if self.tracker_rfm is not None:
+            rfm_word = pack(RFM_FIELDS, {"valid": 1, "bank": self.tracker_rfm})
+        dut.rh_ref_rfm_req_i.value = rfm_word
         dut.rh_sched_hot_full_i.value = 0
         dut.ref_sched_act_block_i.value = sum(1 << (bg * BANKS_PER_GROUP + bank)
                                               for bg, bank in self.act_block)
@@ -680,7 +700,14 @@ class Bench:
             elif code == Cmd.MRW:
                 self.fail(f"{placed}: the scheduler has no request for this command")
 
-        self._check_refresh(refreshes, ref_done)
+        if self.engine is None:
+            self._check_refresh(refreshes, ref_done)
+        elif bool(refreshes) != bool(ref_done):
+            self.fail(f"sched_ref_done_o is {ref_done} with refreshes "
+                      f"{[str(p) for p in refreshes]}")
+        report = unpack(RFM_FIELDS, self._read(self.dut.ref_rh_rfm_o))
+        if report["valid"]:
+            self.rfm_reported.append((now, report["bank"]))
 
         for placed in columns:
             src = Src(issue["src"])
@@ -2246,3 +2273,95 @@ async def test_pace_sees_late_commands(dut):
             continue
         missed.append(f"{case}: no late command seen in 300 cycles")
     assert not missed, "\n".join(missed)
+
+
+# Refresh engine behind the scheduler
+
+class RowsClosedUnused:
+    """Counts the rows that a PREsb or PREab closed with no RD or WR since their ACT."""
+
+    def __init__(self):
+        self.opened = set()
+        self.closed = []
+
+    def __call__(self, bench, commands, columns):
+        for placed in commands:
+            command = placed.command
+            key = (command.bg, command.bank)
+            if command.cmd == Cmd.ACT:
+                self.opened.add(key)
+            elif command.cmd in COLUMN_CMDS or command.cmd == Cmd.PRE:
+                self.opened.discard(key)
+            elif command.cmd in PRECHARGES:
+                closed = self.opened & banks_of(command)
+                self.closed += [(bench.cycle, bank) for bank in sorted(closed)]
+                self.opened -= closed
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_rfm_at_every_act(dut):
+    """With RAA_THRESHOLDS.INITIAL 1 every ACT asks for an RFM of its bank index. The RD or WR
+    that opened the row goes before the RFM closes it, so the queues drain."""
+    bench = Bench(dut, base_seed(), free_delay=(2, 3), ret_hold=(8, 16))
+    bench.wr_high, bench.wr_low = scaled_watermarks(bench.depth)
+    bench.engine = {"initial": 1, "max": 7, "ref_decrement": 29}
+    await bench.start()
+    unused = RowsClosedUnused()
+    bench.monitors.append(unused)
+    rng = bench.rng
+    banks = [(3, 1), (7, 1), (2, 0), (5, 2)]
+    entries = 0
+    for _ in range(3):
+        for _ in range(bench.depth // 2):
+            addr = random_addr(rng, banks, 2)
+            if rng.random() < 0.6:
+                bench.add_read(addr)
+            else:
+                bench.add_write(addr, partial=rng.random() < 0.2)
+            entries += 1
+        await bench.drain(6000)
+    acts = bench.counts["ACT"]
+    rfms = bench.counts["RFMSB"]
+    bench.log(f"{entries} requests, {acts} ACTs, {rfms} RFMsb, "
+              f"{len(unused.closed)} rows closed unused {unused.closed[:8]}")
+    assert rfms > 0, "no RFM was placed"
+    assert acts <= entries, f"{acts} ACTs for {entries} requests"
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_rfm_keeps_hot_head_write(dut):
+    """An aged WR at the head opens its row in read mode under a stream of reads, and its ACT
+    makes the row hot, as at RH_LIMIT 0, so the tracker asks for an RFM. The WR goes before
+    the RFM closes the row, and the RFM then releases it."""
+    age_cap = 64
+    bench = Bench(dut, base_seed(), age_cap=age_cap, free_delay=(2, 3), ret_hold=(8, 16))
+    bench.engine = {"initial": 1000, "max": 1023, "ref_decrement": 16}
+    await bench.start()
+    bank = (3, 2)
+    unused = RowsClosedUnused()
+    bench.monitors.append(unused)
+
+    def hot_row(bench, commands, columns):
+        for placed in commands:
+            command = placed.command
+            if command.cmd == Cmd.ACT and (command.bg, command.bank) == bank:
+                bench.hot_rows = [(command.bg, command.bank, command.row)]
+                bench.tracker_rfm = command.bank
+            elif command.cmd == Cmd.RFMSB and command.bank == bank[1]:
+                bench.hot_rows = []
+                bench.tracker_rfm = None
+
+    bench.monitors.append(hot_row)
+    reads = HitStream([(bg, 0) for bg in range(2)], spare=bench.depth - 4)
+    bench.hooks.append(reads)
+    await bench.step(30)
+    write = bench.add_write(Addr(*bank, 0x12, 4))
+    await bench.run_until(lambda: Src.WQ_WR in write.issued, age_cap + 400, f"{write} issued")
+    await bench.run_until(lambda: not bench.hot_rows, 200, "the RFM that releases the row")
+    reads.enabled = False
+    await bench.drain(800)
+    acts = [p for p in bench.placed_of(Cmd.ACT) if (p.command.bg, p.command.bank) == bank]
+    bench.log(f"WR after {write.waits[Src.WQ_WR]} cycles, {len(acts)} ACTs to its bank, "
+              f"{bench.counts['RFMSB']} RFMsb, rows closed unused {unused.closed}")
+    assert len(acts) == 1, f"{len(acts)} ACTs to the bank of one WR"
+    assert not unused.closed, f"rows closed unused: {unused.closed}"
