@@ -339,7 +339,6 @@ module mch_refresh
   localparam int LEAD_W = NCK_W;
   localparam int SPACING_W = NCK_W + 2;
   localparam int INDICES = 1 << BANK_W;
-  localparam logic [LEAD_W-1:0] QUIET_MAX = '1;
   localparam logic [SPACING_W-1:0] ROUNDING = SPACING_W'(SLOTS_PER_CYCLE - 1);
 
   logic [SPACING_W-1:0]             write_to_read;
@@ -348,7 +347,7 @@ module mch_refresh
   logic [SPACING_W-1:0]             spacing_cycles;
   logic [   LEAD_W-1:0]             lead_next;
   logic [   LEAD_W-1:0]             lead_q;
-  logic [  INDICES-1:0][LEAD_W-1:0] quiet_q;
+  logic [  INDICES-1:0][LEAD_W-1:0] lead_left_q;
   logic [  INDICES-1:0]             index_quiet;
   logic                             rfm_lead_done;
 
@@ -379,16 +378,17 @@ module mch_refresh
     end
   end
 
-  // Cycles since the last ACT to each bank index, recovery ACTs included
+  // Cycles left of the lead for each bank index, restarted by every ACT to
+  // it, recovery ACTs included
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quiet_q <= '{default: QUIET_MAX};
+      lead_left_q <= '0;
     end else begin
       for (int i = 0; i < INDICES; i++) begin
         if (phy_ref_act_i.valid && (phy_ref_act_i.bank == BANK_W'(i))) begin
-          quiet_q[i] <= '0;
-        end else if (quiet_q[i] != QUIET_MAX) begin
-          quiet_q[i] <= quiet_q[i] + LEAD_W'(1);
+          lead_left_q[i] <= lead_q;
+        end else if (lead_left_q[i] != '0) begin
+          lead_left_q[i] <= lead_left_q[i] - LEAD_W'(1);
         end
       end
     end
@@ -396,7 +396,7 @@ module mch_refresh
 
   always_comb begin
     for (int i = 0; i < INDICES; i++) begin
-      index_quiet[i] = quiet_q[i] >= lead_q;
+      index_quiet[i] = lead_left_q[i] == '0;
     end
   end
 
@@ -438,18 +438,15 @@ module mch_refresh
   assign request_next = request_open && (refresh_wanted || rfm_wanted) && !rfm_leading;
   assign rfm_new = request_open && rfm_chosen && !rfm_kept;
 
-  // Banks of the chosen RFM, held from its choice until it is placed
-  logic [NUM_BANKS-1:0] rfm_hold_q;
+  // Banks of the chosen RFM, held from its choice until it is placed. They
+  // are decoded from the kept flops, because a register of their own would
+  // put 32 more loads on the failed flag, which is on the latest path of the
+  // read queue.
+  logic [NUM_BANKS-1:0] rfm_hold;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rfm_hold_q <= '0;
-    end else if (rfm_done || phy_ref_failed_i || !phy_ref_init_done_i) begin
-      rfm_hold_q <= '0;
-    end else if (rfm_new) begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        rfm_hold_q[b] <= rfm_all_bank || (BANK_W'(b) == rfm_bank);
-      end
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rfm_hold[b] = rfm_kept_q && (rfm_kept_all_bank_q || (BANK_W'(b) == rfm_kept_bank_q));
     end
   end
 
@@ -599,7 +596,7 @@ module mch_refresh
                            regs_ref_timing_i.t_refsbrd, regs_ref_timing_i.t_refi};
 
   assign ref_sched_req_o = request_q;
-  assign ref_sched_act_block_o = block_q | refresh_hold_q | rfm_hold_q;
+  assign ref_sched_act_block_o = block_q | refresh_hold_q | rfm_hold;
   assign ref_regs_debt_o = debt_q;
   assign ref_regs_lost_o = lost_q;
 

@@ -31,7 +31,7 @@ module mch_refresh_chk
     input logic             [   REFI_W-1:0]            since_tick_q,
     input logic             [   REFI_W-1:0]            interval_q,
     input logic             [NUM_BANKS-1:0]            refresh_hold_q,
-    input logic             [NUM_BANKS-1:0]            rfm_hold_q
+    input logic             [NUM_BANKS-1:0]            rfm_hold
 );
 
   localparam logic [DEBT_W-1:0] DEBT_MAX = DEBT_W'(MAX_REFRESH_DEBT);
@@ -285,7 +285,7 @@ module mch_refresh_chk
   block_follows_count :
   assert property (@(posedge clk) disable iff (!rst_n) ref_sched_act_block_o == ($past(
       counting ? block_expected(raa_q, regs_ref_raa_i.max_threshold) : '0
-  ) | refresh_hold_q | rfm_hold_q));
+  ) | refresh_hold_q | rfm_hold));
 
   // RFM lead
   // An RFM is asked for only once no placed ACT has been reported to its
@@ -336,6 +336,22 @@ module mch_refresh_chk
     end
     return age;
   endfunction
+
+  // The banks of an RFM stay held from its lead until it is placed
+  function automatic logic [NUM_BANKS-1:0] rfm_banks(logic all_bank, logic [BANK_W-1:0] bank);
+    logic [NUM_BANKS-1:0] banks;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      banks[b] = all_bank || (BANK_W'(b) == bank);
+    end
+    return banks;
+  endfunction
+
+  rfm_banks_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rfm_request |-> ((rfm_hold & rfm_banks(
+      ref_sched_req_o.all_bank, ref_sched_req_o.bank
+  )) == rfm_banks(
+      ref_sched_req_o.all_bank, ref_sched_req_o.bank
+  )));
 
   rfm_after_lead :
   assert property (@(posedge clk) disable iff (!rst_n)
