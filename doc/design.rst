@@ -885,16 +885,48 @@ request in this order:
 #. an RFM,
 #. an idle payback refresh. An RFM may go between two REFsb of an idle round.
 
-Once an RFM has been asked for, the engine keeps its source, ``all_bank`` and
-bank index in ``rfm_kept_q`` and its neighbours until the RFM's done, and asks
-for that RFM and no other. The scheduler starts closing the RFM's banks as
-soon as it sees the request, so a request that moved to another bank index
-would leave those banks closed for nothing and let ACTs reopen the first
-ones, so a count that reaches the threshold in a lower bank, or the other
-source's turn, waits for the next RFM. A forced refresh still
-goes ahead of a kept RFM, and the pause after a done still applies, so the
-request may show a REF in between, but the next RFM request is the kept
-one. A failure, the loss of init done and reset drop it.
+Once an RFM is chosen (``rfm_new``), the engine keeps its source,
+``all_bank`` and bank index in ``rfm_kept_q`` and its neighbours until the
+RFM's done, and asks for that RFM and no other. Its banks are held and then
+closed, so a request that moved to another bank index would leave those banks
+closed for nothing and let ACTs reopen the first ones. So a count that
+reaches the threshold in a lower bank, or the other source's turn, waits for
+the next RFM. A forced refresh still goes ahead of a kept RFM, and the pause
+after a done still applies, so the request may show a REF in between, but the
+next RFM request is the kept one. A failure, the loss of init done and reset
+drop it.
+
+**RFM lead.** A forced request stops the RD and WR of its banks at once, and
+the RFM is usually called for by an ACT to one of them a few cycles earlier.
+If we asked for it straight away, that row would be closed before its RD or
+WR could go, and its next ACT would call for the next RFM. At ``RH_LIMIT`` 0
+or 1, or ``RAA_THRESHOLDS.INITIAL`` 1, every ACT does, so the subchannel
+would hang. So from the cycle after the choice ``rfm_hold``, decoded from the
+kept RFM, holds the ACTs of its banks through ``ref_sched_act_block_o``, and
+the request waits for a lead while RD and WR to those banks go on. Per bank
+index a counter (``lead_left_q``) is loaded with ``lead_q`` by every ACT report
+to that index, recovery ACTs included, and counts down to 0. The lead is done
+when the counter of the RFM's index (all four for RFMab) is 0:
+
+  ``lead_q`` = ceil(``T_RCD``/4) + ceil(max(``T_RTW``, ``T_CWL`` + 8 +
+  ``T_WTR_L``, ``T_CCD_L_WR``, ``T_CCD_L``)/4) + 2
+
+The first term is the row's own wait, the second the longest spacing that
+other RDs and WRs can put in front of its column command, and the two cycles
+cover a change of mode for an aged WR at the head. At the reset timing the
+lead is 7 + 12 + 2 = 21 cycles, and at the largest register values it is 772,
+within the 10-bit counters. ACTs placed before the hold reaches the scheduler
+are reported up to three cycles after ``rfm_kept_q`` is set, so ``settle_q``
+keeps the lead from being judged done until then. While the lead runs the
+engine asks for nothing unless a refresh is forced, which goes first as
+before, with the RFM's banks still held.
+
+The lead is outside the scheduler's forced wait, so the bound of
+``a_forced_refresh_placed`` is unchanged. It does lengthen an RFM, because the
+write recovery of the last WR now starts at the end of the lead. The refresh
+checker asserts that the block output is the RAA maximum, the refresh hold
+and ``rfm_hold``, that an RFM request finds its banks held, and that it
+comes only after the lead since the last placed ACT reported to its banks.
 
 The engine serves the tracker whatever ``RH_CTRL.ENABLE`` says, so a row that
 was hot when software cleared it still gets its RFM and its ACTs do not wait
@@ -983,11 +1015,14 @@ restart the count.
 Here is an example with the reset values (``initial_threshold`` 32,
 ``max_threshold`` 96, ``ref_decrement`` 16) and ``RFM_ALL_BANK`` clear. Bank 1
 of bank group 3 takes its 32nd ACT, reported in cycle 1000. Its count is 32 in
-1001, it is over in 1002, and the engine drives an RFMsb request for bank index
-1 in 1003. The scheduler closes bank 1 of every bank group that has it open
-and places the RFMsb, say in 1020, which is also the cycle of the done. The
-counts of the eight banks of index 1 drop by 32 in 1021, the tracker sees the
-RFM on ``ref_rh_rfm_o`` in 1021, and the next RFM can be requested from 1026.
+1001, it is over in 1002, and the RFMsb of bank index
+1 is chosen in 1002. Bank 1 of every bank group is held from 1003, and the
+lead of 21 cycles counts from the report in 1000, so the RFMsb request is
+driven in 1023 if no other ACT to index 1 was reported meanwhile. The
+scheduler closes bank 1 of every bank group that has it open and places the
+RFMsb, say in 1040, which is also the cycle of the done. The counts of the
+eight banks of index 1 drop by 32 in 1041, the tracker sees the RFM on
+``ref_rh_rfm_o`` in 1041, and the next RFM can be requested from 1046.
 
 The scheduler holds ACTs to a bank while its count is at maximum, so a placed
 ACT never finds a count at or above ``max_threshold``, and the count passes it

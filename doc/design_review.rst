@@ -35,7 +35,11 @@ second was not taken (P-10). The W-cases come from the review of three
 changes before their RTL: a settle after every timing write (W-1 to W-5),
 the release of a failed subchannel's write entries (W-6 to W-10), and a
 change of mode that waits for the rows just opened (W-11 to W-14 on its
-first form, W-15 and W-16 on the form that was built). Each
+first form, W-15 and W-16 on the form that was built). The X-cases come
+from the defect of an RFM closing the row whose own ACT called for it (X-1)
+and from the review of its mend before the RTL (X-2 to X-7 on its first form,
+a scheduler exemption that was not taken, and X-8 and X-9 on the RFM lead
+that was built). Each
 finding below held for the plan or change, and its fix
 is in the design or, for a part not built yet, in the Interface
 Specification, except where the row says it is open. The last column names
@@ -1707,4 +1711,76 @@ Interface Specification states that every access completes without one.
        gave 91.2% utilization against 90.6%, but left one REFab whose banks
        saw no command for 94 cycles, also not traced.
      - None
-
+   * - X-1
+     - high
+     - An RFM is forced as soon as it is asked for, and the force stops RD and
+       WR to its banks, so the row whose own ACT called for it was closed
+       unused at ``T_RAS`` and its next ACT called for the next RFM. At
+       ``RH_LIMIT`` 0 or 1 an aged WR at the head in read mode, and at
+       ``RAA_THRESHOLDS.INITIAL`` 1 any request, was never answered.
+     - The refresh engine holds the ACTs of a chosen RFM's banks at once and
+       asks for the RFM only after a lead from the last ACT to them (see
+       Refresh, RFM lead), while their RD and WR go on.
+     - Scheduler testbench with the refresh engine: ``test_rfm_at_every_act``
+       and ``test_rfm_keeps_hot_head_write``. ``rfm_rows_*``:
+       ``test_hot_row_limit_one`` and ``test_raa_initial_one``
+   * - X-2
+     - high
+     - In the first form, a forced RFM let the first RD or WR of a row opened
+       before it go, but its PRE still went at ``T_RAS``. At a ``T_RTW`` of 32
+       nCK the aged head WR waited for the turnaround past ``T_RAS`` and
+       item X-1 came back.
+     - Not taken. The lead covers the longest column spacing, and the RFM
+       closes nothing before it ends.
+     - None, since the form was not taken
+   * - X-3
+     - high
+     - In the first form, with ``T_RCD`` above ``T_RAS``, or a WR of another
+       bank of the group ``T_CCD_L_WR`` ahead, the row was closed before its
+       column command could go, with no other traffic.
+     - The lead is counted from the ACT and holds ceil(``T_RCD``/4) plus the
+       spacing, whatever ``T_RAS`` is.
+     - ``rfm_after_lead`` in the refresh checker
+   * - X-4
+     - medium
+     - The Scheduling section's wait for a row-hammer hold left out that the
+       write recovery of the last WR now starts at the end of the lead, about
+       25 cycles more per RFM.
+     - The section gives about 1,050 cycles, at the reset timing only.
+     - None. No test reaches the worst case
+   * - X-5
+     - medium
+     - The proposed words left out the write drain and the spacing of other
+       RDs and WRs, and claimed that the loss of a row cannot repeat.
+     - Refresh management lists them, and says the loss can repeat until the
+       request is aged, or while the return slots stay full.
+     - None
+   * - X-6
+     - low
+     - In the first form the window of a forced RFM was undefined across a
+       hold or stall.
+     - The lead counts clk cycles from ACT reports and lies outside the
+       scheduler. A recovery's ACTs restart it.
+     - None
+   * - X-7
+     - low
+     - In the first form the window added to the forced wait of a refresh
+       that displaces a waiting RFM.
+     - The RFM is forced only after its lead, so the forced wait does not
+       include it.
+     - ``a_forced_refresh_placed`` in every run with the scheduler checker
+   * - X-8
+     - medium
+     - An RFM chosen after a forced refresh or the pause found its index quiet
+       and went out at once, closing a row opened in the few cycles before
+       its hold took effect.
+     - The lead is judged only from the fourth cycle after the choice, when
+       every ACT placed before the hold has been reported.
+     - ``rfm_after_lead`` in the refresh checker. No case of its own
+   * - X-9
+     - medium
+     - The refresh checker's block assertion and its bind did not follow the
+       new hold and timing port.
+     - The checker takes the timing port and ``rfm_hold_q``, and asserts the
+       hold and the lead.
+     - ``rfm_rows_*``, ``rowhammer_*`` and the scheduler testbench

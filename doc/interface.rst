@@ -627,9 +627,10 @@ A request whose ACT is held for row hammer (see Refresh management) waits in
 addition for the RFM that releases it. The two sources of RFMs take turns,
 hot rows are served oldest first and counts at the maximum first, so that RFM
 comes after at most two refreshes forced by the debt and seven other RFMs
-(three for older hot rows and four for counts). By the sum of bank closing,
-``T_RFC`` and ``T_RFCSB`` at the reset timing, this adds at most about 850
-cycles with RFMsb. The figure is computed, not measured, and it covers one
+(three for older hot rows and four for counts). By the sum of each RFM's
+lead (see Refresh management), bank closing, ``T_RFC`` and ``T_RFCSB``, this
+adds at most about 1,050 cycles with RFMsb at the reset timing. The figure is
+computed, not measured, it holds at the reset timing only, and it covers one
 hold. A request that waits only because the hot table is full can be held
 again when other rows become hot before its ACT is placed, so while the
 traffic of other hosts keeps making rows hot, no bound is given for it.
@@ -841,9 +842,23 @@ Refresh and RFM share the command path in this order: a refresh forced by
 the debt first, then RFMs, then the idle payback of the debt. A subchannel
 asks for one RFM at a time. When both a hot row and a count want an RFM they
 take turns, and among counts a bank at the maximum goes first, then the lowest
-bank group and bank. An RFM closes the banks it covers like a forced refresh:
-while it waits, no ACT and no RD or WR goes to those banks, so a stream of row
-hits cannot hold it off. The other banks keep their traffic. An RFM does not
+bank group and bank.
+
+From the cycle after an RFM is chosen, no ACT goes to the banks it covers,
+but their RD and WR go on. The RFM is asked for once no ACT has been driven
+to those banks for a lead of ceil(``T_RCD``/4) + ceil(max(``T_RTW``,
+``T_CWL`` + 8 + ``T_WTR_L``, ``T_CCD_L_WR``, ``T_CCD_L``)/4) + 2 cycles, 21 at
+the reset timing, and no sooner than four cycles after the choice. So the
+request whose own ACT called for the RFM gets its RD or WR first. From then on
+the RFM closes its banks like a forced refresh: no ACT and no RD or WR goes to
+them until it is placed, so a stream of row hits cannot hold it off. A row
+opened before the RFM is closed by it without a RD or WR only when its command
+is kept back for the whole lead by other traffic (the spacing of other RDs and
+WRs, a write drain or full return slots) or by an alert recovery. This can
+happen again at the row's next ACT until the request is aged, and for a read
+while the return slots stay full.
+The other banks keep their traffic. A refresh forced during the lead goes
+first, and the banks of the RFM stay held meanwhile. An RFM does not
 change the refresh debt, and it may go between two REFsb of a round that pays
 back debt. After each REF or RFM the subchannel asks for no RFM for five
 cycles. RFMab keeps every bank busy for ``T_RFC`` and RFMsb the banks of its

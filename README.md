@@ -109,9 +109,7 @@ port loads, input edges and a wire allowance, and a timing write now keeps
 every new distance. This tree meets the release checks below, but it still
 breaks two rules of the Interface Specification in listed cases (one row
 closed unused by a forced refresh, and a refresh debt two over the limit at
-the widest spacing), and a trial run outside the suite left reads
-unanswered at the smallest RFM threshold, which nobody has traced (see
-Known issues). The release checks were run on this tree as follows:
+the widest spacing, see Known issues). The release checks were run on this tree as follows:
 
 | Check | Result | Make target |
 | --- | --- | --- |
@@ -455,13 +453,6 @@ under one of the items below.
   every reading, so the earlier trial's mismatch did not reproduce
   (`refresh_accounting_default` and `refresh_accounting_small`:
   `test_refresh_accounting_widest_same_bank`, listed).
-- Refresh management at the smallest threshold: in one run outside the
-  suite, with `RAA_THRESHOLDS.INITIAL` at 1 on the small build, four reads
-  were never answered before the testbench's watchdog at cycle 3,220. In
-  every refresh interval ACTs went to bank 0 of three bank groups, then a
-  PREsb and an RFMsb, and no RD. Each ACT seems to ask for an RFM, which
-  holds the RD back. The specification allows an `INITIAL` of 1. This was
-  not investigated, and no case in the suite drives it.
 - Failed subchannel: the read bound (`QUEUE_DEPTH` + 39 counted cycles) is
   checked with the queue full at F and reads still arriving. In
   `test_failed_full_queue_always_ready` the queue is full and 21 lines wait
