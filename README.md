@@ -395,7 +395,7 @@ bank that unrolls over 32 entries or 32 banks.
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_failures.yaml`,
-so they are reported but do not fail `make test`. Six cases fail, each
+so they are reported but do not fail `make test`. Ten cases fail, each
 under one of the items below.
 
 - Forced refresh and rows left by an aged WR (design review, G-8, P-4 and
@@ -455,13 +455,15 @@ under one of the items below.
   every reading, so the earlier trial's mismatch did not reproduce
   (`refresh_accounting_default` and `refresh_accounting_small`:
   `test_refresh_accounting_widest_same_bank`, listed).
-- Refresh management at the smallest threshold: in one run outside the
-  suite, with `RAA_THRESHOLDS.INITIAL` at 1 on the small build, four reads
-  were never answered before the testbench's watchdog at cycle 3,220. In
-  every refresh interval ACTs went to bank 0 of three bank groups, then a
-  PREsb and an RFMsb, and no RD. Each ACT seems to ask for an RFM, which
-  holds the RD back. The specification allows an `INITIAL` of 1. This was
-  not investigated, and no case in the suite drives it.
+- RFMs called for by a row's own ACT: with `RH_LIMIT` at 0 or 1, or with
+  `RAA_THRESHOLDS.INITIAL` at 1, requests are never answered at either
+  build. The ACT that opens a row makes it hot or lifts its bank's count to
+  the threshold, the RFM that it asks for closes the row before its RD or
+  WR goes, and the next ACT of the row starts over. The PHY port shows the
+  same bank opened about every 72 cycles and closed 13 cycles later by a
+  PREsb, then an RFMsb, with no column command to it
+  (`rfm_rows_default` and `rfm_rows_small`: `test_hot_row_limit_one` and
+  `test_raa_initial_one`, listed).
 - Failed subchannel: the read bound (`QUEUE_DEPTH` + 39 counted cycles) is
   checked with the queue full at F and reads still arriving. In
   `test_failed_full_queue_always_ready` the queue is full and 21 lines wait
