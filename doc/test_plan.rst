@@ -1012,6 +1012,44 @@ after every RFM.
 Every case of these entries passes at both sizes in a full run of ``make
 test`` on this tree. The measured figures are in the README's results table.
 
+The tests in ``dv/tests/test_rfm_rows.py`` (entries ``rfm_rows_default`` and
+``rfm_rows_small``) set the row limit or the RAA threshold so low that the
+ACT which opens a row also asks for the RFM that closes it. Each case runs two
+settings, each from reset. Every host offers a request every second cycle
+while fewer than 16 of its requests (8 at the default build) are unanswered.
+The DIMM model checks the timing and the test's RAA thresholds, and the model
+checks every answer. A request still unanswered 4,000 cycles after its
+acceptance ends the setting and fails the case. The limit is above the sum of
+the Arbitration bound and the Scheduling bound at that window, with an RFM
+counted for every row miss ahead of the request. No request may be answered
+with ERROR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``test_hot_row_limit_one``
+     - ``RH_LIMIT`` 0 and then 1, ``RAA_THRESHOLDS`` at 1000 and 1023 and
+       RFMsb, so every ACT makes its row hot. Reads (80%) and full writes
+       (20%) go to two rows of one bank per host for 2,000 cycles. The small
+       build uses host 0 on rows 0x3360 and 0x3361 of bank group 2, bank 1,
+       subchannel 0, with refresh off. The default build adds hosts 1 to 3 on
+       the same rows of subchannels 1 to 3 and hosts 4 to 7 on bank group 5,
+       bank 2, with REFsb at ``T_REFI`` 1,200 nCK for limit 0 and REFab at
+       2,400 nCK for limit 1. Every request must be answered.
+   * - ``test_raa_initial_one``
+     - ``RAA_THRESHOLDS.INITIAL`` 1, ``RAA_REF_DECREMENT`` 29 and
+       ``RH_LIMIT`` 65535, first with ``MAX`` 7 and refresh off, then with
+       ``MAX`` 1 and REFab at the reset interval. Reads (60%), full writes
+       (30%) and partial writes go for 1,500 cycles to two rows in each of
+       three banks on both subchannels of a channel (host 0, and hosts 0 to 3
+       at the default build). Every request must be answered, and no ACT may
+       find its bank's count at ``MAX``.
+
+Both cases fail at both sizes on this tree and are listed as known failures.
+
 Forced refresh tests
 --------------------
 
