@@ -176,8 +176,8 @@ module mch_queues_conserve_props
   logic [QUEUE_DEPTH-1:0]              rd_unlinked_q;
   logic [QUEUE_DEPTH-1:0]              poison_taken;
 
-  // A failed subchannel answers POISON for every read that is not
-  // forwarding and whose RD has not been driven. A read that was forwarding
+  // A failed subchannel answers POISON for every read whose forward was not
+  // accepted and whose RD has not been driven. A read that was forwarding
   // from a write entry first gives up its count there (unlink). The return
   // slot of a driven RD answers for it.
   assign poison_taken = read_poison_entry
@@ -188,7 +188,6 @@ module mch_queues_conserve_props
     logic retired_here;
     logic fwd_sent_here;
     logic fwd_done_here;
-    logic fwd_held_here;
     logic settle_poison_here;
     logic settle_served_here;
 
@@ -198,11 +197,10 @@ module mch_queues_conserve_props
                           && (retire_index == INDEX_W'(k));
     assign fwd_sent_here = fwd_accepted && (queue_rdp_fwd_req_o.rq_index == QIDX_W'(k));
     assign fwd_done_here = rdp_queue_fwd_done_i.valid && (fwd_rq_index == INDEX_W'(k));
-    assign fwd_held_here = queue_rdp_fwd_req_o.valid && (queue_rdp_fwd_req_o.rq_index == QIDX_W'(k));
     assign settle_served_here = settled && rd_valid_q[k] && !rd_served_q[k] && rd_issued_q[k];
     assign settle_poison_here = settled && rd_valid_q[k] && !rd_served_q[k] && !rd_poison_q[k]
                                 && !rd_issued_q[k]
-                                && !(rd_forward_q[k] && (rd_fwd_sent_q[k] || fwd_held_here));
+                                && !(rd_forward_q[k] && rd_fwd_sent_q[k]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -533,6 +531,10 @@ module mch_queues_conserve_props
   assume property (@(posedge clk) disable iff (!rst_n)
     !rdp_queue_fwd_done_i.valid
     || (rd_fwd_sent_q[fwd_rq_index] && (rd_source_q[fwd_rq_index] == fwd_wq_index)));
+
+  // The read return starts no forward once the failure has settled
+  forward_accepted_before_settle :
+  assume property (@(posedge clk) disable iff (!rst_n) !(settled && rdp_queue_fwd_ready_i));
 
   // Once the failure has settled, the read return answers a merge RD or
   // scrub RD that was driven but did not retire with a poisoned line
@@ -934,7 +936,7 @@ module mch_queues_conserve_props
       (read_state[k] == rd_expected) && (read_ready[k] == (rd_expected == RQ_DRAM))
       && (!rd_valid_q[k] || (read_host[k] == HOST_W'(rd_host_q[k])))
       && (!rd_valid_q[k] || !rd_forward_q[k] || (read_source[k] == QIDX_W'(rd_source_q[k])))
-      && (read_linked[k] == (rd_counted[k] && !rd_fwd_sent_q[k] && !fwd_held)));
+      && (read_linked[k] == rd_counted[k]));
 
     // A scrub freed by its result keeps its merge state, which nothing reads
     // while the entry is free
@@ -977,7 +979,8 @@ module mch_queues_conserve_props
       && (!settled_previous_q
           || !(rd_valid_q[k] && !rd_served_q[k]
                && (rd_issued_q[k]
-                   || (!rd_poison_q[k] && !(rd_forward_q[k] && (rd_fwd_sent_q[k] || fwd_held))))))
+                   || (!rd_poison_q[k] && !(rd_forward_q[k] && rd_fwd_sent_q[k])))))
+      && (!settled_previous_q || !queue_rdp_fwd_req_o.valid)
       && (wr_valid_q[k] ? (wr_partial_q[k] || wr_merged_q[k])
                         : !(wr_partial_q[k] || wr_from_buffer_q[k] || wr_merge_sent_q[k]
                             || wr_mrd_issued_q[k] || wr_mrd_retired_q[k] || wr_merged_q[k]
@@ -1040,6 +1043,9 @@ module mch_queues_conserve_props
 
   forwarding_read_unlinked :
   cover property (@(posedge clk) disable iff (!rst_n) |read_unlink_entry);
+
+  forward_taken_back :
+  cover property (@(posedge clk) disable iff (!rst_n) settled && queue_rdp_fwd_req_o.valid);
 
   oldest_poison_read_unlinked :
   cover property (@(posedge clk) disable iff (!rst_n) oldest_waiting_linked && |read_unlink_entry);
