@@ -1423,6 +1423,18 @@ timing or bank-state error, that ``STATUS.PHY_ERROR`` stays clear, and that
        after its grant, and every read sent after the alert fell must get
        POISON. The case thus meets the full queue and the lines in the path
        at once.
+   * - ``sub_failed_default.test_failed_forward_waiting_for_slot``
+     - Subchannel 1 holds 21 reads whose lines fill the return path, with the
+       data channel of its port held. Then, for three lines, a read goes to
+       DRAM, a full write of the line waits behind it and a second read of
+       the line is forwarded from the write, so one forward waits for a
+       return slot that never comes. No WR may be driven before F. The alert
+       is held low for good and the data channel stays held until
+       F + ``QUEUE_DEPTH`` + 32, while the write queue checker holds every
+       write entry to ``QUEUE_DEPTH`` + 16 cycles of F. Then the held reads
+       must leave OK, the first reads of the three lines POISON and the
+       forwarded reads OK or POISON, each within ``QUEUE_DEPTH`` + 39 counted
+       cycles of F.
    * - ``sub_failed_default.test_alert_count``
      - Before init the DIMM models pulse the alert of subchannel 0 three
        times and of the last subchannel 260 times, one cycle low each.

@@ -24,6 +24,7 @@ from test_alert import (
     bring_up,
     check_failure_report,
     check_silent,
+    commands_of,
     find_lines,
     finish,
     start_env,
@@ -49,6 +50,9 @@ STREAM_READY = 0.3
 # Lines that the return slots, the read return FIFO and the output queue of a
 # port hold together
 HELD_LINES = 16 + 3 + 2
+# Lines each read first from DRAM, then written in full and read again, so
+# that the second read is forwarded while the write waits behind the first
+FORWARD_LINES = 3
 
 
 class SameCommand:
@@ -526,6 +530,104 @@ async def test_failed_full_queue_always_ready(dut):
     """The failure with the read queue full at F and the data channel ready
     in every cycle from then on."""
     await failed_with_full_queue(dut)
+
+
+async def forward_waiting_at_failure(dut):
+    """Subchannel 1 fills its return path while the data channel of its port
+    is held. Then, for a few lines, a read goes to DRAM, a full write of the
+    line waits behind that read, and a second read of the line is forwarded
+    from the write. No return slot is free for the forward. The alert is held
+    low for good and the data channel stays held until well past
+    F + QUEUE_DEPTH + 16, where the write queue checker bounds the release of
+    every write entry. Every read then leaves once, within QUEUE_DEPTH + 39
+    counted cycles of F."""
+    env = await bring_up(dut, refresh=True)
+    await env.write(REG_IRQ_ENABLE, IRQ_SUBCH_FAILED)
+    hosts = some_hosts(env)
+    sub = FAILED_SUB
+    depth = env.queue_depth
+    dimm = env.dimms[sub]
+    port = env.model.map.channel(lines_on_sub(env, SHARED_GRANULE, sub, 1)[0])
+    recorder = Recorder(env)
+    probe = PortProbe(env, port)
+
+    # Return path full
+    held = lines_on_sub(env, SHARED_GRANULE, sub, HELD_LINES, start=20480)
+    lines = lines_on_sub(env, SHARED_GRANULE, sub, FORWARD_LINES, start=4096)
+    for addr in held + lines:
+        env.preload(addr)
+    env.link.hold.add(("data", port))
+    before = [env.request(hosts[index % len(hosts)], Op.READ, addr) for index, addr in enumerate(held)]
+    await env.wait_for(lambda: all(r.accept is not None for r in before), 2000, "held reads accepted")
+    await env.wait_cycles(300)
+
+    # Read, write and forwarded read of each line
+    queued_from = env.cycle
+    dram_reads, writes, forwarded = [], [], []
+    for index, addr in enumerate(lines):
+        host = hosts[index % len(hosts)]
+        dram_reads.append(env.request(host, Op.READ, addr))
+        writes.append(env.request(host, Op.WRITE, addr))
+        forwarded.append(env.request(host, Op.READ, addr))
+    await env.wait_for(lambda: all(r.response_cycle is not None for r in writes), 2000, "the writes completed")
+    await env.wait_cycles(100)
+    reads_before = before + dram_reads + forwarded
+    assert all(r.response_cycle is None for r in reads_before), "a read was answered with the data channel held"
+    waiting = [await env.host_pending(host) for host in hosts]
+    assert not any(waiting), f"requests still wait for their grant before the failure: HOST_PENDING {waiting}"
+
+    # Stuck alert, with the data channel held past the write bound
+    env.model.may_fail(sub, env.cycle)
+    start = env.cycle
+    dimm.hold_alert(start + 1)
+    env.watchdog_limit = 2 * (STUCK_CYCLES + RESUME_BOUND)
+    seen = await wait_failed(env, sub, STUCK_CYCLES + 2000)
+    failed_at, decided = failure_cycle(env, dimm, True, start)
+    env.model.failure_read(sub, seen)
+    dimm.disarm_refresh_check()
+    dimm.release_alert(env.cycle)
+    late_writes = [r for r in commands_of(dimm, Cmd.WR, after=queued_from) if r.cycle < failed_at]
+    assert not late_writes, \
+        f"{late_writes[0]} driven before F in cycle {failed_at}, so a write did not wait behind its read"
+
+    write_bound = failed_at + depth + FREE_MARGIN
+    await env.wait_for(lambda: env.cycle >= write_bound + 16, 4 * (depth + FREE_MARGIN), "the write bound")
+    assert all(r.response_cycle is None for r in reads_before), "a read left with the data channel held"
+    env.link.hold.discard(("data", port))
+    read_bound = depth + READ_BOUND_MARGIN
+    await env.wait_for(lambda: all(r.response_cycle is not None for r in reads_before), 20 * read_bound,
+                       "the reads of the failed subchannel")
+    await env.drain()
+
+    # Outcomes and bound. A held read had its line before the alert, a read
+    # whose RD never went has none, and a forwarded read may leave either way.
+    busy = {r.response_cycle for r in recorder.done
+            if not r.is_write and r.status != Status.ERROR and env.model.map.sub(r.addr) != sub}
+    counts = [probe.counted_cycles(failed_at, r.response_cycle, busy) for r in reads_before]
+    figure(dut, "sub_failed_forward_waiting", failed_at=failed_at - start,
+           forwarded_ok=sum(1 for r in forwarded if r.status == Status.OK),
+           worst=max(counts), read_bound=read_bound)
+    for request in before:
+        assert request.status == Status.OK, f"{request} answered {request.status}, its line was held before F"
+    for request in dram_reads:
+        assert request.status == Status.POISON, \
+            f"{request} answered {request.status}, so its RD went and the return path was not full"
+    for request in forwarded:
+        assert request.status in (Status.OK, Status.POISON), f"{request} answered {request.status}"
+    over = [(r, count) for r, count in zip(reads_before, counts) if count > read_bound]
+    assert not over, f"{over[0][0]} left {over[0][1]} counted cycles after F in cycle {failed_at}, " \
+                     f"bound {read_bound}"
+
+    check_silent(env, sub, failed_at)
+    await check_failure_report(env, sub)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_failed_forward_waiting_for_slot(dut):
+    """The failure while a forwarded read waits for a return slot and the
+    data channel stays held past the write bound."""
+    await forward_waiting_at_failure(dut)
 
 
 async def bring_up_without_init(dut):
