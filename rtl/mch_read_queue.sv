@@ -85,6 +85,7 @@ module mch_read_queue
   logic                             forward_load;
   logic                             forward_launch;
   logic                             forward_drop;
+  logic                             failed_settled_q;
   logic           [QUEUE_DEPTH-1:0] release_request;
   logic           [QUEUE_DEPTH-1:0] release_grant;
   logic                             release_grant_valid;
@@ -155,13 +156,28 @@ module mch_read_queue
   // entry that was granted or poisoned since is never picked. The source write
   // keeps its full data while the read counts on it. The failure, which comes
   // late from the recovery, only masks the grant.
-  assign forward_load = !forward_request_q.valid || rdp_queue_fwd_ready_i;
+
+  // A request is loaded only into an empty register, and the accept only
+  // clears it, because the accept comes late through the write buffer's read
+  // port and would otherwise drive the pick and every entry. This adds one
+  // cycle to each forward, whose claim in the read return takes five.
+  assign forward_load = !forward_request_q.valid;
   assign forward_launch = forward_load && !phy_queue_failed_i;
 
-  // The settled failure takes back a forward that the read return has not
-  // accepted. It may wait for a return slot, and the slots can all wait on a
-  // held data channel while the read keeps its count on the write entry.
-  assign forward_drop = forward_request_q.valid && failed_settled_i;
+  // A forward that the read return has not accepted by the settle cycle is
+  // taken back in the cycle after it. It may wait for a return slot, and the
+  // slots can all wait on a held data channel while the read keeps its count
+  // on the write entry. The read return accepts nothing after the settle
+  // cycle, and waiting that one cycle keeps the failed flag off its accept.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_settled_q <= 1'b0;
+    end else if (failed_settled_i && !failed_settled_q) begin
+      failed_settled_q <= 1'b1;
+    end
+  end
+
+  assign forward_drop = forward_request_q.valid && failed_settled_q;
 
   for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_forward_eligible
     assign forward_waiting[k] = (state_q[k] == RQ_FORWARD);
@@ -200,7 +216,7 @@ module mch_read_queue
       forward_request_q.wq_index <= source_q[forward_grant_index];
       forward_request_q.host <= host_q[forward_grant_index];
       forward_request_q.tag <= tag_q[forward_grant_index];
-    end else if (forward_drop) begin
+    end else if (rdp_queue_fwd_ready_i || forward_drop) begin
       forward_request_q.valid <= 1'b0;
     end
   end

@@ -150,18 +150,15 @@ module mch_read_return
   assign claim_lost = claim_valid_q && queue_ret_alloc_i.valid
                       && (queue_ret_alloc_i.slot == claim_slot_q);
 
-  // Once failed we drop the claim and read nothing more from the write
-  // buffer, because the read queue takes the forward back in the same cycle
+  // Once failed no claim starts, and a claim in progress is dropped at the
+  // end of the settle cycle. A buffer read may still be accepted in that
+  // cycle, which keeps the failed flag off the accept, and the read queue
+  // takes back a forward that is still waiting one cycle later.
   assign claim_start = queue_ret_fwd_req_i.valid && !claim_valid_q && (claim_candidates != '0)
                        && !queue_ret_failed_i;
 
   assign ret_wrp_fwd_rd_o = '{
-          valid:
-          claim_valid_q
-          && (
-          claim_age_q == CLAIM_AGE_W'(FWD_HIDE_CYCLES)
-          ) && !
-          queue_ret_failed_i,
+          valid: claim_valid_q && (claim_age_q == CLAIM_AGE_W'(FWD_HIDE_CYCLES)),
           index: queue_ret_fwd_req_i.wq_index
       };
   assign fwd_commit = ret_wrp_fwd_rd_o.valid && wrp_ret_fwd_rd_ready_i;

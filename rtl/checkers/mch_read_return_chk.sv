@@ -118,9 +118,13 @@ module mch_read_return_chk
       queue_ret_fwd_req_i
   ));
 
+  // A buffer read may still be accepted in the settle cycle, and none after
   failed_starts_no_forward_a :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_ret_failed_i |-> !claim_start);
+
+  failed_reads_no_buffer_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    queue_ret_failed_i |-> !claim_start && !ret_wrp_fwd_rd_o.valid && !ret_queue_fwd_ready_o);
+    queue_ret_failed_i |=> !ret_wrp_fwd_rd_o.valid && !ret_queue_fwd_ready_o);
 
   failed_drops_claim_a :
   assert property (@(posedge clk) disable iff (!rst_n) queue_ret_failed_i |=> !claim_valid_q);
