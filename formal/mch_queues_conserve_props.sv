@@ -41,6 +41,7 @@ module mch_queues_conserve_props
     input logic                              rdp_queue_poison_ready_i,
     input logic                              scrub_cancelled,
     input logic                 [SETTLE_W-1:0] settle_count,
+    input logic                              read_settled,
     input logic                 [QUEUE_DEPTH-1:0] read_linked,
     input logic                 [QUEUE_DEPTH-1:0] read_unlink_entry,
     input mch_wbuf_idx_t                     unlink,
@@ -103,15 +104,18 @@ module mch_queues_conserve_props
   logic [SETTLE_W-1:0] failed_cycles_q;
   logic                settled;
   logic                settled_previous_q;
+  logic                settled_twice_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       failed_previous_q  <= 1'b0;
       failed_cycles_q    <= '0;
       settled_previous_q <= 1'b0;
+      settled_twice_q    <= 1'b0;
     end else begin
       failed_previous_q  <= phy_queue_failed_i;
       settled_previous_q <= settled;
+      settled_twice_q    <= settled_previous_q;
       if (phy_queue_failed_i && !settled) begin
         failed_cycles_q <= failed_cycles_q + SETTLE_W'(1);
       end
@@ -133,7 +137,7 @@ module mch_queues_conserve_props
   assert property (@(posedge clk) disable iff (!rst_n)
     (queue_rdp_failed_o == settled) && (settle_count == failed_cycles_q)
     && ((failed_cycles_q == '0) || failed_previous_q) && (failed_cycles_q <= SETTLE_CYCLES)
-    && (!settled_previous_q || settled));
+    && (!settled_previous_q || settled) && (read_settled == settled_previous_q));
 
   // Events
   logic               read_insert;
@@ -188,6 +192,7 @@ module mch_queues_conserve_props
     logic retired_here;
     logic fwd_sent_here;
     logic fwd_done_here;
+    logic fwd_held_here;
     logic settle_poison_here;
     logic settle_served_here;
 
@@ -197,10 +202,12 @@ module mch_queues_conserve_props
                           && (retire_index == INDEX_W'(k));
     assign fwd_sent_here = fwd_accepted && (queue_rdp_fwd_req_o.rq_index == QIDX_W'(k));
     assign fwd_done_here = rdp_queue_fwd_done_i.valid && (fwd_rq_index == INDEX_W'(k));
+    assign fwd_held_here = queue_rdp_fwd_req_o.valid && (queue_rdp_fwd_req_o.rq_index == QIDX_W'(k));
     assign settle_served_here = settled && rd_valid_q[k] && !rd_served_q[k] && rd_issued_q[k];
     assign settle_poison_here = settled && rd_valid_q[k] && !rd_served_q[k] && !rd_poison_q[k]
                                 && !rd_issued_q[k]
-                                && !(rd_forward_q[k] && rd_fwd_sent_q[k]);
+                                && !(rd_forward_q[k]
+                                     && (rd_fwd_sent_q[k] || (fwd_held_here && !settled_previous_q)));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -532,9 +539,11 @@ module mch_queues_conserve_props
     !rdp_queue_fwd_done_i.valid
     || (rd_fwd_sent_q[fwd_rq_index] && (rd_source_q[fwd_rq_index] == fwd_wq_index)));
 
-  // The read return starts no forward once the failure has settled
+  // The read return may still accept a forward in the settle cycle, and none
+  // after it
   forward_accepted_before_settle :
-  assume property (@(posedge clk) disable iff (!rst_n) !(settled && rdp_queue_fwd_ready_i));
+  assume property (@(posedge clk) disable iff (!rst_n)
+    !(settled_previous_q && rdp_queue_fwd_ready_i));
 
   // Once the failure has settled, the read return answers a merge RD or
   // scrub RD that was driven but did not retire with a poisoned line
@@ -979,8 +988,8 @@ module mch_queues_conserve_props
       && (!settled_previous_q
           || !(rd_valid_q[k] && !rd_served_q[k]
                && (rd_issued_q[k]
-                   || (!rd_poison_q[k] && !(rd_forward_q[k] && rd_fwd_sent_q[k])))))
-      && (!settled_previous_q || !queue_rdp_fwd_req_o.valid)
+                   || (!rd_poison_q[k] && !(rd_forward_q[k] && (rd_fwd_sent_q[k] || fwd_held))))))
+      && (!settled_twice_q || !queue_rdp_fwd_req_o.valid)
       && (wr_valid_q[k] ? (wr_partial_q[k] || wr_merged_q[k])
                         : !(wr_partial_q[k] || wr_from_buffer_q[k] || wr_merge_sent_q[k]
                             || wr_mrd_issued_q[k] || wr_mrd_retired_q[k] || wr_merged_q[k]
@@ -1045,7 +1054,12 @@ module mch_queues_conserve_props
   cover property (@(posedge clk) disable iff (!rst_n) |read_unlink_entry);
 
   forward_taken_back :
-  cover property (@(posedge clk) disable iff (!rst_n) settled && queue_rdp_fwd_req_o.valid);
+  cover property (@(posedge clk) disable iff (!rst_n)
+    settled && !settled_previous_q && queue_rdp_fwd_req_o.valid && !rdp_queue_fwd_ready_i);
+
+  forward_accepted_at_settle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    settled && !settled_previous_q && queue_rdp_fwd_req_o.valid && rdp_queue_fwd_ready_i);
 
   oldest_poison_read_unlinked :
   cover property (@(posedge clk) disable iff (!rst_n) oldest_waiting_linked && |read_unlink_entry);
