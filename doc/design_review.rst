@@ -1621,11 +1621,11 @@ Interface Specification states that every access completes without one.
      - At F a read whose forward waits for a return slot keeps its count on
        the write entry. With the port's data channel held the slots stay
        busy, so the entry can still be held at F + 48.
-     - Once the failure has settled, the read return starts no slot claim
-       and drops a claim in progress, and the read queue takes back a forward
-       that the read return has not accepted. The read goes to POISON still
-       linked and gives up its count through the unlink. A forward whose
-       buffer read was accepted still leaves with OK.
+     - From the settle cycle the read return starts no slot claim and drops
+       a claim in progress, and in the next cycle the read queue takes back
+       a forward that the read return has not accepted. The read goes to
+       POISON still linked and gives up its count through the unlink. A
+       forward whose buffer read was accepted still leaves with OK.
      - ``sub_failed_*``: ``test_failed_forward_waiting_for_slot``. Write
        queue checker, ``failed_entry_freed_a``. Read queue checker,
        ``failed_takes_forward_back_a`` and ``dropped_forward_poisoned_a``.

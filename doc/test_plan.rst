@@ -1428,7 +1428,7 @@ timing or bank-state error, that ``STATUS.PHY_ERROR`` stays clear, and that
        data channel of its port held. Then, for three lines, a read goes to
        DRAM, a full write of the line waits behind it and a second read of
        the line is forwarded from the write, so one forward waits for a
-       return slot that never comes. No WR may be driven before F. The alert
+       return slot that never comes and is taken back after the settle. No WR may be driven before F. The alert
        is held low for good and the data channel stays held until
        F + ``QUEUE_DEPTH`` + 32, while the write queue checker holds every
        write entry to ``QUEUE_DEPTH`` + 16 cycles of F. Then the held reads
