@@ -2117,8 +2117,8 @@ No forward claim can take a free slot ahead of an answer, because no claim
 starts once the failure has settled. A read granted after F + 5 has a path of
 10 cycles from the cycle after its grant (2 to its insert, 1 before the
 POISON pick weighs it, 6 to the port and 1 for the data channel's pick), so it
-leaves within ``QUEUE_DEPTH`` + 32. Once a path has filled, every counted cycle hands over a
-response of the subchannel until the read leaves, because each stage passes
+leaves within ``QUEUE_DEPTH`` + 32. Once a path has filled, every counted
+cycle hands over a response of the subchannel until the read leaves, because each stage passes
 one line per cycle and the third place of the read return FIFO makes up for
 its registered room. For example, at a depth of 8 a read can find 21 lines in
 the slots and FIFOs, one answer waiting for a slot and 7 other reads in the
