@@ -4,11 +4,12 @@ from bisect import bisect_right
 
 import cocotb
 
-from mch_tb.env import SHARED_GRANULE
+from mch_tb.env import SHARED_GRANULE, MchEnv
 from mch_tb.errlog import IRQ_SUBCH_FAILED, REG_SCRUB_COUNT, REG_SCRUB_CTRL, REG_SCRUB_PERIOD
 from mch_tb.host_fields import INGRESS_SLOTS, LINE_BYTES, Op, Status
 from mch_tb.model import (
     REG_ALERT_COUNT,
+    REG_ARB_AGE_LIMIT,
     REG_HOST_CAP,
     REG_HOST_PENDING,
     REG_IRQ_ENABLE,
@@ -19,6 +20,7 @@ from mch_tb.model import (
 )
 from mch_tb.phy_fields import Cmd
 from test_alert import (
+    DEFAULT_WINDOW,
     RESUME_BOUND,
     STUCK_CYCLES,
     bring_up,
@@ -27,6 +29,7 @@ from test_alert import (
     find_lines,
     finish,
     start_env,
+    touches,
     wait_failed,
     whole_cycle,
 )
@@ -49,6 +52,35 @@ STREAM_READY = 0.3
 # Lines that the return slots, the read return FIFO and the output queue of a
 # port hold together
 HELD_LINES = 16 + 3 + 2
+
+# Forwards held at the data channel through a stuck alert
+HOT_LINES = 3
+FORWARD_RETRY_LIMIT = 15
+READ_SHARE = 0.55
+FULL_WRITE_SHARE = 0.35
+ALERT_LOW_CYCLES = 300
+# Free entries that the age bound of Arbitration asks of a queue. The reads
+# leave that many in the read queue, so no read waits at the arbiter while the
+# data channel is held and every read can be dated from F.
+AGE_BOUND_FREE = 3
+FEED_PAST_F = 16
+PROBE_WRITES = 4
+# New writes of an idle host go out this many cycles apart, so that the host
+# holds few entries of a small write queue at a time
+PROBE_SPACING = 6
+# A short age limit keeps the grant deadlines of the writes inside the hold
+PROBE_AGE_LIMIT = 32
+# Seeds of the traffic and of the hold's timing. Each leaves forwards held
+# at F on its build, with the random start state of the case's own run.
+FORWARD_SEED_DEFAULT = 9
+FORWARD_SEED_SMALL = 11
+# Hosts whose HOST_PENDING is read back to back through the hold. The others
+# are read at the write bound and just before the release.
+POLLED_HOSTS = 4
+# Cycles from an insert to its completion on the no-data channel that the
+# probe allows. This is testbench slack, the Interface Specification gives no
+# figure.
+COMPLETION_SLACK = 16
 
 
 class SameCommand:
@@ -90,17 +122,22 @@ class PendingProbe:
     """Polls HOST_PENDING of one host over APB, back to back, so that the
     grant of each of its requests can be dated from below."""
 
-    def __init__(self, env, host):
+    def __init__(self, env, host, poll=True):
         self.env = env
         self.host = host
         self.samples = []
-        self.running = True
-        self.task = cocotb.start_soon(self._run())
+        self.running = poll
+        self.task = cocotb.start_soon(self._run()) if poll else None
 
     async def _run(self):
         while self.running:
-            access = await self.env.apb.read(REG_HOST_PENDING + 4 * self.host)
-            self.samples.append((access.done_cycle, access.rdata & PENDING_MASK))
+            await self.sample()
+
+    async def sample(self):
+        access = await self.env.apb.read(REG_HOST_PENDING + 4 * self.host)
+        waiting = access.rdata & PENDING_MASK
+        self.samples.append((access.done_cycle, waiting))
+        return waiting
 
     def stop(self):
         self.running = False
@@ -526,6 +563,258 @@ async def test_failed_full_queue_always_ready(dut):
     """The failure with the read queue full at F and the data channel ready
     in every cycle from then on."""
     await failed_with_full_queue(dut)
+
+
+class ForwardTraffic:
+    """Every host sends reads, full and partial writes to three hot lines of
+    its own on one subchannel. A read becomes a full write while the
+    unanswered reads of the subchannel fill its return path and all but
+    AGE_BOUND_FREE entries of its read queue."""
+
+    def __init__(self, env, hosts, sub):
+        self.env = env
+        # Each host's lines start in bank groups of their own, so the hosts
+        # do not all meet in the same three banks
+        self.hot = {host: lines_on_sub(env, host, sub, HOT_LINES, start=512 + 4 * HOT_LINES * host)
+                    for host in hosts}
+        for addr in [a for lines in self.hot.values() for a in lines]:
+            env.preload(addr)
+        self.read_limit = env.queue_depth + HELD_LINES - AGE_BOUND_FREE
+        self.open_reads = set()
+        self.sent = {host: [] for host in hosts}
+        env.scoreboard.listeners.append(self.open_reads.discard)
+        self.feeder = Feeder(env, hosts, self._send, depth=2)
+
+    def _send(self, host):
+        env = self.env
+        rng = env.rng
+        addr = rng.choice(self.hot[host])
+        roll = rng.random()
+        if roll < READ_SHARE and len(self.open_reads) < self.read_limit:
+            request = env.request(host, Op.READ, addr)
+            self.open_reads.add(request)
+        elif roll < READ_SHARE + FULL_WRITE_SHARE:
+            request = env.request(host, Op.WRITE, addr)
+        else:
+            request = env.request(host, Op.WRITE_PARTIAL, addr, byte_en=rng.getrandbits(LINE_BYTES))
+        self.sent[host].append(request)
+
+    def stop(self):
+        """Stop, and take back what the link has not sent yet."""
+        self.feeder.stop()
+        for queue in self.env.link.queues:
+            self.open_reads.difference_update(queue)
+            queue.clear()
+        for host, requests in self.sent.items():
+            self.sent[host] = [r for r in requests if r.accept is not None]
+
+    def all_sent(self):
+        return [r for requests in self.sent.values() for r in requests]
+
+
+def write_deadlines(env, requests, granted_by, since, age_limit):
+    """Grant deadlines of one host's writes from cycle since on, when every
+    write entry is free. A write counts only while every older request of
+    its host that may still wait is a write, because a waiting read may be
+    held by a full read queue. Each older one adds a round of the arbiter and
+    the 16 cycles within which its entry is free again, which covers a queue
+    that new writes fill."""
+    deadlines = {}
+    for index, request in enumerate(requests):
+        if not request.is_write:
+            continue
+        start = max(request.accept, since)
+        older = [r for r, upper in zip(requests[:index], granted_by[:index]) if upper is None or upper > start]
+        if any(not r.is_write for r in older):
+            continue
+        deadlines[request] = start + age_limit + 4 + 2 * env.num_hosts \
+            + len(older) * (2 * env.num_hosts + 1 + FREE_MARGIN)
+    return deadlines
+
+
+async def forward_with_data_channel_held(dut):
+    env = MchEnv(dut)
+    env.rng.seed(FORWARD_SEED_DEFAULT if env.default_build else FORWARD_SEED_SMALL)
+    env.window = DEFAULT_WINDOW
+    await env.start()
+    await env.setup(refresh=False)
+    await env.write(REG_REPLAY_RETRY_LIMIT, FORWARD_RETRY_LIMIT)
+    env.retry_limit = FORWARD_RETRY_LIMIT
+    hosts = some_hosts(env)
+    sub = FAILED_SUB
+    depth = env.queue_depth
+    dimm = env.dimms[sub]
+    for host in hosts:
+        await env.write(REG_HOST_CAP + 4 * host, depth | depth << 8)
+    await env.write(REG_ARB_AGE_LIMIT, PROBE_AGE_LIMIT)
+    port = env.model.map.channel(lines_on_sub(env, SHARED_GRANULE, sub, 1)[0])
+    recorder = Recorder(env)
+    probe = PortProbe(env, port)
+
+    # Timing of the hold
+    warmup = env.rng.randint(200, 800)
+    lead = env.rng.randint(100, 150)
+    hold_after = env.rng.randint(140, 220)
+
+    traffic = ForwardTraffic(env, hosts, sub)
+    await env.wait_cycles(warmup)
+
+    # Data channel held, then the stuck alert. Every host's grants are dated
+    # through HOST_PENDING from then on.
+    env.link.hold.add(("data", port))
+    first_low = env.cycle + lead
+    env.model.may_fail(sub, first_low)
+    dimm.hold_alert(first_low, ALERT_LOW_CYCLES)
+    pending_probes = {host: PendingProbe(env, host, poll=host in hosts[:POLLED_HOSTS]) for host in hosts}
+    expected_failure = first_low + STUCK_CYCLES + 3
+    env.watchdog_limit = 4 * STUCK_CYCLES + 2000
+    await env.wait_for(lambda: env.cycle >= expected_failure + FEED_PAST_F, 2 * ALERT_LOW_CYCLES, "the failure")
+    traffic.stop()
+    seen = await wait_failed(env, sub, 200)
+    failed_at, _ = failure_cycle(env, dimm, True, first_low)
+
+    # Reads held at F, and those that are surely forwards. The last write of
+    # the host's own line sent before the read is in the queue by the read's
+    # grant, and it serves the read unless a WR to the line's column may
+    # have retired by then: one driven from that write's earliest grant on
+    # and REPLAY_WINDOW cycles or more before the read's latest grant and
+    # before the alert fell. Grants are dated through HOST_PENDING.
+    sent = traffic.all_sent()
+    held_at_f = [r for r in sent if not r.is_write and r.accept < failed_at
+                 and (r.response_cycle is None or r.response_cycle >= failed_at)]
+    granted_from = {}
+    granted_by = {}
+    for host in hosts:
+        own = traffic.sent[host]
+        granted_from.update(zip(own, pending_probes[host].granted_from(own)))
+        granted_by.update(zip(own, pending_probes[host].granted_by(own)))
+    stores = [r for r in dimm.commands if r.command.cmd == Cmd.WR and r.cycle < first_low]
+    forwards = []
+    for read in held_at_f:
+        grant = granted_by.get(read)
+        earlier = [w for w in traffic.sent[read.host] if w.is_write and w.addr == read.addr and w.accept < read.accept]
+        if grant is None or not earlier:
+            continue
+        retired_by = min(grant, first_low + 1) - env.window
+        written_from = granted_from[earlier[-1]]
+        if not any(written_from <= r.cycle <= retired_by and touches(env, read.addr, r.command) for r in stores):
+            forwards.append(read)
+
+    # From F + QUEUE_DEPTH + 16 every write entry is free. Hosts with nothing
+    # waiting send new writes, so that every host has writes to be granted
+    # while the data channel is still held.
+    free_by = failed_at + depth + FREE_MARGIN
+    await env.wait_for(lambda: env.cycle >= free_by, 2 * depth + 2 * FREE_MARGIN, "the write bound")
+    pending = [await pending_probes[host].sample() for host in hosts]
+    idle_hosts = [host for host, waiting in zip(hosts, pending) if not waiting]
+    probe_start = env.cycle
+    for host in idle_hosts:
+        lines = lines_on_sub(env, host, sub, PROBE_WRITES, start=8192)
+        for index, addr in enumerate(lines):
+            traffic.sent[host].append(env.request(host, Op.WRITE, addr, not_before=probe_start + index * PROBE_SPACING))
+    await env.wait_for(lambda: all(r.accept is not None for r in traffic.all_sent()), 400, "the new writes accepted")
+    per_host = {host: pending[index] + (PROBE_WRITES if host in idle_hosts else 0) for index, host in enumerate(hosts)}
+    release_at = max(failed_at + hold_after,
+                     env.cycle + PROBE_AGE_LIMIT + 4 + 2 * env.num_hosts
+                     + max(per_host.values()) * (2 * env.num_hosts + 1 + FREE_MARGIN) + COMPLETION_SLACK + 8)
+    await env.wait_for(lambda: env.cycle >= release_at, release_at - env.cycle + 8, "the end of the hold")
+    before_release = [await pending_probes[host].sample() for host in hosts]
+    env.link.hold.discard(("data", port))
+    released = env.cycle
+    await env.drain()
+    for pending_probe in pending_probes.values():
+        pending_probe.stop()
+    await env.wait_cycles(8)
+
+    # Write grants against their deadlines, each granted by its completion
+    # or by the first HOST_PENDING read that no longer counts it
+    late = []
+    deadlines = {}
+    for host in hosts:
+        own = traffic.sent[host]
+        upper = []
+        for request, grant in zip(own, pending_probes[host].granted_by(own)):
+            bounds = [c for c in (grant, request.response_cycle if request.is_write else None) if c is not None]
+            upper.append(min(bounds, default=None))
+        host_deadlines = write_deadlines(env, own, upper, free_by, PROBE_AGE_LIMIT)
+        deadlines.update(host_deadlines)
+        for request, bound in host_deadlines.items():
+            granted = upper[own.index(request)]
+            if granted > bound + COMPLETION_SLACK:
+                late.append((request, granted, bound))
+
+    # Read bound in ready cycles from F, or from the cycle after the latest
+    # possible grant. No ready cycle comes before the release, so a read
+    # granted by then counts from F.
+    partner = sub ^ 1
+    busy = {r.response_cycle for r in recorder.done
+            if not r.is_write and r.status != Status.ERROR and env.model.map.sub(r.addr) == partner}
+    read_bound = depth + READ_BOUND_MARGIN
+    counts = []
+    slow = []
+    undated = []
+    for host in hosts:
+        own = traffic.sent[host]
+        upper = pending_probes[host].granted_by(own)
+        for request, grant in zip(own, upper):
+            if request.is_write or request.response_cycle < failed_at:
+                continue
+            if grant is None:
+                undated.append(request)
+                continue
+            first = max(failed_at, grant + 1)
+            count = probe.counted_cycles(first, request.response_cycle, busy)
+            counts.append(count)
+            if count > read_bound:
+                slow.append((request, first, count))
+
+    wrong_writes = [r for r in sent if r.is_write and r.accept > seen and r.status != Status.ERROR]
+    figure(dut, "failed_forward_held", warmup=warmup, lead=lead, hold_after=hold_after,
+           alert_fell=first_low, failed_at=failed_at, seen=seen, held_at_f=len(held_at_f),
+           beyond_return_path=len(held_at_f) - HELD_LINES, forwards_at_f=len(forwards),
+           forwards_ok=sum(1 for r in forwards if r.status == Status.OK),
+           pending_at_bound=sum(pending), new_writes=len(idle_hosts) * PROBE_WRITES,
+           timed_writes=len(deadlines), late_writes=len(late), released=released,
+           read_worst=max(counts, default=None), read_bound=read_bound)
+
+    problems = []
+    for request, granted, bound in late[:4]:
+        problems.append(f"{request} granted by cycle {granted} at the earliest sign, deadline {bound} + "
+                        f"{COMPLETION_SLACK}, every write entry free from cycle {free_by} (F in cycle {failed_at}), "
+                        f"data channel held until cycle {released}")
+    for request, first, count in slow[:4]:
+        problems.append(f"{request} left in cycle {request.response_cycle}, {count} ready cycles from cycle {first} "
+                        f"(F in cycle {failed_at}), bound {read_bound}")
+    if undated:
+        problems.append(f"{len(undated)} reads cannot be dated, such as {undated[0]}: HOST_PENDING "
+                        f"{before_release} just before the release in cycle {released}")
+    for request in wrong_writes[:2]:
+        problems.append(f"{request} answered {request.status}, sent after SUBCH_FAILED read set in cycle {seen}")
+    for problem in problems:
+        env.log.error(problem)
+    assert len(held_at_f) > HELD_LINES, \
+        f"{len(held_at_f)} reads held at F, no more than the {HELD_LINES} lines of the return path"
+    assert forwards, "no read held at F is surely a forward from a queued write"
+    assert deadlines, "no write could be timed from the write bound on"
+    assert not problems, problems[0]
+
+    check_silent(env, sub, failed_at)
+    await check_failure_report(env, sub, irq=False)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_failed_forward_with_data_channel_held(dut):
+    """Every host sends reads, full and partial writes to three hot lines of
+    its own on FAILED_SUB, so reads are forwarded from queued writes, with
+    every cap at the queue depth and REPLAY_RETRY_LIMIT at 15. The data
+    channel of its port is held from 100 to 150 cycles before a 300-cycle
+    stuck alert until at least 140 cycles after F. From F + QUEUE_DEPTH + 16
+    the writes must meet the age bound while the channel is still held,
+    every read leaves within QUEUE_DEPTH + 39 ready cycles of F or of its
+    grant, forwarded reads with their line or POISON, and every request is
+    answered once."""
+    await forward_with_data_channel_held(dut)
 
 
 async def bring_up_without_init(dut):
