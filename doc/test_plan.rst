@@ -1423,6 +1423,29 @@ timing or bank-state error, that ``STATUS.PHY_ERROR`` stays clear, and that
        after its grant, and every read sent after the alert fell must get
        POISON. The case thus meets the full queue and the lines in the path
        at once.
+   * - ``sub_failed_default.test_failed_forward_with_data_channel_held``
+     - Every host sends reads (55%), full writes (35%) and partial writes to
+       three hot lines of its own on subchannel 1, so reads are forwarded
+       from queued writes. ``HOST_CAP`` is at the queue depth,
+       ``REPLAY_RETRY_LIMIT`` at 15 and ``ARB_AGE_LIMIT`` at 32, with refresh
+       and scrub off. The data channel of the port is held from 100 to 150
+       cycles before the alert of subchannel 1 goes low for 300 cycles, so
+       the subchannel fails, and it stays held until at least 140 cycles
+       after F. A read becomes a full write while the unanswered reads would
+       fill the return path and all but three read entries, so no read waits
+       at the arbiter. More than 21 reads must be held at F, and at least one
+       of them must surely be a forward: a write of its line was sent before
+       it, and no WR to that column can have retired by its grant, which
+       ``HOST_PENDING`` dates. From F + ``QUEUE_DEPTH`` + 16 every host with
+       nothing waiting sends four new writes. While the data channel is
+       still held, every write with only writes waiting ahead of it must be
+       granted within the age bound of Arbitration, plus 16 cycles for each
+       older write and 16 cycles for its completion. Every read must leave
+       within ``QUEUE_DEPTH`` + 39 ready cycles of F or of its grant, a
+       forward with its line and OK or with POISON, and every request is
+       answered once. The write-queue checker holds every entry to
+       ``QUEUE_DEPTH`` + 16 cycles of F. The seed of the traffic and the hold
+       is fixed (11). Also run on ``sub_failed_small``.
    * - ``sub_failed_default.test_alert_count``
      - Before init the DIMM models pulse the alert of subchannel 0 three
        times and of the last subchannel 260 times, one cycle low each.

@@ -442,9 +442,12 @@ under one of the items below.
 - Failed subchannel write entries (design review, W-6): a read whose
   forward waits for a return slot when the subchannel fails keeps its
   count on the write entry, so with the port's data channel held the entry
-  can be held past `QUEUE_DEPTH` + 16 cycles of F. No case drives it. The
-  mend would stop new slot claims after the failure and send such a forward
-  to POISON.
+  can be held past `QUEUE_DEPTH` + 16 cycles of F. The case
+  `test_failed_forward_with_data_channel_held` drives it on both builds, where
+  the write queue checker finds an entry held until the data channel
+  resumes. The port checks of that case pass, because one held entry leaves
+  room for the new writes. The mend would stop new slot claims after the
+  failure and send such a forward to POISON.
 - Refresh debt at the widest spacing: with `T_RP` at 1,023 nCK and
   `T_REFI` at 1,600 nCK a forced REFsb round closes one bank index at a time,
   each REFsb `T_RP` after its PREsb, and takes about 1,030 cycles, so two
