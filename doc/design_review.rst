@@ -35,7 +35,9 @@ second was not taken (P-10). The W-cases come from the review of three
 changes before their RTL: a settle after every timing write (W-1 to W-5),
 the release of a failed subchannel's write entries (W-6 to W-10), and a
 change of mode that waits for the rows just opened (W-11 to W-14 on its
-first form, W-15 and W-16 on the form that was built). Each
+first form, W-15 and W-16 on the form that was built). The X-cases come
+from cycle traces of the rows that forced refreshes still close unused, and
+from two trial changes of the mode worked through against them. Each
 finding below held for the plan or change, and its fix
 is in the design or, for a part not built yet, in the Interface
 Specification, except where the row says it is open. The last column names
@@ -1412,9 +1414,10 @@ Interface Specification states that every access completes without one.
        command, opens no rows for a mode it wants to leave, and an aged head
        changes the mode at once (W-11 to W-16). The same-bank case and the
        small build now pass. One row of the default build's all-bank case
-       is still closed unused (not traced), and the full-queue cases close
-       24 and 18 rows instead of 79 and 38, most of them after other
-       traffic, which the rule allows.
+       is still closed unused (traced in X-1), and the full-queue cases
+       close 24 and 18 rows instead of 79 and 38, most of them after other
+       traffic, which the rule allows. X-2 is a cause that no exception
+       covers.
      - ``timing_rules_*``: ``test_forced_refresh_no_idle_rows_all_bank``
        (default build listed as failing), ``..._same_bank``. Scheduler
        testbench: ``test_held_writes_leave_reads_going``,
@@ -1705,6 +1708,52 @@ Interface Specification states that every access completes without one.
        for 200 to 600 cycles with full queues in a trial, not traced.
        Stopping only the ACTs of WRs that are not aged mended the case and
        gave 91.2% utilization against 90.6%, but left one REFab whose banks
-       saw no command for 94 cycles, also not traced.
+       saw no command for 94 cycles, also not traced. The same stop in write
+       mode without a drain removed the row of X-1 but, over 18 start states
+       of the forced-refresh load on the default build, raised the rows that
+       forced refreshes close unused from 12 to 23, so it was not taken.
+     - None
+   * - X-1
+     - low
+     - The row left in ``timing_rules_default.test_forced_refresh_no_idle_rows_all_bank``
+       (subchannel 0, bg1 bank2, ACT in cycle 3005, ready from 3012, closed
+       in 3030 for the REFab of 3036). An aged head WR (bg0 bank1) had
+       interrupted read mode in 3002, and during the interrupt the write side
+       opened rows for the next aged WR (bg1 bank3, ACT 3003) and for a WR
+       that was not aged (bg1 bank2, ACT 3005, W-16). The WR to bg1 bank3
+       went in 3010, so the other WR of bank group 1 could go only from 3018
+       (``T_CCD_L_WR``). The hold for the tick reached the scheduler in 3008
+       and RD and WR to every bank stopped in 3016, so the row's WR never
+       went. No read was a row hit and every ACT was held, so nothing at all
+       was placed from 3011 to 3029.
+     - The column command was kept back by the spacing of another WR, an
+       exception that the Interface Specification (section Refresh) lists.
+       The case counts it because it looks only for a RD or WR placed from
+       the row's ready point on, and the WR that held it back went two
+       cycles before that point. Of 12 rows found at 8 start states of the
+       same load, 8 are of this kind (a WR to the row's bank group within
+       the row's ``T_RCD``), 2 are X-2, and 2 were closed by a PRE of their
+       own bank before the hold. Removing them would take a hold that leads
+       the tick by the column spacing as well as by ``T_RCD``. Open.
+     - ``timing_rules_default``: ``test_forced_refresh_no_idle_rows_all_bank``
+       (listed as failing)
+   * - X-2
+     - medium
+     - With REFab at a debt limit of 2 and ``T_REFI`` at 3,200 nCK, subchannel
+       1 opened two rows for WRs in write mode (bg6 bank3 in cycle 3404, bg5
+       bank2 in 3406). In 3406 an aged RD to a closed bank became the head,
+       whose ACT did not fit after those two ACTs, and it ended write mode
+       at once, although both rows were marked. In 3407 the hold for the
+       tick held every ACT, read mode had no row hit and served no WR, and
+       nothing was placed until the PREab of 3424 closed both rows unused.
+       No exception of the rule covers it.
+     - Open. A head RD ends write mode at once, so the write marks hold
+       nothing back for it (W-12). Two trials in a copy of the tree made the
+       head RD wait for the marks. Waiting in every case removed these rows
+       and cut the rows of 8 start states from 12 to 4, but lets WRs that
+       are not aged go ahead of an aged RD that could go, against section
+       Scheduling. Waiting only while the head RD still needs its row gave
+       the same 4 rows but 29 rows in the all-bank full-queue case of
+       ``refresh_hold_default`` against 24, so neither was taken.
      - None
 
