@@ -398,15 +398,21 @@ Failing tests stay in the suite and are listed in `dv/known_failures.yaml`,
 so they are reported but do not fail `make test`. Six cases fail, each
 under one of the items below.
 
-- Forced refresh and rows left by an aged WR (design review, G-8, P-4 and
-  W-11 to W-16): the scheduler now changes mode only once the rows just
-  opened for the side it leaves have had a column command, but an aged head
-  is exempt, as the Interface Specification sends aged requests first. With
+- Forced refresh and rows left by an aged WR (design review, G-8, P-4,
+  W-11 to W-16, X-1 and X-2): the scheduler now changes mode only once the
+  rows just opened for the side it leaves have had a column command, but an
+  aged head is exempt, as the Interface Specification sends aged requests
+  first. With
   every host streaming and a REFab forced at every tick, one row in the
   default build is still opened and closed unused while the subchannel
   places no RD or WR
-  (`timing_rules_default.test_forced_refresh_no_idle_rows_all_bank`). The
-  same-bank case and the small build pass. The two full-queue cases of
+  (`timing_rules_default.test_forced_refresh_no_idle_rows_all_bank`). Its
+  WR was kept back by `T_CCD_L_WR` after a WR to the same bank group placed
+  just before the row was ready, which the Refresh rule allows but the case
+  counts (X-1). An aged RD at the head that still needs its row ends write
+  mode at once and can leave rows just opened for WRs to be closed unused,
+  which no exception covers (X-2). The same-bank case and the small build
+  pass. The two full-queue cases of
   `refresh_hold_default` count every row closed unused, also where other
   traffic kept its column command back, and still find 24 (all-bank) and 18
   (same-bank) rows, against 79 and 38 before. Their worst reads are 868 and
