@@ -1754,6 +1754,12 @@ Interface Specification states that every access completes without one.
        are not aged go ahead of an aged RD that could go, against section
        Scheduling. Waiting only while the head RD still needs its row gave
        the same 4 rows but 29 rows in the all-bank full-queue case of
-       ``refresh_hold_default`` against 24, so neither was taken.
+       ``refresh_hold_default`` against 24, so neither was taken. Giving the
+       head RD its PRE and ACT in write mode as well, so that it waits for
+       the marks only while its own row opens, cut the 12 rows to 2 (both
+       X-1) and the full-queue cases to 21 and 8, left utilization and
+       fairness as they were and no scrub window lower, but synthesis of the
+       full top then missed by 378.4 ps (from the PHY's read-valid input to
+       the recovery's retry count), against +2.2 ps without it.
      - None
 
