@@ -1121,6 +1121,12 @@ to every pair of commands whose later one is on the DFI from *t* + 2, where
      - With every host streaming and every refresh forced, no row is closed
        unused by the refresh while the subchannel placed no RD or WR between
        the row's ``T_RCD`` and its close.
+   * - ``test_forced_refresh_no_idle_rows_all_bank_b``, ``_c``, ``_e``,
+       ``_f``, ``_g``, ``_all_bank_limit_2``,
+       ``_all_bank_limit_2_refi_1600``, ``_same_bank_limit_1``
+     - The same rule at other start states, debt limits of 1 and 2 and
+       ``T_REFI`` of 1,600 and 3,200 nCK. The log lists the subchannel's
+       commands from the ACT to the refresh of every row found.
    * - ``test_rfm_holds_its_banks``
      - Under RFM traffic at near-zero timing, no ACT goes to a bank index
        after its PREsb until a refresh or RFM covers it.

@@ -219,6 +219,12 @@ async def forced_refresh_unused_rows(dut, same_bank, debt_limit, refi):
     shown = [f"subchannel {sub} bg{key[0]} bank{key[1]}: ACT in cycle {act // 4}, ready from {ready // 4}, "
              f"closed in {close // 4} for the {'REFsb' if same_bank else 'REFab'} of {ref // 4}"
              for sub, rows in found.items() for key, act, ready, close, ref in rows]
+    for sub, rows in found.items():
+        for key, act, _, _, ref in rows:
+            trace = ", ".join(f"{r.cycle}.{r.slot} {r.command}" for r in env.dimms[sub].commands
+                              if r.executed and act <= r.clock <= ref)
+            env.log.info(f"subchannel {sub} commands from the ACT of bg{key[0]} bank{key[1]} to its refresh: "
+                         f"{trace}")
     assert not shown, \
         f"{len(shown)} rows opened and closed unused by a forced refresh while the subchannel placed no " \
         "RD or WR between the row being ready and its close: " + "; ".join(shown[:6])
@@ -237,6 +243,57 @@ async def test_forced_refresh_no_idle_rows_all_bank(dut):
 async def test_forced_refresh_no_idle_rows_same_bank(dut):
     """The same with rounds of REFsb, a debt limit of 2 and T_REFI at 2,400 nCK."""
     await forced_refresh_unused_rows(dut, same_bank=True, debt_limit=2, refi=2400)
+
+
+# Start states that found such rows on the default build. The case name
+# sets the start state, so these names must not change.
+
+@cocotb.test()
+async def test_forced_refresh_no_idle_rows_all_bank_b(dut):
+    """As the all-bank case, from another start state."""
+    await forced_refresh_unused_rows(dut, same_bank=False, debt_limit=1, refi=1600)
+
+
+@cocotb.test()
+async def test_forced_refresh_no_idle_rows_all_bank_c(dut):
+    """As the all-bank case, from another start state."""
+    await forced_refresh_unused_rows(dut, same_bank=False, debt_limit=1, refi=1600)
+
+
+@cocotb.test()
+async def test_forced_refresh_no_idle_rows_all_bank_e(dut):
+    """As the all-bank case, from another start state."""
+    await forced_refresh_unused_rows(dut, same_bank=False, debt_limit=1, refi=1600)
+
+
+@cocotb.test()
+async def test_forced_refresh_no_idle_rows_all_bank_f(dut):
+    """As the all-bank case, from another start state."""
+    await forced_refresh_unused_rows(dut, same_bank=False, debt_limit=1, refi=1600)
+
+
+@cocotb.test()
+async def test_forced_refresh_no_idle_rows_all_bank_g(dut):
+    """As the all-bank case, from another start state."""
+    await forced_refresh_unused_rows(dut, same_bank=False, debt_limit=1, refi=1600)
+
+
+@cocotb.test()
+async def test_forced_refresh_no_idle_rows_all_bank_limit_2(dut):
+    """REFab with a debt limit of 2 and T_REFI at 3,200 nCK."""
+    await forced_refresh_unused_rows(dut, same_bank=False, debt_limit=2, refi=3200)
+
+
+@cocotb.test()
+async def test_forced_refresh_no_idle_rows_all_bank_limit_2_refi_1600(dut):
+    """REFab with a debt limit of 2 and T_REFI at 1,600 nCK."""
+    await forced_refresh_unused_rows(dut, same_bank=False, debt_limit=2, refi=1600)
+
+
+@cocotb.test()
+async def test_forced_refresh_no_idle_rows_same_bank_limit_1(dut):
+    """REFsb rounds forced at every tick with T_REFI at 1,600 nCK."""
+    await forced_refresh_unused_rows(dut, same_bank=True, debt_limit=1, refi=1600)
 
 
 # RFM keeps its banks closed
