@@ -1178,7 +1178,9 @@ all-bank and same-bank refresh.
 The scrub-rate case ``test_scrub_period_every_window_with_refresh`` of
 ``scrub_log_*`` counts scrub RDs at the PHY port in four windows of 2,500
 cycles after the first 2,000, with every host streaming, refresh on and a
-period of 64, and needs 39 in every window of every subchannel.
+period of 64, and needs 39 in every window of every subchannel. The cases
+``_g`` and ``_l`` drive the same load from two other start states, those
+that gave the lowest windows on the default build.
 
 Builds
 ------

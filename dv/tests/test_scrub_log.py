@@ -553,6 +553,25 @@ async def test_scrub_period_every_window_with_refresh(dut):
     each must hold at least 2,500 / 64 - 1 scrub RDs on every subchannel.
     The walk stays in one row of the shared granule, which no stream
     touches, so its RDs are told apart at the PHY port."""
+    await scrub_every_window(dut)
+
+
+# Start states that gave the lowest windows on the default build. The case
+# name sets the start state, so these names must not change.
+
+@cocotb.test()
+async def test_scrub_period_every_window_with_refresh_g(dut):
+    """As above, from another start state."""
+    await scrub_every_window(dut)
+
+
+@cocotb.test()
+async def test_scrub_period_every_window_with_refresh_l(dut):
+    """As above, from another start state."""
+    await scrub_every_window(dut)
+
+
+async def scrub_every_window(dut):
     env, tap, log = await bring_up(dut, refresh=True)
     period = 64
     window = 2500
