@@ -162,7 +162,7 @@ that measured each. `make test` runs them all.
 | Read bound of a failed subchannel, queue full at F and reads still arriving | every read within `QUEUE_DEPTH` + 39 counted cycles of F or of its grant (71 at depth 32, 47 at depth 8) | 53 for reads queued at F and 54 for reads arriving after it (default build), 29 and 30 (small build) | `make test`, `sub_failed_default`, `sub_failed_small` |
 | Host arbiter age bound, `ARB_AGE_LIMIT` 8, with the conditions of the Interface Specification held | grant within `ARB_AGE_LIMIT` + 4 + 2 x `NUM_HOSTS` cycles of acceptance (44 at 16 hosts, 20 at 4 hosts) | granted at most 27 cycles after acceptance at 16 hosts, 7 at 4 hosts, and proved at two hosts and four slots | `make test`, `arbiter_default.test_arb_age_bound`, `arbiter_d8.test_arb_age_bound`; `make formal`, `arbiter_age_prove` |
 | Patrol scrub at a period of 64 under 16 streaming hosts | at least 2,500 / 64 - 1 scrubs per subchannel in 2,500 cycles | 39, 39, 40 and 39 (met with no margin); 39 and 39 at the small build | `make test`, `scrub_log_default.test_scrub_period_under_load`, `scrub_log_small.test_scrub_period_under_load` |
-| The same with refresh on, every window of 2,500 cycles of four after the first 2,000 | at least 39 per subchannel in every window | missed: worst window 38 (default build), 39 (small build) | `make test`, `scrub_log_default.test_scrub_period_every_window_with_refresh`, `scrub_log_small.test_scrub_period_every_window_with_refresh` |
+| The same with refresh on, every window of 2,500 cycles of four after the first 2,000 | at least 39 per subchannel in every window | missed: worst window 33 (default build), 38 (small build) | `make test`, `scrub_log_default` and `scrub_log_small`: `test_scrub_period_every_window_with_refresh`, `_g`, `_l` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
 | Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | met: worst slack +2.2 ps, from the PHY's read-valid input into the read window's retirement register | `make synth` |
 | Line and branch coverage of `rtl/` | 90% each | 99.3% of lines and 98.9% of branches, 64 of 64 cover points (see Coverage) | `make coverage` |
@@ -395,18 +395,19 @@ bank that unrolls over 32 entries or 32 banks.
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_failures.yaml`,
-so they are reported but do not fail `make test`. Six cases fail, each
-under one of the items below.
+so they are reported but do not fail `make test`. Seventeen cases fail,
+each under one of the items below.
 
 - Forced refresh and rows left by an aged WR (design review, G-8, P-4 and
   W-11 to W-16): the scheduler now changes mode only once the rows just
   opened for the side it leaves have had a column command, but an aged head
   is exempt, as the Interface Specification sends aged requests first. With
-  every host streaming and a REFab forced at every tick, one row in the
-  default build is still opened and closed unused while the subchannel
-  places no RD or WR
-  (`timing_rules_default.test_forced_refresh_no_idle_rows_all_bank`). The
-  same-bank case and the small build pass. The two full-queue cases of
+  every host streaming and refreshes forced, one to three rows a run in the
+  default build are still opened and closed unused while the subchannel
+  places no RD or WR. Nine of the ten `test_forced_refresh_no_idle_rows_*`
+  cases of `timing_rules_default` find such rows, with REFab at debt limits
+  of 1 and 2 and with REFsb at limit 1. The same-bank case at limit 2 and
+  the small build pass. The two full-queue cases of
   `refresh_hold_default` count every row closed unused, also where other
   traffic kept its column command back, and still find 24 (all-bank) and 18
   (same-bank) rows, against 79 and 38 before. Their worst reads are 868 and
@@ -429,9 +430,12 @@ under one of the items below.
   layout meets setup and hold at both corners (see Layout and sign-off).
 - Patrol scrub: at a period of 64 under 16 streaming hosts with refresh
   on, over four windows of 2,500 cycles after the first 2,000, the default
-  build counted a worst window of 38 scrubs against the target of 39
-  (`scrub_log_default.test_scrub_period_every_window_with_refresh`, listed
-  as failing). The small build met it in every window. The earlier case of
+  build counted a worst window of 33 scrubs against the target of 39
+  (`scrub_log_default.test_scrub_period_every_window_with_refresh_l`), and
+  its two other start states in the suite 38 and 35. The small build
+  counted a worst window of 38
+  (`scrub_log_small.test_scrub_period_every_window_with_refresh_g`). Those
+  four cases are listed as failing. The earlier case of
   one window 700 cycles from the start with refresh off still counts 39 or
   more. Other runs under the same kind of load, not in the suite, gave worst
   windows as low as 26 with other start states. Every late scrub is placed
