@@ -407,7 +407,11 @@ each under one of the items below.
   places no RD or WR. Nine of the ten `test_forced_refresh_no_idle_rows_*`
   cases of `timing_rules_default` find such rows, with REFab at debt limits
   of 1 and 2 and with REFsb at limit 1. The same-bank case at limit 2 and
-  the small build pass. The two full-queue cases of
+  the small build pass. These cases do not excuse a column command kept
+  back by the spacing of RDs and WRs placed before the row was ready, which
+  the Interface Specification allows. In most of the rows found, the last
+  WR went to the row's bank group two to four cycles before the row was
+  ready, so some of them may be that exception. The two full-queue cases of
   `refresh_hold_default` count every row closed unused, also where other
   traffic kept its column command back, and still find 24 (all-bank) and 18
   (same-bank) rows, against 79 and 38 before. Their worst reads are 868 and
