@@ -1157,6 +1157,12 @@ to every pair of commands whose later one is on the DFI from *t* + 2, where
      - With every host streaming and every refresh forced, no row is closed
        unused by the refresh while the subchannel placed no RD or WR between
        the row's ``T_RCD`` and its close.
+   * - ``test_forced_refresh_no_idle_rows_all_bank_b``, ``_c``, ``_e``,
+       ``_f``, ``_g``, ``_all_bank_limit_2``,
+       ``_all_bank_limit_2_refi_1600``, ``_same_bank_limit_1``
+     - The same rule at other start states, debt limits of 1 and 2 and
+       ``T_REFI`` of 1,600 and 3,200 nCK. The log lists the subchannel's
+       commands from the ACT to the refresh of every row found.
    * - ``test_rfm_holds_its_banks``
      - Under RFM traffic at near-zero timing, no ACT goes to a bank index
        after its PREsb until a refresh or RFM covers it.
@@ -1215,7 +1221,9 @@ all-bank and same-bank refresh.
 The scrub-rate case ``test_scrub_period_every_window_with_refresh`` of
 ``scrub_log_*`` counts scrub RDs at the PHY port in four windows of 2,500
 cycles after the first 2,000, with every host streaming, refresh on and a
-period of 64, and needs 39 in every window of every subchannel.
+period of 64, and needs 39 in every window of every subchannel. The cases
+``_g`` and ``_l`` drive the same load from two other start states, those
+that gave the lowest windows on the default build.
 
 Builds
 ------
