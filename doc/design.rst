@@ -579,12 +579,7 @@ cycle before, that is, whose tail held full data. The pick checks each
 entry's own state again, so an entry that was granted or dropped in between
 is never picked. The other half of the condition cannot go stale, because a
 tail keeps its full data while a forward or merge counts on it. A forward or
-merge therefore starts one cycle after its tail holds full data. The forward
-request register is loaded only while it is empty, and the read return's
-accept only clears it, because that accept comes late through the write
-buffer's read port. Each forward therefore holds the register one cycle
-longer than its claim, so forwards start at most once every six cycles
-instead of five.
+merge therefore starts one cycle after its tail holds full data.
 
 Each line has at most one *tail*, the youngest host write of the line whose WR
 has not retired. Reads and partial writes match only the tail, and the tail's
@@ -1993,7 +1988,7 @@ A line with missing beats is never consumed, so it makes no error-log event.
 
 **Failed state.** At F no RD of the subchannel is in flight, and the read path
 lets the decoder drain its last lines. After that the queues answer their
-reads one per cycle. A read whose forward has already read its write buffer
+reads one per cycle. A read that is already forwarding from a write buffer
 line finishes normally with OK, and so does a read whose RD retired before
 the alert, since its line is in its slot. Every other read is answered
 POISON:
@@ -2004,7 +1999,8 @@ POISON:
 * A read with no slot is handed to the read return on
   ``queue_rdp_poison_valid_o`` with its host and tag. The read return gives
   it the lowest free slot from the same pick as the forward claim, marked the
-  same way, and the queues wait for ``rdp_queue_poison_ready_i``.
+  same way, and the queues wait for ``rdp_queue_poison_ready_i``. In a cycle
+  in which a forward starts its claim, the answer waits.
 * The queues and the read return act on the failure eight cycles after the
   flag rises, which lets the scheduler pipeline and the decoder drain. A
   slot answered without a line sends a zero line, never the stale line of an
@@ -2018,24 +2014,7 @@ A read that is not yet forwarding gives up its count on a write entry when the
 queues take it for its POISON answer, one read per cycle from F and oldest
 first, and not when the answer leaves. The answer never reads the write
 buffer, and a return slot for it may have to wait for the port's data channel,
-which must not hold the write entries.
-
-The same holds for a forward that the read return has not accepted when the
-failure settles. It may be waiting for a free slot, and while every slot waits
-for a held data channel it would keep its count on the write entry for as long
-as the channel is held. The read return starts no claim from the settle cycle
-on and drops a claim in progress at the end of that cycle, whose slot it never
-marked busy. It may still accept a buffer read in the settle cycle itself,
-which keeps the failed flag off the accept, a path that is already long
-because the write buffer's read port gives way to the WR data of an issue. A
-forward accepted by then has its line in its slot within four cycles and
-leaves with OK. In the cycle after the settle the read queue takes back a
-request that is still waiting and puts its read in the POISON state, still
-linked, and from then on it is unlinked and answered like a read that waited
-for its forward. For example, with the data channel held, 21 lines in the
-return path and a read forwarded from a write that waits behind an older RD
-of its line, the forward is taken back at F + 9, and the read leaves POISON
-once the channel moves again. A merge RD or scrub RD that was driven
+which must not hold the write entries. A merge RD or scrub RD that was driven
 before F still leaves its return slot, with a poisoned line when its RD had
 not retired. The scrub entry waits for its line, but a host write entry does
 not. Once the failure has settled, the write queue drops a merge whose RD is
@@ -2141,7 +2120,8 @@ nothing of the subchannel can leave.
      - 6
    * - Unlink of the oldest read, when it counts on a write entry
      - 1
-   * - A forward still waiting at the settle, taken back one cycle later
+   * - A forward claim that takes the free slot first (at most one forward is
+       open after F)
      - 1
    * - The data channel's pick turns to the subchannel after a cycle without
        its line
@@ -2152,13 +2132,12 @@ nothing of the subchannel can leave.
 The last term is zero while the response unit picks among the lines of the
 same cycle. We allow it so that the bound still holds when that pick is
 registered for timing, which offers the cycle to the other subchannel when the
-failed one had no line in the cycle before. The sum is ``QUEUE_DEPTH`` + 39.
-No forward claim can take a free slot ahead of an answer, because no claim
-starts once the failure has settled. A read granted after F + 5 has a path of
-10 cycles from the cycle after its grant (2 to its insert, 1 before the
-POISON pick weighs it, 6 to the port and 1 for the data channel's pick), so it
-leaves within ``QUEUE_DEPTH`` + 32. Once a path has filled, every counted
-cycle hands over a response of the subchannel until the read leaves, because each stage passes
+failed one had no line in the cycle before. The sum is ``QUEUE_DEPTH`` + 39. A
+read granted after F + 5 has a path of 11 cycles from the cycle after its
+grant (2 to its insert, 1 before the POISON pick weighs it, 6 to the port, 1
+for a forward claim and 1 for the data channel's pick), so it leaves within
+``QUEUE_DEPTH`` + 33. Once a path has filled, every counted cycle hands over a
+response of the subchannel until the read leaves, because each stage passes
 one line per cycle and the third place of the read return FIFO makes up for
 its registered room. For example, at a depth of 8 a read can find 21 lines in
 the slots and FIFOs, one answer waiting for a slot and 7 other reads in the

@@ -3,8 +3,8 @@
 // data and is then forwarded from the write buffer; any other read goes to
 // DRAM and is ready at once. Entries leave through a release queue, one per
 // cycle, after their RD retired or their forward is done. Once the subchannel
-// has failed, every read whose forward has not yet read the write buffer is
-// answered POISON through a free return slot, one per cycle and oldest first.
+// has failed, every read that is not already forwarding is answered POISON
+// through a free return slot, one per cycle and oldest first.
 module mch_read_queue
   import mch_pkg::*;
 #(
@@ -84,8 +84,6 @@ module mch_read_queue
   logic           [    INDEX_W-1:0] forward_grant_index;
   logic                             forward_load;
   logic                             forward_launch;
-  logic                             forward_drop;
-  logic                             failed_settled_q;
   logic           [QUEUE_DEPTH-1:0] release_request;
   logic           [QUEUE_DEPTH-1:0] release_grant;
   logic                             release_grant_valid;
@@ -156,28 +154,8 @@ module mch_read_queue
   // entry that was granted or poisoned since is never picked. The source write
   // keeps its full data while the read counts on it. The failure, which comes
   // late from the recovery, only masks the grant.
-
-  // A request is loaded only into an empty register, and the accept only
-  // clears it, because the accept comes late through the write buffer's read
-  // port and would otherwise drive the pick and every entry. This adds one
-  // cycle to each forward, whose claim in the read return takes five.
-  assign forward_load = !forward_request_q.valid;
+  assign forward_load = !forward_request_q.valid || rdp_queue_fwd_ready_i;
   assign forward_launch = forward_load && !phy_queue_failed_i;
-
-  // A forward that the read return has not accepted by the settle cycle is
-  // taken back in the cycle after it. It may wait for a return slot, and the
-  // slots can all wait on a held data channel while the read keeps its count
-  // on the write entry. The read return accepts nothing after the settle
-  // cycle, and waiting that one cycle keeps the failed flag off its accept.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      failed_settled_q <= 1'b0;
-    end else if (failed_settled_i && !failed_settled_q) begin
-      failed_settled_q <= 1'b1;
-    end
-  end
-
-  assign forward_drop = forward_request_q.valid && failed_settled_q;
 
   for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_forward_eligible
     assign forward_waiting[k] = (state_q[k] == RQ_FORWARD);
@@ -216,18 +194,15 @@ module mch_read_queue
       forward_request_q.wq_index <= source_q[forward_grant_index];
       forward_request_q.host <= host_q[forward_grant_index];
       forward_request_q.tag <= tag_q[forward_grant_index];
-    end else if (rdp_queue_fwd_ready_i || forward_drop) begin
-      forward_request_q.valid <= 1'b0;
     end
   end
 
   assign queue_rdp_fwd_req_o = forward_request_q;
 
-  // Failed subchannel. A read that was waiting for a forward, or whose forward
-  // was taken back, first gives back its count on the write entry, one per
-  // cycle and without a return slot, so that write entries are freed even
-  // while every slot waits on a held data channel. Only then is it answered
-  // POISON.
+  // Failed subchannel. A read that was waiting for a forward first gives back
+  // its count on the write entry, one per cycle and without a return slot, so
+  // that write entries are freed even while every slot waits on a held data
+  // channel. Only then is it answered POISON.
   for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_failed_eligible
     assign poison_waiting[k]  = (state_q[k] == RQ_POISON);
     assign unlink_eligible[k] = poison_waiting[k] && linked_q[k];
@@ -349,18 +324,14 @@ module mch_read_queue
     logic issue_here;
     logic retire_here;
     logic forward_done_here;
-    logic forward_drop_here;
 
     assign issue_here = issue_rd && (issue_index == INDEX_W'(k));
     assign retire_here = retire_rd && (retire_index == INDEX_W'(k));
     assign forward_done_here = rdp_queue_fwd_done_i.valid && (forward_done_index == INDEX_W'(k));
-    assign forward_drop_here = forward_drop
-        && (forward_request_q.rq_index[INDEX_W-1:0] == INDEX_W'(k));
 
     // No forward launches once failed, so every waiting forward moves
     assign poison_joining[k] = failed_settled_i
-        && (((state_q[k] == RQ_DRAM) && !issue_here) || (state_q[k] == RQ_FORWARD)
-            || forward_drop_here);
+        && (((state_q[k] == RQ_DRAM) && !issue_here) || (state_q[k] == RQ_FORWARD));
 
     always_comb begin
       state_next[k] = state_q[k];
@@ -402,8 +373,6 @@ module mch_read_queue
         RQ_FORWARD_SENT: begin
           if (forward_done_here) begin
             state_next[k] = RQ_RELEASE;
-          end else if (forward_drop_here) begin
-            state_next[k] = RQ_POISON;
           end
         end
         RQ_RELEASE: begin
@@ -432,11 +401,11 @@ module mch_read_queue
       end
     end
 
-    // Counted on its write entry until its forward is done or it is unlinked
+    // Counted on its write entry until forwarded or unlinked
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         linked_q[k] <= 1'b0;
-      end else if (insert_onehot[k] || forward_done_here || unlink_grant[k]) begin
+      end else if (insert_onehot[k] || (forward_grant[k] && forward_launch) || unlink_grant[k]) begin
         linked_q[k] <= insert_onehot[k] && wq_rq_hit_i;
       end
     end
