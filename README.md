@@ -90,7 +90,8 @@ corrects any one failed x4 chip. It is written in SystemVerilog and runs on one
   the register-file macros, hot rows held from their next ACT until an RFM
   of their bank, a record of kind row hammer with the host, and a rolling
   activation count per bank that asks for RFMs and holds ACTs at its
-  maximum.
+  maximum. An RFM holds new ACTs to its banks at once and closes them only
+  after a lead, so the row whose ACT asked for it gets its RD or WR first.
 
 The interface is specified in `doc/interface.rst`, the inner design in
 `doc/design.rst`, the tests in `doc/test_plan.rst`, and the review findings in
@@ -104,16 +105,19 @@ test input is taken from elsewhere, so there is no `dv/tests/fixtures/`.
 ## Release
 
 This tree is not a release. Release 1.0 is commit fcfd531. Since then,
-faults found from the ports were mended, the layout constraints gained
-port loads, input edges and a wire allowance, and a timing write now keeps
-every new distance. This tree meets the release checks below, but it still
-breaks two rules of the Interface Specification in listed cases (one row
-closed unused by a forced refresh, and a refresh debt two over the limit at
-the widest spacing, see Known issues). The release checks were run on this tree as follows:
+faults found from the ports were mended, among them two hangs in which an
+RFM closed the row whose own ACT had asked for it, the layout constraints
+gained port loads, input edges and a wire allowance, and a timing write now
+keeps every new distance. This tree meets the release checks below, but it
+still breaks two rules of the Interface Specification in listed cases (rows
+closed unused by a forced refresh, and a failed subchannel's write entry
+held past its bound by a forward that waits for a return slot), and it
+misses the patrol scrub target under load with refresh on (see Known
+issues). The release checks were run on this tree as follows:
 
 | Check | Result | Make target |
 | --- | --- | --- |
-| Synthesis of the full default build at 400 MHz, slow corner | meets, worst slack +2.2 ps | `make synth` |
+| Synthesis of the full default build at 400 MHz, slow corner | meets, worst slack +22.0 ps | `make synth` |
 | Layout of all seven units at WC and BC | every net routed, no DRC, worst setup +90.3 ps, worst hold +4.6 ps | `make pnr` |
 | Routed netlists against their RTL | every unit proved equal (exit 0) | `make equiv` |
 | Synthesized small top | leaves reset from X with every control output known, and passes the stuck-chip case | `make gate` |
@@ -160,9 +164,9 @@ that measured each. `make test` runs them all.
 | Read bound of a failed subchannel, queue full at F and reads still arriving | every read within `QUEUE_DEPTH` + 39 counted cycles of F or of its grant (71 at depth 32, 47 at depth 8) | 53 for reads queued at F and 54 for reads arriving after it (default build), 29 and 30 (small build) | `make test`, `sub_failed_default`, `sub_failed_small` |
 | Host arbiter age bound, `ARB_AGE_LIMIT` 8, with the conditions of the Interface Specification held | grant within `ARB_AGE_LIMIT` + 4 + 2 x `NUM_HOSTS` cycles of acceptance (44 at 16 hosts, 20 at 4 hosts) | granted at most 27 cycles after acceptance at 16 hosts, 7 at 4 hosts, and proved at two hosts and four slots | `make test`, `arbiter_default.test_arb_age_bound`, `arbiter_d8.test_arb_age_bound`; `make formal`, `arbiter_age_prove` |
 | Patrol scrub at a period of 64 under 16 streaming hosts | at least 2,500 / 64 - 1 scrubs per subchannel in 2,500 cycles | 39, 39, 40 and 39 (met with no margin); 39 and 39 at the small build | `make test`, `scrub_log_default.test_scrub_period_under_load`, `scrub_log_small.test_scrub_period_under_load` |
-| The same with refresh on, every window of 2,500 cycles of four after the first 2,000 | at least 39 per subchannel in every window | missed: worst window 38 (default build), 39 (small build) | `make test`, `scrub_log_default.test_scrub_period_every_window_with_refresh`, `scrub_log_small.test_scrub_period_every_window_with_refresh` |
+| The same with refresh on, every window of 2,500 cycles of four after the first 2,000 | at least 39 per subchannel in every window | missed: worst window 33 (default build) and 38 (small build), the worst of 26 start states each | `make test`, `scrub_log_default` and `scrub_log_small`: `test_scrub_period_every_window_with_refresh`, `_g`, `_l` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
-| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | met: worst slack +2.2 ps, from the PHY's read-valid input into the read window's retirement register | `make synth` |
+| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | met: worst slack +22.0 ps, from the recovery's state into the scheduler's read lookup | `make synth` |
 | Line and branch coverage of `rtl/` | 90% each | 99.3% of lines and 98.9% of branches, 64 of 64 cover points (see Coverage) | `make coverage` |
 | Layout at both corners | every net routed, no DRC, no negative slack | all seven units pass at WC and BC, worst setup +90.3 ps and worst hold +4.6 ps (see Layout and sign-off) | `make pnr` |
 | CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 65.1 minutes | `.ci/run` under `taskset -c 0,1` |
@@ -396,63 +400,102 @@ Failing tests stay in the suite and are listed in `dv/known_failures.yaml`,
 so they are reported but do not fail `make test`. Six cases fail, each
 under one of the items below.
 
-- Forced refresh and rows left by an aged WR (design review, G-8, P-4,
-  W-11 to W-16, X-11 and X-12): the scheduler now changes mode only once the
-  rows just opened for the side it leaves have had a column command, but an
-  aged head is exempt, as the Interface Specification sends aged requests
-  first. With
-  every host streaming and a REFab forced at every tick, one row in the
-  default build is still opened and closed unused while the subchannel
-  places no RD or WR
-  (`timing_rules_default.test_forced_refresh_no_idle_rows_all_bank`). Its
-  WR was kept back by `T_CCD_L_WR` after a WR to the same bank group placed
-  just before the row was ready, which the Refresh rule allows but the case
-  counts (X-11). An aged RD at the head that still needs its row ends write
-  mode at once and can leave rows just opened for WRs to be closed unused,
-  which no exception covers (X-12). The same-bank case and the small build
-  pass. The two full-queue cases of
-  `refresh_hold_default` count every row closed unused, also where other
-  traffic kept its column command back, and still find 24 (all-bank) and 18
-  (same-bank) rows, against 79 and 38 before. Their worst reads are 868 and
-  899 cycles, for which no bound is specified. The review of the change
+- Forced refresh and rows left unused (design review, G-8, P-4, W-11 to
+  W-16, X-11 and X-12): the scheduler changes mode only once the rows just
+  opened for the side it leaves have had a column command, but an aged head
+  is exempt, as the Interface Specification sends aged requests first. With
+  every host streaming and refreshes forced at every tick, nine of the ten
+  `test_forced_refresh_no_idle_rows_*` cases of `timing_rules_default` find
+  one to three rows opened and closed unused while the subchannel placed no
+  RD or WR after the row was ready, with REFab at debt limits of 1 and 2 and
+  with REFsb at limit 1. The small build found none at 36 start states. Of
+  the 12 such rows traced at eight start states, eight had their WR kept back
+  by `T_CCD_L_WR` or the write-to-read turnaround after a WR to the same bank
+  group placed just before the row was ready, which the Refresh rule allows
+  but the cases count (X-11). Two were closed by a PRE of their own bank
+  before the refresh's hold, which the cases count as well. Two are a fault
+  that no exception covers (X-12): an aged RD at the head that still needs
+  its row ends write mode at once, and the rows just opened for WRs are then
+  closed unused by the forced REFab. A trial that gave the head RD its PRE
+  and ACT in write mode cut the 12 rows to two allowed ones, but synthesis
+  of the full top then missed 400 MHz by 378.4 ps, so it was not taken. The
+  two full-queue cases of `refresh_hold_default` count every row closed
+  unused, also where other traffic kept its column command back, and find 24
+  (all-bank) and 18 (same-bank) rows, with worst reads of 868 and 899
+  cycles, for which no bound is specified. The review of the mode change
   found two costs that were not mended: an aged head WR that needs an ACT
   gets none while write mode waits for the marks of other WRs, and WRs that
-  are not aged open rows during an aged WR's interrupt, which write mode
-  then waits for. Each keeps ready reads out for about 8 to 9 cycles per
+  are not aged open rows during an aged WR's interrupt, which write mode then
+  waits for. Each keeps ready reads out for about 8 to 9 cycles per
   interrupt at the reset timing.
-- Timing: `make synth` of this tree meets 400 MHz at the slow corner
-  before placement with +2.2 ps, at the read window's retirement register
-  from the PHY's read-valid input. The margin is thin, and the figure is a
-  poor guide. Synthesis of the full top moved by tens to hundreds of ps
-  between trees of this work whose changes were far from the worst path
-  (from -148.5 to +47.8 ps), because high-fanout nets are not buffered
-  before placement (for example the write lookup's aged flag drives 34
-  loads and then an inverter 57). A change that took the window's
-  retirement and the tracker's precharge wait off their late inputs met
-  both paths but left -86.8 ps elsewhere, so it was not taken. Every unit's
-  layout meets setup and hold at both corners (see Layout and sign-off).
-- Patrol scrub: at a period of 64 under 16 streaming hosts with refresh
-  on, over four windows of 2,500 cycles after the first 2,000, the default
-  build counted a worst window of 38 scrubs against the target of 39
-  (`scrub_log_default.test_scrub_period_every_window_with_refresh`, listed
-  as failing). The small build met it in every window. The earlier case of
-  one window 700 cycles from the start with refresh off still counts 39 or
-  more. Other runs under the same kind of load, not in the suite, gave worst
-  windows as low as 26 with other start states. Every late scrub is placed
-  within four cycles of becoming late, but a scrub still ends a
-  load-dependent time after its due point, and a scrub that falls due
-  while two are already due is skipped. A bound on a scrub's completion
-  under load would be a change of the scheduler's policy and was not made.
+- Timing: `make synth` of this tree meets 400 MHz at the slow corner before
+  placement with +22.0 ps, from the recovery's state into the scheduler's
+  read lookup. The figure is a poor guide. Synthesis of the full top moves
+  by tens to hundreds of ps between trees whose changes are far from the
+  worst path, because high-fanout nets are not buffered before placement.
+  In this round a mend of the failed subchannel's forwards missed by 88.9 ps
+  on its own and by 104.5 ps merged, and two register copies that each took
+  its worst path off a decode or a loop (the recovery's run and failed
+  flags, the scheduler's ACT flag for the in-flight table) moved the miss to
+  other paths (-55.4 and -165.6 ps), so none of the three was taken.
+  Synthesis's own estimate with layout wires and port buffers also finds the
+  response unit's data output from its FIFO's read pointer 199 ps late,
+  while that unit's layout meets with a wide margin (see Layout and
+  sign-off). Every unit's layout meets setup and hold at both corners.
+- Patrol scrub: at a period of 64 under 16 streaming hosts (sequential lines
+  of each host's own region from a random start, two reads to a write, reset
+  map, default credits and caps) with refresh on, the target of 39 scrubs
+  per subchannel in every window of 2,500 cycles is missed. Over four
+  windows after the first 2,000 cycles, at 26 start states per build, the
+  worst window was 33 on the default build (only one state met 39 in every
+  window) and 38 on the small build (16 states met it). The suite keeps the
+  two lowest states of each build (`scrub_log_default` and
+  `scrub_log_small`: `test_scrub_period_every_window_with_refresh`, `_g`
+  and `_l`), and the ones below 39 are listed as failing. Runs at other
+  start states, not in the suite, have been reported as low as 18 on the
+  default build, which these 26 states did not reproduce. With refresh off,
+  one window 700 cycles from the start still counts 39 or more. Every late
+  scrub is placed within four cycles of becoming late, but a scrub ends a
+  load-dependent time after its due point, and a scrub that falls due while
+  two are already due is skipped. The scheduler's mode change for forced
+  refreshes lowered the rate (with the scheduler of release 1.0 the same
+  load was reported to give higher windows), and a bound on a scrub's completion
+  under load would be a change of the scheduler's policy, which was not
+  made.
+- Failed subchannel write entries (design review, W-6): a read whose
+  forward from a queued write waits for a return slot when the subchannel
+  fails keeps its count on the write entry, so with the port's data channel
+  held the entry is held past `QUEUE_DEPTH` + 16 cycles of F
+  (`sub_failed_default` and `sub_failed_small`:
+  `test_failed_forward_waiting_for_slot` and
+  `test_failed_forward_with_data_channel_held`, listed). Every request is
+  still answered with the right data. A mend that takes such a forward back
+  to POISON at the failure's settle passed these cases on both builds, but
+  synthesis of the full top with it missed 400 MHz (see Timing), so it is
+  not in this tree.
 - Refresh debt at the widest spacing: with `T_RP` at 1,023 nCK and
-  `T_REFI` at 1,600 nCK a forced REFsb round closes one bank index at a time,
-  each REFsb `T_RP` after its PREsb, and takes about 1,030 cycles, so two
-  more ticks come meanwhile and the debt reads 6 at a limit of 4, more than
-  the one over the limit that the Interface Specification allows. At limit
-  8 the same rounds lose 2 to 5 ticks, which are counted in
-  `REFRESH_LOST`. Refreshes, debt and lost ticks add up to the ticks at
-  every reading, so the earlier trial's mismatch did not reproduce
-  (`refresh_accounting_default` and `refresh_accounting_small`:
-  `test_refresh_accounting_widest_same_bank`, listed).
+  `T_REFI` at 1,600 nCK, a forced REFsb round takes about 1,030 cycles, so
+  the debt reads 6 at a limit of 4 and rounds at limit 8 lose 2 to 5 ticks.
+  That `T_REFI` is below the least the Interface Specification allows for
+  this `T_RP` (8,568 nCK for REFsb), so the debt bound is not claimed there,
+  and the two cases stay listed (`refresh_accounting_default` and
+  `refresh_accounting_small`: `test_refresh_accounting_widest_same_bank`).
+  Refreshes, debt and lost ticks add up to the ticks at every reading. In
+  short runs outside the suite at exactly the least `T_REFI` (996 and 592
+  nCK at the reset timing, 2,990 and 8,568 nCK at a `T_RP` of 1,023, REFab
+  and REFsb, debt limits 1 and 6), the debt stayed within the limit and every
+  read was answered.
+- Refresh management: an RFM now waits a lead of ceil(`T_RCD`/4) plus the
+  longest column spacing plus two cycles (21 cycles at the reset timing, up
+  to about 530 at the largest values) after the last ACT to its banks, so
+  the row whose ACT asked for it gets its column command first. A row can
+  still be closed unused by an RFM when a write drain, the spacing of other
+  RDs and WRs or full return slots keep its column command back for the
+  whole lead, and for a request that is not aged this can repeat. In probe
+  runs outside the suite 12 such rows were counted, most under settings that
+  the rule excuses, and every request was answered. No case measures how
+  often it happens. The wait for a row-hammer hold in Scheduling (about
+  1,050 cycles) is computed at the reset timing and not measured.
 - Failed subchannel: the read bound (`QUEUE_DEPTH` + 39 counted cycles) is
   checked with the queue full at F and reads still arriving. In
   `test_failed_full_queue_always_ready` the queue is full and 21 lines wait
