@@ -118,7 +118,7 @@ issues). The release checks were run on this tree as follows:
 | Check | Result | Make target |
 | --- | --- | --- |
 | Synthesis of the full default build at 400 MHz, slow corner | meets, worst slack +22.0 ps | `make synth` |
-| Layout of all seven units at WC and BC | every net routed, no DRC, worst setup +90.3 ps, worst hold +4.6 ps | `make pnr` |
+| Layout of all seven units at WC and BC | every net routed, no DRC, worst setup +90.3 ps, worst hold +2.1 ps | `make pnr` |
 | Routed netlists against their RTL | every unit proved equal (exit 0) | `make equiv` |
 | Synthesized small top | leaves reset from X with every control output known, and passes the stuck-chip case | `make gate` |
 | Line, branch and cover-point coverage | 99.3% of lines, 98.9% of branches, 64 of 64 cover points, on the RTL before two timing commits of the scheduler (see Coverage) | `make coverage` |
@@ -168,7 +168,7 @@ that measured each. `make test` runs them all.
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
 | Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | met: worst slack +22.0 ps, from the recovery's state into the scheduler's read lookup | `make synth` |
 | Line and branch coverage of `rtl/` | 90% each | 99.3% of lines and 98.9% of branches, 64 of 64 cover points (see Coverage) | `make coverage` |
-| Layout at both corners | every net routed, no DRC, no negative slack | all seven units pass at WC and BC, worst setup +90.3 ps and worst hold +4.6 ps (see Layout and sign-off) | `make pnr` |
+| Layout at both corners | every net routed, no DRC, no negative slack | all seven units pass at WC and BC, worst setup +90.3 ps and worst hold +2.1 ps (see Layout and sign-off) | `make pnr` |
 | CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 65.1 minutes | `.ci/run` under `taskset -c 0,1` |
 
 The `make test` figures come from runs of their cases on this tree's RTL,
@@ -270,19 +270,19 @@ neither corner (WC and BC) has negative setup or hold slack.
 ### Results
 
 Slacks are in ps. All seven units were laid out from this tree's RTL with
-one `make pnr` (`NUM_CORES=3`, two units at a time), which took 18.2 minutes
-of wall time on six cores that a coverage run shared, and
+one `make pnr` (`NUM_CORES=2`, two units at a time), which took 23.0 minutes
+of wall time pinned to two cores that the gate-level run shared, and
 `scripts/pnr_report.py` read the seven folders together and printed PASS.
 
 | Unit | Cells | Area | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Synthesis and layout | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `mch_response` | 9,569 | 1,198.4 um² | 52.8% | +548.4 | +32.3 | +760.9 | +9.9 | 0 | 0 | 1 s, 132 s | passes |
-| `mch_regs` | 29,306 | 4,133.1 um² | 51.4% | +282.8 | +35.9 | +707.4 | +10.0 | 0 | 0 | 3 s, 202 s | passes |
-| `mch_error_log` | 32,812 | 4,340.3 um² | 48.8% | +330.6 | +17.6 | +661.7 | +9.7 | 0 | 0 | 8 s, 193 s | passes |
-| `mch_ingress` | 19,209 (28 macros) | 4,988.8 um² | 50.4% | +90.3 | +15.0 | +624.1 | +10.3 | 0 | 0 | 3 s, 175 s | passes |
-| `mch_host_arbiter` | 45,806 | 5,788.9 um² | 49.0% | +488.7 | +16.3 | +812.7 | +9.4 | 0 | 0 | 11 s, 243 s | passes |
-| `mch_subchannel` | 383,116 (37 macros) | 51,300.1 um² | 49.7% | +239.2 | +4.6 | +620.7 | +8.9 | 0 | 0 | 116 s, 969 s | passes |
-| `mch_refresh_tick` | 205 | 21.2 um² | 54.0% | +279.7 | +24.9 | +841.8 | +19.3 | 0 | 0 | 1 s, 73 s | passes |
+| `mch_response` | 9,569 | 1,198.4 um² | 52.8% | +548.4 | +32.3 | +760.9 | +9.9 | 0 | 0 | 1 s, 190 s | passes |
+| `mch_regs` | 29,306 | 4,133.1 um² | 51.4% | +282.8 | +35.9 | +707.4 | +10.0 | 0 | 0 | 5 s, 224 s | passes |
+| `mch_error_log` | 32,812 | 4,340.3 um² | 48.8% | +330.6 | +17.6 | +661.7 | +9.7 | 0 | 0 | 6 s, 178 s | passes |
+| `mch_ingress` | 19,209 (28 macros) | 4,988.8 um² | 50.4% | +90.3 | +15.0 | +624.1 | +10.3 | 0 | 0 | 2 s, 266 s | passes |
+| `mch_host_arbiter` | 45,806 | 5,788.9 um² | 49.0% | +488.7 | +16.3 | +812.7 | +9.4 | 0 | 0 | 14 s, 391 s | passes |
+| `mch_subchannel` | 380,280 (37 macros) | 51,124.4 um² | 49.4% | +245.6 | +11.8 | +618.7 | +2.1 | 0 | 0 | 144 s, 1,239 s | passes |
+| `mch_refresh_tick` | 205 | 21.2 um² | 54.0% | +279.7 | +24.9 | +841.8 | +19.3 | 0 | 0 | 1 s, 68 s | passes |
 
 The layout repairs hold to a margin of 10 ps (`HOLD_SLACK_MARGIN` in
 `syn/config.mk`), because the clock tree reaches the register-file macros'
@@ -297,19 +297,18 @@ the registers in the clock tree would remove the cause and was not tried.
 `make equiv` proved the routed netlist of every unit of this tree's layout
 equal to its RTL (exit 0 for each). The registers are left free in the
 proof, so it holds for every power-up state of the netlist against some
-state of the RTL (`tools/README.rst` names the mode). The run used
-the tool's own thread count on six cores that a coverage run shared, and a
-pass is exit 0 alone.
+state of the RTL (`tools/README.rst` names the mode). The run was pinned to
+two cores, and a pass is exit 0 alone.
 
 | Unit | Job | Exit | Wall |
 | --- | --- | --- | --- |
 | `mch_response` | one | 0 | 2 s |
 | `mch_regs` | one | 0 | 9 s |
-| `mch_error_log` | one | 0 | 6 s |
+| `mch_error_log` | one | 0 | 5 s |
 | `mch_ingress` | one | 0 | 3 s |
-| `mch_host_arbiter` | one | 0 | 11 s |
-| `mch_refresh_tick` | one | 0 | under 1 s |
-| `mch_subchannel` | synthesized netlist against RTL | 0 | 134 s |
+| `mch_host_arbiter` | one | 0 | 12 s |
+| `mch_refresh_tick` | one | 0 | 1 s |
+| `mch_subchannel` | synthesized netlist against RTL | 0 | 153 s |
 | `mch_subchannel` | routed against synthesized netlist | 0 | 17 s |
 
 The subchannel is proved in two steps. `make equiv` proves the netlist that
@@ -324,13 +323,14 @@ its own name, which makes the second step quick.
 The gate-level release checks run on the small build, because the
 stuck-chip case takes about 500 CPU seconds on its netlist, against a few in
 RTL. The small top (one host, one channel, depth 8, tracker 4) of this tree
-is 393,514 cells after synthesis, 79,679 of them registers (`make gate`).
+is 398,426 cells after synthesis, 79,789 of them registers (`make gate`).
 Started from X in the simulator, it leaves reset with every control output
-known in its first cycle (`test_gate.test_reset_from_x` passes in 12 s).
+known in its first cycle (`test_gate.test_reset_from_x` passes in 26 s).
 The top has no init or status pins, since those are read through APB. The
 stuck-chip test also passes on the same netlist in four states
 (`test_gate.test_stuck_chip_correction`, which runs
-`test_top.test_stuck_chip_correction` unchanged), in 591 s.
+`test_top.test_stuck_chip_correction` unchanged), in 911 s, pinned to two
+cores that the layout run shared.
 
 ## Coverage
 
@@ -537,7 +537,7 @@ under one of the items below.
 - Layout and sign-off: every unit passes `make pnr` at WC and BC only with
   the hold repair margin of 10 ps, because the register-file macros' clock
   pins are reached well before the registers'. The worst hold slack is
-  +4.6 ps at WC in the subchannel, which is thin. Balancing the macros'
+  +2.1 ps at BC in the subchannel, which is thin. Balancing the macros'
   clocks in the clock tree was not tried. The port delays count from a
   register picked by name. No top-level layout is made, so the wire limit
   of 100 um between units and the top's reset tree are assumptions of the
