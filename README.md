@@ -121,7 +121,7 @@ issues). The release checks were run on this tree as follows:
 | Layout of all seven units at WC and BC | every net routed, no DRC, worst setup +90.3 ps, worst hold +2.1 ps | `make pnr` |
 | Routed netlists against their RTL | every unit proved equal (exit 0) | `make equiv` |
 | Synthesized small top | leaves reset from X with every control output known, and passes the stuck-chip case | `make gate` |
-| Line, branch and cover-point coverage | 99.3% of lines, 98.9% of branches, 64 of 64 cover points, on the RTL before two timing commits of the scheduler (see Coverage) | `make coverage` |
+| Line, branch and cover-point coverage | 99.3% of lines, 98.9% of branches, 64 of 64 cover points | `make coverage` |
 | CI on two cores, fresh clone, empty `HOME` | passes, 65.1 minutes | `.ci/run` under `taskset -c 0,1` |
 
 ## Build and test
@@ -365,19 +365,16 @@ generate block reads the net of another iteration, and `$past` of a select
 by a live index does not build, so the checkers take `$past` only of
 module-level nets.
 
-`make coverage` ran in full with four jobs on six cores of a shared machine,
-on this tree's RTL before its last two commits of the scheduler (the
-in-flight table's decode and the marks' stage 3 flags), which move logic
-between registers and were checked by the scheduler's unit tests and the
-forced-refresh case, not by a proof. It built ten configurations and ran
-420 cases in 345 simulator runs (12,381 CPU seconds in the runs, 4,019 s
-of wall time) and passed. The six listed cases failed as listed, and no
-other case failed.
+`make coverage` ran in full on this tree's RTL and tests, with four jobs
+pinned to four cores that the CI run did not use. It built ten
+configurations and ran 454 cases in 379 simulator runs (10,087 CPU seconds
+in the runs, 3,054 s of wall time) and passed. The 21 listed cases failed
+as listed, and no other case failed.
 
 | Measure | Covered | Target |
 | --- | --- | --- |
-| Lines of `rtl/` | 4,238 of 4,269 (99.3%) | 90% |
-| Branches of `rtl/` | 1,382 of 1,398 (98.9%) | 90% |
+| Lines of `rtl/` | 4,275 of 4,304 (99.3%) | 90% |
+| Branches of `rtl/` | 1,397 of 1,412 (98.9%) | 90% |
 | Cover points | 64 of 64 | every one |
 
 Two functions of `mch_pkg.sv` are left out of the figures by
@@ -527,10 +524,9 @@ under one of the items below.
   the register file's and the refresh engine's checkers assert in
   simulation, and a scheduler that can place a refresh, so the debt above
   the limit during a recovery is checked in simulation only.
-- Coverage: `make coverage` ran on the RTL before the scheduler's last two
-  timing commits, as the Coverage section says, and it is outside CI. A full
-  run takes about 12,400 CPU seconds, which does not fit beside the rest of
-  CI on two cores.
+- Coverage: `make coverage` is outside CI. A full run takes about 10,100
+  CPU seconds in its runs, which does not fit beside the rest of CI on two
+  cores.
   `c_granule_reassigned` is reached only by a one-write handover of an
   extent after the old owner's `HOST_PENDING` reads zero, which the
   specification allows but does not describe as a reassignment.
