@@ -122,7 +122,7 @@ issues). The release checks were run on this tree as follows:
 | Routed netlists against their RTL | every unit proved equal (exit 0) | `make equiv` |
 | Synthesized small top | leaves reset from X with every control output known, and passes the stuck-chip case | `make gate` |
 | Line, branch and cover-point coverage | 99.3% of lines, 98.9% of branches, 64 of 64 cover points | `make coverage` |
-| CI on two cores, fresh clone, empty `HOME` | passes, 65.1 minutes | `.ci/run` under `taskset -c 0,1` |
+| CI on two cores, fresh clone, empty `HOME` | passes, 62.1 minutes | `.ci/run` under `taskset -c 0,1` |
 
 ## Build and test
 
@@ -152,14 +152,14 @@ that measured each. `make test` runs them all.
 | --- | --- | --- | --- |
 | Data-bus utilization, 2:1 sequential traffic from 16 hosts, refresh and row-hammer tracking on, one bank per stream (the test plan's map) | at least 80% | 90.6% | `make test`, `top_default.test_target_utilization` |
 | The same with patrol scrub on at its reset period of 128 | at least 80% | 87.6%, 127 scrubs in 4,000 cycles | `make test`, `top_default.test_target_utilization_scrub` |
-| The same traffic under the reset address map | none, for comparison | 38.7% | `make test`, `top_default.test_target_utilization_reset_map` |
-| Fairness, one host offering eight times its share, row-hammer tracking on | every other host at least 90% of its weighted bandwidth, worst read under 2 us (800 cycles) | 98.4%, worst read 267 cycles (0.67 us) | `make test`, `top_default.test_target_fairness` |
-| The same with patrol scrub on at its reset period | as above | 98.6%, worst read 465 cycles (1.16 us) | `make test`, `top_default.test_target_fairness_scrub` |
+| The same traffic under the reset address map | none, for comparison | 38.4% | `make test`, `top_default.test_target_utilization_reset_map` |
+| Fairness, one host offering eight times its share, row-hammer tracking on | every other host at least 90% of its weighted bandwidth, worst read under 2 us (800 cycles) | 97.1%, worst read 255 cycles (0.64 us) | `make test`, `top_default.test_target_fairness` |
+| The same with patrol scrub on at its reset period | as above | 98.8%, worst read 442 cycles (1.11 us) | `make test`, `top_default.test_target_fairness_scrub` |
 | Correction cost | at most 8 cycles, no stall | 0 cycles (median 33 cycles clean and corrected) | `make test`, `top_default.test_stuck_chip_correction` |
 | Two-chip detection, model, 100,000 bursts | at least 99.9% uncorrectable | 100.000% | `make test`, `two_chip_campaign` |
 | Two-chip detection, decoder RTL, 1,000 bursts | at least 99.9% uncorrectable | 100.0% (1,000 of 1,000) | `make test`, `rs_decoder.test_two_chip_detection` |
 | Full refresh debt during a read burst from all hosts | worst read under 2 us | 577 cycles (1.44 us) | `make test`, `top_default.test_dr12_refresh_debt_read_burst` |
-| One host hammering one row (limit 8) while the others stream | every other host at least 90% of its weighted bandwidth, worst read under 2 us | 98.6%, 298 cycles, at most 8 ACTs to the row between RFMs | `make test`, `rowhammer_default.test_one_host_hammers_one_row` |
+| One host hammering one row (limit 8) while the others stream | every other host at least 90% of its weighted bandwidth, worst read under 2 us | 101.3%, 266 cycles, at most 8 ACTs to the row between RFMs | `make test`, `rowhammer_default.test_one_host_hammers_one_row` |
 | Failed subchannel (stuck alert, retry limit), forced refreshes every 400 cycles | worst read of the serving subchannels under 800 cycles | 670 (stuck alert) and 668 (retry limit) cycles, 278 and 277 at the small build | `make test`, `sub_failed_default` and `sub_failed_small`: `test_failed_by_stuck_alert`, `test_failed_by_retry_limit` |
 | Read bound of a failed subchannel, queue full at F and reads still arriving | every read within `QUEUE_DEPTH` + 39 counted cycles of F or of its grant (71 at depth 32, 47 at depth 8) | 53 for reads queued at F and 54 for reads arriving after it (default build), 29 and 30 (small build) | `make test`, `sub_failed_default`, `sub_failed_small` |
 | Host arbiter age bound, `ARB_AGE_LIMIT` 8, with the conditions of the Interface Specification held | grant within `ARB_AGE_LIMIT` + 4 + 2 x `NUM_HOSTS` cycles of acceptance (44 at 16 hosts, 20 at 4 hosts) | granted at most 27 cycles after acceptance at 16 hosts, 7 at 4 hosts, and proved at two hosts and four slots | `make test`, `arbiter_default.test_arb_age_bound`, `arbiter_d8.test_arb_age_bound`; `make formal`, `arbiter_age_prove` |
@@ -169,19 +169,18 @@ that measured each. `make test` runs them all.
 | Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | met: worst slack +22.0 ps, from the recovery's state into the scheduler's read lookup | `make synth` |
 | Line and branch coverage of `rtl/` | 90% each | 99.3% of lines and 98.9% of branches, 64 of 64 cover points (see Coverage) | `make coverage` |
 | Layout at both corners | every net routed, no DRC, no negative slack | all seven units pass at WC and BC, worst setup +90.3 ps and worst hold +2.1 ps (see Layout and sign-off) | `make pnr` |
-| CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 65.1 minutes | `.ci/run` under `taskset -c 0,1` |
+| CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 62.1 minutes | `.ci/run` under `taskset -c 0,1` |
 
 The `make test` figures come from runs of their cases on this tree's RTL,
 each top-level case from its own random start state, beside the CI run
 below. `make synth` ran on RTL byte for byte the same as this tree's. The
 CI time comes from one run of `.ci/run` on this tree's RTL and tests, under
 `taskset -c 0,1` on a fresh clone with an empty `HOME`, while layout,
-equivalence, the gate-level checks, coverage and these cases ran on the
-machine's other six cores. In that run 612 cases passed and the six
-listed cases failed as listed, in 349 jobs. Of its 65.1 minutes, lint,
-elab and mutants took 442 s, the formal proofs 284 s and the tests
-3,174 s. Commits after that run change documents and the listing text of
-one known failure. Each case has a fixed start state and stimulus. The RAM wrapper
+equivalence, the gate-level checks and coverage ran on the machine's
+other six cores, and the figures above are that run's. In that run 631
+cases passed and the 21 listed cases failed as listed, in 383 jobs. Of its
+62.1 minutes, lint, elab and mutants took 348 s, the formal proofs 259 s
+and the tests 3,116 s. Commits after that run change documents only. Each case has a fixed start state and stimulus. The RAM wrapper
 builds the ingress copies and the write buffers from the PDK's 1R1W
 register-file macros.
 
@@ -394,7 +393,7 @@ bank that unrolls over 32 entries or 32 banks.
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_failures.yaml`,
-so they are reported but do not fail `make test`. Six cases fail, each
+so they are reported but do not fail `make test`. Twenty-one cases fail, each
 under one of the items below.
 
 - Forced refresh and rows left unused (design review, G-8, P-4, W-11 to
@@ -519,7 +518,7 @@ under one of the items below.
   for the read field.
 - Formal: the timed refresh properties are checked in simulation only while
   no tick has overrun, as `formal/README.rst` explains. In the CI run of
-  this tree `make formal` passed all 12 tasks in 284 s of wall time, two at
+  this tree `make formal` passed all 12 tasks in 259 s of wall time, two at
   a time. The debt proofs assume the debt limit's range of 1 to 8, which
   the register file's and the refresh engine's checkers assert in
   simulation, and a scheduler that can place a refresh, so the debt above
@@ -554,7 +553,7 @@ under one of the items below.
   are waived with their reasons, the limit of two. In the CI run of this
   tree all 38 enabled rows pass and none survives. Their named tests catch
   32 of them and eqy proves the other six equal, and lint, elab and the
-  mutants took 442 s together. Two rows follow lines that moved (M17 and
+  mutants took 348 s together. Two rows follow lines that moved (M17 and
   M38). No test catches M17,
   M19, M21, M35, M38 or M57, and eqy proves each equal, M17, M38 and M57 on
   a cut that keeps only the signal their line assigns (M57's cut also
@@ -598,7 +597,7 @@ under one of the items below.
   the large build keeps them. Synthesis writes no netlist of the
   default build, so we have not found out why. Dropping the flags from the
   read queue's instance would need a change in the RTL.
-- CI took 65.1 minutes on two cores in the run of this tree, and 94.6
+- CI took 62.1 minutes on two cores in the run of this tree, and 94.6
   minutes on an older tree under another load, close to its 100-minute
   limit. The two scrub-row cases of the small build scrub a whole row each
   (about 111,000 cycles and 220 CPU seconds apiece), and the
