@@ -447,7 +447,9 @@ under one of the items below.
   window) and 38 on the small build (16 states met it). The suite keeps the
   two lowest states of each build (`scrub_log_default` and
   `scrub_log_small`: `test_scrub_period_every_window_with_refresh`, `_g`
-  and `_l`), and the ones below 39 are listed as failing. Runs at other
+  and `_l`), and the ones below 39 are listed as failing. The 26 states ran
+  on the RTL before the RFM lead, and the suite's six cases gave the same
+  windows on this tree. Runs at other
   start states, not in the suite, have been reported as low as 18 on the
   default build, which these 26 states did not reproduce. With refresh off,
   one window 700 cycles from the start still counts 39 or more. Every late
