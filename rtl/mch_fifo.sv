@@ -3,6 +3,7 @@ module mch_fifo #(
     parameter  int WIDTH      = 32,
     parameter  int DEPTH      = 4,
     parameter  int PUSH_PORTS = 1,
+    parameter  bit HEAD_FLOPS = 1'b0,
     localparam int COUNT_W    = $clog2(DEPTH + 1)
 ) (
     input  logic                             clk,
@@ -67,7 +68,38 @@ module mch_fifo #(
   // A depth that is not a power of two leaves pointer codes past the last
   // entry. The pointers never take them, but the read is guarded so that
   // simulation and the netlist agree on them.
-  if (DEPTH == (1 << ADDR_W)) begin : g_read_whole
+  if (HEAD_FLOPS) begin : g_head_flops
+    // The head is kept in flops, so that a FIFO at the ports drives them with
+    // no read mux. The flops load the entry that the read pointer names after
+    // this cycle, taking this cycle's push into that entry into account.
+    logic [ADDR_W-1:0] read_pointer_step;
+    logic [ WIDTH-1:0] head_stay;
+    logic [ WIDTH-1:0] head_step;
+    logic [ WIDTH-1:0] head_q;
+
+    assign read_pointer_step = (read_pointer_q == LAST_ADDR) ? '0 : read_pointer_q + ADDR_W'(1);
+
+    always_comb begin
+      head_stay = (read_pointer_q <= LAST_ADDR) ? entry_q[read_pointer_q] : '0;
+      head_step = entry_q[read_pointer_step];
+      for (int port = 0; port < PUSH_PORTS; port++) begin
+        if (push_fire[port] && (push_slot[port] == read_pointer_q)) begin
+          head_stay = push_data_i[port];
+        end
+        if (push_fire[port] && (push_slot[port] == read_pointer_step)) begin
+          head_step = push_data_i[port];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if ((push_fire != '0) || pop_fire) begin
+        head_q <= pop_fire ? head_step : head_stay;
+      end
+    end
+
+    assign pop_data_o = head_q;
+  end else if (DEPTH == (1 << ADDR_W)) begin : g_read_whole
     assign pop_data_o = entry_q[read_pointer_q];
   end else begin : g_read_guarded
     assign pop_data_o = (read_pointer_q <= LAST_ADDR) ? entry_q[read_pointer_q] : '0;

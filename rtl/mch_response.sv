@@ -106,8 +106,9 @@ module mch_response
   assign rsp_sub_ready_o = offer_q;
 
   mch_fifo #(
-      .WIDTH(RSP_W + LINE_W),
-      .DEPTH(OUT_DEPTH)
+      .WIDTH     (RSP_W + LINE_W),
+      .DEPTH     (OUT_DEPTH),
+      .HEAD_FLOPS(1'b1)
   ) u_data_out (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -192,8 +193,9 @@ module mch_response
 
   // A failed write also completes with ERROR, so each entry keeps its source
   mch_fifo #(
-      .WIDTH(RSP_W + 1),
-      .DEPTH(OUT_DEPTH)
+      .WIDTH     (RSP_W + 1),
+      .DEPTH     (OUT_DEPTH),
+      .HEAD_FLOPS(1'b1)
   ) u_nodata_out (
       .clk         (clk),
       .rst_n       (rst_n),
