@@ -72,6 +72,9 @@ module mch_phy_recovery
 
   recovery_state_e                     state_q;
   recovery_state_e                     state_next;
+  logic                                running_q;
+  logic                                failing_q;
+  logic                                failed_q;
   logic                                alert_n_previous_q;
   logic            [      STUCK_W-1:0] low_cycles_q;
   logic            [RETRY_LIMIT_W-1:0] retries_q;
@@ -129,7 +132,7 @@ module mch_phy_recovery
   end
 
   assign stuck = seq_recovery_init_done_i && alert_low && (low_cycles_q == STUCK_LAST)
-                 && (state_q != REC_FAILING) && (state_q != REC_FAILED);
+                 && !failing_q && !failed_q;
 
   // An alert that starts or restarts a recovery. During settle only a new
   // falling edge counts, since the first alert may still be low there.
@@ -143,7 +146,7 @@ module mch_phy_recovery
   end
 
   assign beat_error = seq_recovery_beat_error_i && seq_recovery_init_done_i
-                      && (state_q != REC_FAILING) && (state_q != REC_FAILED);
+                      && !failing_q && !failed_q;
 
   // Causes seen since the last precharge. A RD that a parity error dropped
   // loses its beats before the alert can arrive, so a beat error acts only a
@@ -198,8 +201,7 @@ module mch_phy_recovery
     end
   end
 
-  assign beat_fire = beat_armed_q && (beat_start_q == '0) && (state_q != REC_FAILING)
-                     && (state_q != REC_FAILED);
+  assign beat_fire = beat_armed_q && (beat_start_q == '0) && !failing_q && !failed_q;
 
   // Cycle A of a beat error, the cycle before it fires. Retirement stops here,
   // as the raw alert pin stops it in cycle A of an alert.
@@ -241,7 +243,7 @@ module mch_phy_recovery
   assign replay = (state_q == REC_REPLAY) && !alert_low && !window_recovery_replay_done_i
                   && (guarded ? guard_recovery_clear_i : window_recovery_replay_due_i);
   assign close = (state_q == REC_CLOSE) && !alert_low && guard_recovery_clear_i;
-  assign fail_now = (state_q == REC_FAILING) && (fail_wait_q == '0) && align_recovery_idle_i;
+  assign fail_now = failing_q && (fail_wait_q == '0) && align_recovery_idle_i;
 
   always_comb begin
     state_next = state_q;
@@ -293,6 +295,22 @@ module mch_phy_recovery
       state_q <= REC_RUN;
     end else if (state_next != state_q) begin
       state_q <= state_next;
+    end
+  end
+
+  // State flags
+  // The hold and the failed flag fan out to every stage of the scheduler and
+  // the queues, so they come from flops of their own, loaded with the state,
+  // instead of from a decode of it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b1;
+      failing_q <= 1'b0;
+      failed_q  <= 1'b0;
+    end else if (state_next != state_q) begin
+      running_q <= state_next == REC_RUN;
+      failing_q <= state_next == REC_FAILING;
+      failed_q  <= state_next == REC_FAILED;
     end
   end
 
@@ -442,13 +460,13 @@ module mch_phy_recovery
     end
   end
 
-  assign recovery_seq_active_o = (state_q != REC_RUN);
+  assign recovery_seq_active_o = !running_q;
   assign recovery_window_rewind_o = precharge;
   assign recovery_window_close_o = close;
 
   // Hold and stop from the cycle after the alert, or from a beat error's
   // delayed start, and for ever once failed
-  assign recovery_sched_hold_o = (state_q != REC_RUN) || (seq_recovery_init_done_i && alert_low)
+  assign recovery_sched_hold_o = !running_q || (seq_recovery_init_done_i && alert_low)
                                  || beat_fire;
 
   // Retirement is registered, so the stop lifts in the last cycle of the
@@ -460,7 +478,7 @@ module mch_phy_recovery
   assign recovery_window_stop_o = (recovery_sched_hold_o && !resume_ends) || beat_due;
 
   // Failure and alert reports
-  assign recovery_seq_failed_o = (state_q == REC_FAILED) || fail_now;
+  assign recovery_seq_failed_o = failed_q || fail_now;
   assign recovery_regs_alert_o = alert_n_previous_q && alert_low;
   assign recovery_phy_error_o = phy_data;
 

@@ -17,6 +17,9 @@ module mch_phy_recovery_chk
     input logic                               recovery_window_stop_o,
     input mch_event_t                         recovery_log_event_o,
     input logic           [              2:0] state_q,
+    input logic                               running_q,
+    input logic                               failing_q,
+    input logic                               failed_q,
     input logic           [RETRY_LIMIT_W-1:0] retries_q,
     input logic                               last_close_q,
     input logic                               precharge,
@@ -129,6 +132,12 @@ module mch_phy_recovery_chk
     (beat_fire && (state_q == RUN) && (regs_recovery_window_i != '0)) |-> $past(
       recovery_window_stop_o
   ));
+
+  // State flag copies
+  state_flags_match_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (running_q == (state_q == RUN)) && (failing_q == (state_q == FAILING))
+    && (failed_q == (state_q == FAILED)));
 
 endmodule
 
