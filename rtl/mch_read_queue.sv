@@ -319,6 +319,20 @@ module mch_read_queue
       .release_arb_host_o   (rq_arb_release_host_o)
   );
 
+  // Candidates of a failed subchannel
+  // The failed flag comes late from the recovery, so the candidates are masked
+  // from a copy of it one cycle later. The recovery holds the scheduler from
+  // before the failure on, so nothing can be placed in the cycle between.
+  logic failed_offer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_offer_q <= 1'b0;
+    end else if (failed_offer_q != phy_queue_failed_i) begin
+      failed_offer_q <= phy_queue_failed_i;
+    end
+  end
+
   // Entries
   for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_entry
     logic issue_here;
@@ -440,7 +454,7 @@ module mch_read_queue
     end
 
     assign queue_sched_rd_cand_o[k] = '{
-            ready: ready_q[k] && !phy_queue_failed_i,
+            ready: ready_q[k] && !failed_offer_q,
             aged: (state_q[k] != RQ_FREE) && (age_q[k] == '0),
             host: host_q[k],
             dram: addr_q[k]

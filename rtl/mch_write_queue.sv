@@ -385,6 +385,20 @@ module mch_write_queue
   assign remove_onehot = release_grant | failed_insert_free
       | (scrub_free ? QUEUE_DEPTH'(1) << SCRUB : '0);
 
+  // Candidates of a failed subchannel
+  // The failed flag comes late from the recovery, so the candidates are masked
+  // from a copy of it one cycle later. The recovery holds the scheduler from
+  // before the failure on, so nothing can be placed in the cycle between.
+  logic failed_offer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_offer_q <= 1'b0;
+    end else if (failed_offer_q != phy_queue_failed_i) begin
+      failed_offer_q <= phy_queue_failed_i;
+    end
+  end
+
   // Entries
   for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_entry
     logic issue_wr_here;
@@ -618,13 +632,13 @@ module mch_write_queue
     assign aged[k] = valid[k] && ((age_q[k] == '0) || ((k == SCRUB) && scrub_queue_late_i));
 
     assign queue_sched_wr_cand_o[k] = '{
-            ready: wr_ready_q[k] && !phy_queue_failed_i,
+            ready: wr_ready_q[k] && !failed_offer_q,
             aged: aged[k],
             host: (k == SCRUB) ? '0 : host_q[k],
             dram: addr_q[k]
         };
     assign queue_sched_mrd_cand_o[k] = '{
-            ready: mrd_ready_q[k] && !phy_queue_failed_i,
+            ready: mrd_ready_q[k] && !failed_offer_q,
             aged: aged[k],
             host: (k == SCRUB) ? '0 : host_q[k],
             dram: addr_q[k]

@@ -199,9 +199,13 @@ module mch_read_queue_chk
            && queue_rdp_fwd_req_o.rq_index == rdp_queue_fwd_done_i.rq_index));
 
   // Failed subchannel
+  // Candidates are masked from the cycle after the failure, while the
+  // recovery holds the scheduler
   failed_offers_nothing_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    phy_queue_failed_i |-> forward_eligible == '0 && !(|ready_of_cand));
+    phy_queue_failed_i |-> forward_eligible == '0 && (!(|ready_of_cand) || !$past(
+      phy_queue_failed_i
+  )));
 
   poison_request_holds_a :
   assert property (@(posedge clk) disable iff (!rst_n)
