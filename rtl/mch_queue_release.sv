@@ -16,7 +16,7 @@ module mch_queue_release
 
   localparam int INDEX_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
 
-  logic [INDEX_W-1:0] grant_index;
+  logic [INDEX_W-1:0] unused_grant_index;
   logic               release_valid_q;
   logic [ HOST_W-1:0] release_host_q;
 
@@ -29,7 +29,7 @@ module mch_queue_release
       .advance_i    (1'b1),
       .grant_o      (release_grant_o),
       .grant_valid_o(release_grant_valid_o),
-      .grant_index_o(grant_index)
+      .grant_index_o(unused_grant_index)
   );
 
   // Report to the arbiter one cycle after the grant
@@ -41,9 +41,19 @@ module mch_queue_release
     end
   end
 
+  // The host is taken from the one-hot grant, which comes ahead of its index
+  logic [HOST_W-1:0] grant_host;
+
+  always_comb begin
+    grant_host = '0;
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      grant_host |= entry_host_i[k] & {HOST_W{release_grant_o[k]}};
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (release_grant_valid_o) begin
-      release_host_q <= entry_host_i[grant_index];
+      release_host_q <= grant_host;
     end
   end
 
