@@ -102,6 +102,12 @@ earliest. For example, with ``HOST_CREDITS[h]`` at 2 and the no-data ready
 held low, host *h* gets no credit back while both of its ERROR responses
 wait at the port.
 
+Both output queues of a port keep their head entry in flops, loaded with the
+entry that the read pointer will name after the cycle's push and pop, so that
+the response ports are driven from registers and not through the queue's read
+multiplexer. The ports see the same values in every cycle as with a plain
+first-word fall-through queue.
+
 Arbiter to subchannel
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -2009,6 +2015,11 @@ POISON:
   the others. The merge is dropped only after every read that counts on it
   has been answered or has given up its count, so no write entry is reused
   while a read counts on it.
+
+The queues stop offering candidates to the scheduler from the cycle after F,
+from a registered copy of the failed flag, because that flag comes late from
+the recovery and the candidates feed the whole of stage 1. Nothing is lost in
+the cycle between, since the recovery has held the scheduler from its start.
 
 A read that is not yet forwarding gives up its count on a write entry when the
 queues take it for its POISON answer, one read per cycle from F and oldest
