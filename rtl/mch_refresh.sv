@@ -480,15 +480,11 @@ module mch_refresh
   // Cycles from an ACT to its earliest column command, ceil(T_RCD/4), plus
   // one. Timing registers change only while the controller is idle.
   localparam int AHEAD_W = NCK_W - 1;
-  localparam int RCD_SUM_W = NCK_W + 1;
-  localparam logic [RCD_SUM_W-1:0] AHEAD_ROUNDING = RCD_SUM_W'(2 * SLOTS_PER_CYCLE - 1);
 
-  logic [RCD_SUM_W-1:0] rcd_sum;
-  logic [  AHEAD_W-1:0] hold_ahead_next;
-  logic [  AHEAD_W-1:0] hold_ahead_q;
+  logic [AHEAD_W-1:0] hold_ahead_next;
+  logic [AHEAD_W-1:0] hold_ahead_q;
 
-  assign rcd_sum = {1'b0, regs_ref_timing_i.t_rcd} + AHEAD_ROUNDING;
-  assign hold_ahead_next = AHEAD_W'(rcd_sum >> $clog2(SLOTS_PER_CYCLE));
+  assign hold_ahead_next = AHEAD_W'(rcd_cycles + SPACING_W'(1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
