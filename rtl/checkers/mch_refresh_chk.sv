@@ -293,6 +293,7 @@ module mch_refresh_chk
   // leaving them out here only makes the check weaker.
   localparam int INDICES = 1 << BANK_W;
 
+  int   rcd_cycles;
   int   rfm_lead;
   int   spacing;
   int   index_age_q            [INDICES];
@@ -302,12 +303,15 @@ module mch_refresh_chk
     return (a > b) ? a : b;
   endfunction
 
+  // Cycles from an ACT to its earliest column command, for any slot
+  assign rcd_cycles = (int'(regs_ref_timing_i.t_rcd) + SLOTS_PER_CYCLE - 1) / SLOTS_PER_CYCLE;
+
   always_comb begin
     spacing = int'(regs_ref_timing_i.t_cwl) + BEATS_PER_BURST / 2 + int'(regs_ref_timing_i.t_wtr_l);
     spacing = bigger(spacing, int'(regs_ref_timing_i.t_rtw));
     spacing = bigger(spacing, int'(regs_ref_timing_i.t_ccd_l_wr));
     spacing = bigger(spacing, int'(regs_ref_timing_i.t_ccd_l));
-    rfm_lead = (int'(regs_ref_timing_i.t_rcd) + 3) / 4 + (spacing + 3) / 4 + 2;
+    rfm_lead = rcd_cycles + (spacing + 3) / 4 + 2;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -377,8 +381,6 @@ module mch_refresh_chk
     return banks;
   endfunction
 
-  // Cycles from an ACT to its earliest column command, for any slot
-  int                   hold_lead;
   logic                 forced;
   logic                 forced_previous_q;
   logic                 steady;
@@ -392,7 +394,6 @@ module mch_refresh_chk
   logic [NUM_BANKS-1:0] hold_d3_q;
   logic [BANK_ID_W-1:0] act_bank;
 
-  assign hold_lead = (int'(regs_ref_timing_i.t_rcd) + SLOTS_PER_CYCLE - 1) >> 2;
   assign forced = active && !phy_ref_failed_i && (debt_q >= debt_limit);
   assign act_bank = {phy_ref_act_i.bg, phy_ref_act_i.bank};
 
@@ -428,8 +429,8 @@ module mch_refresh_chk
   // Before the force, the hold lasts from one cycle before the lead until
   // one cycle after a tick that is a cycle late
   hold_ahead_is_short :
-  assert property (@(posedge clk) disable iff (!rst_n) ahead_run_q <= hold_lead + 3)
-  else $error("ACTs held %0d cycles ahead of a refresh tick, lead %0d", ahead_run_q, hold_lead);
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_run_q <= rcd_cycles + 3)
+  else $error("ACTs held %0d cycles ahead of a refresh tick, lead %0d", ahead_run_q, rcd_cycles);
 
   hold_needs_force :
   assert property (@(posedge clk) disable iff (!rst_n) (refresh_hold_q != '0) |-> $past(
@@ -453,9 +454,9 @@ module mch_refresh_chk
   held_before_forcing_tick :
   assert property (@(posedge clk) disable iff (!rst_n)
     (tick && (since_tick_q + REFI_W'(1) >= interval_q) && (since_tick_q <= interval_q + REFI_W'(1))
-      && (steady_run_q > hold_lead + 2) && (hold_lead > 0))
-      |-> ((refresh_hold_q != '0) && (hold_run_q + 1 >= hold_lead)))
-  else $error("forcing tick with the ACTs held for %0d cycles, lead %0d", hold_run_q, hold_lead);
+      && (steady_run_q > rcd_cycles + 2) && (rcd_cycles > 0))
+      |-> ((refresh_hold_q != '0) && (hold_run_q + 1 >= rcd_cycles)))
+  else $error("forcing tick with the ACTs held for %0d cycles, lead %0d", hold_run_q, rcd_cycles);
 
   // The ACTs that the scheduler places reach the report three cycles after
   // the hold. Recovery ACTs are never held.
