@@ -3,8 +3,8 @@
 // data and is then forwarded from the write buffer; any other read goes to
 // DRAM and is ready at once. Entries leave through a release queue, one per
 // cycle, after their RD retired or their forward is done. Once the subchannel
-// has failed, every read that is not already forwarding is answered POISON
-// through a free return slot, one per cycle and oldest first.
+// has failed, every read whose forward has not yet read the write buffer is
+// answered POISON through a free return slot, one per cycle and oldest first.
 module mch_read_queue
   import mch_pkg::*;
 #(
@@ -84,6 +84,8 @@ module mch_read_queue
   logic           [    INDEX_W-1:0] forward_grant_index;
   logic                             forward_load;
   logic                             forward_launch;
+  logic                             forward_drop;
+  logic                             failed_settled_q;
   logic           [QUEUE_DEPTH-1:0] release_request;
   logic           [QUEUE_DEPTH-1:0] release_grant;
   logic                             release_grant_valid;
@@ -157,6 +159,21 @@ module mch_read_queue
   assign forward_load = !forward_request_q.valid || rdp_queue_fwd_ready_i;
   assign forward_launch = forward_load && !phy_queue_failed_i;
 
+  // A forward that the read return has not accepted by the settle cycle is
+  // taken back in the cycle after it. It may wait for a return slot, and the
+  // slots can all wait on a held data channel while the read keeps its count
+  // on the write entry. The read return accepts nothing after the settle
+  // cycle, and waiting that one cycle keeps the failed flag off its accept.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_settled_q <= 1'b0;
+    end else if (failed_settled_i && !failed_settled_q) begin
+      failed_settled_q <= 1'b1;
+    end
+  end
+
+  assign forward_drop = forward_request_q.valid && failed_settled_q;
+
   for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_forward_eligible
     assign forward_waiting[k] = (state_q[k] == RQ_FORWARD);
     assign forward_eligible[k] = forward_waiting[k] && !phy_queue_failed_i
@@ -194,15 +211,18 @@ module mch_read_queue
       forward_request_q.wq_index <= source_q[forward_grant_index];
       forward_request_q.host <= host_q[forward_grant_index];
       forward_request_q.tag <= tag_q[forward_grant_index];
+    end else if (forward_drop) begin
+      forward_request_q.valid <= 1'b0;
     end
   end
 
   assign queue_rdp_fwd_req_o = forward_request_q;
 
-  // Failed subchannel. A read that was waiting for a forward first gives back
-  // its count on the write entry, one per cycle and without a return slot, so
-  // that write entries are freed even while every slot waits on a held data
-  // channel. Only then is it answered POISON.
+  // Failed subchannel. A read that was waiting for a forward, or whose forward
+  // was taken back, first gives back its count on the write entry, one per
+  // cycle and without a return slot, so that write entries are freed even
+  // while every slot waits on a held data channel. Only then is it answered
+  // POISON.
   for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_failed_eligible
     assign poison_waiting[k]  = (state_q[k] == RQ_POISON);
     assign unlink_eligible[k] = poison_waiting[k] && linked_q[k];
@@ -324,14 +344,18 @@ module mch_read_queue
     logic issue_here;
     logic retire_here;
     logic forward_done_here;
+    logic forward_drop_here;
 
     assign issue_here = issue_rd && (issue_index == INDEX_W'(k));
     assign retire_here = retire_rd && (retire_index == INDEX_W'(k));
     assign forward_done_here = rdp_queue_fwd_done_i.valid && (forward_done_index == INDEX_W'(k));
+    assign forward_drop_here = forward_drop
+        && (forward_request_q.rq_index[INDEX_W-1:0] == INDEX_W'(k));
 
     // No forward launches once failed, so every waiting forward moves
     assign poison_joining[k] = failed_settled_i
-        && (((state_q[k] == RQ_DRAM) && !issue_here) || (state_q[k] == RQ_FORWARD));
+        && (((state_q[k] == RQ_DRAM) && !issue_here) || (state_q[k] == RQ_FORWARD)
+            || forward_drop_here);
 
     always_comb begin
       state_next[k] = state_q[k];
@@ -373,6 +397,8 @@ module mch_read_queue
         RQ_FORWARD_SENT: begin
           if (forward_done_here) begin
             state_next[k] = RQ_RELEASE;
+          end else if (forward_drop_here) begin
+            state_next[k] = RQ_POISON;
           end
         end
         RQ_RELEASE: begin
@@ -401,11 +427,11 @@ module mch_read_queue
       end
     end
 
-    // Counted on its write entry until forwarded or unlinked
+    // Counted on its write entry until its forward is done or it is unlinked
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         linked_q[k] <= 1'b0;
-      end else if (insert_onehot[k] || (forward_grant[k] && forward_launch) || unlink_grant[k]) begin
+      end else if (insert_onehot[k] || forward_done_here || unlink_grant[k]) begin
         linked_q[k] <= insert_onehot[k] && wq_rq_hit_i;
       end
     end

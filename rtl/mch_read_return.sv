@@ -6,8 +6,8 @@
 // The two halves of each line sit in two RAMs so that the decoder writes one
 // half per cycle and a slot is read out whole, and the decoder outcome is
 // kept with the high half. In a failed subchannel every slot without a
-// retired line is answered POISON, reads with no slot get a free one, and
-// the slots leave oldest first.
+// retired line is answered POISON, reads with no slot get a free one, no new
+// forward starts, and the slots leave oldest first.
 module mch_read_return
   import mch_pkg::*;
 (
@@ -140,16 +140,22 @@ module mch_read_return
   assign ret_sched_free_o = ~busy & ~claim_onehot;
 
   // POISON answers of a failed subchannel share the claim's pick of a free
-  // slot, and a forward that starts a claim goes first
+  // slot
   logic [RET_IDX_W-1:0] poison_slot;
   logic                 poison_take;
 
   assign poison_slot = claim_first;
-  assign ret_queue_poison_ready_o = queue_ret_failed_i && (claim_candidates != '0) && !claim_start;
+  assign ret_queue_poison_ready_o = queue_ret_failed_i && (claim_candidates != '0);
   assign poison_take = queue_ret_poison_valid_i && ret_queue_poison_ready_o;
-  assign claim_start = queue_ret_fwd_req_i.valid && !claim_valid_q && (claim_candidates != '0);
   assign claim_lost = claim_valid_q && queue_ret_alloc_i.valid
                       && (queue_ret_alloc_i.slot == claim_slot_q);
+
+  // Once failed no claim starts, and a claim in progress is dropped at the
+  // end of the settle cycle. A buffer read may still be accepted in that
+  // cycle, which keeps the failed flag off the accept, and the read queue
+  // takes back a forward that is still waiting one cycle later.
+  assign claim_start = queue_ret_fwd_req_i.valid && !claim_valid_q && (claim_candidates != '0)
+                       && !queue_ret_failed_i;
 
   assign ret_wrp_fwd_rd_o = '{
           valid: claim_valid_q && (claim_age_q == CLAIM_AGE_W'(FWD_HIDE_CYCLES)),
@@ -167,7 +173,7 @@ module mch_read_return
       claim_valid_q <= 1'b1;
       claim_slot_q  <= claim_first;
       claim_age_q   <= '0;
-    end else if (claim_lost || fwd_commit) begin
+    end else if (claim_lost || fwd_commit || queue_ret_failed_i) begin
       claim_valid_q <= 1'b0;
     end else if (claim_valid_q && (claim_age_q != CLAIM_AGE_W'(FWD_HIDE_CYCLES))) begin
       claim_age_q <= claim_age_q + CLAIM_AGE_W'(1);
