@@ -9,6 +9,7 @@ module mch_read_queue_chk
     input logic                                   rst_n,
     input logic                                   phy_queue_failed_i,
     input logic                                   failed_settled_i,
+    input logic                                   failed_settled_q,
     input logic            [QUEUE_DEPTH-1:0]      forward_eligible,
     input logic            [QUEUE_DEPTH-1:0]      linked_q,
     input logic                                   queue_rdp_poison_valid_o,
@@ -158,7 +159,13 @@ module mch_read_queue_chk
 
     linked_only_while_waiting_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      linked_q[k] |-> (state_q[k] == RQ_FORWARD) || (state_q[k] == RQ_POISON));
+      linked_q[k] |-> (state_q[k] == RQ_FORWARD) || (state_q[k] == RQ_FORWARD_SENT)
+                      || (state_q[k] == RQ_POISON));
+
+    // A forwarded read counts on its write entry until its forward is done
+    forward_linked_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q[k] == RQ_FORWARD) || (state_q[k] == RQ_FORWARD_SENT) |-> linked_q[k]);
 
     // The release queue is round robin, so a pending release waits at most
     // one turn of it
@@ -170,9 +177,35 @@ module mch_read_queue_chk
   // Forwards
   forward_request_holds_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    queue_rdp_fwd_req_o.valid && !rdp_queue_fwd_ready_i |=> $stable(
+    queue_rdp_fwd_req_o.valid && !rdp_queue_fwd_ready_i && !failed_settled_q |=> $stable(
       queue_rdp_fwd_req_o
   ));
+
+  // A forward that the read path has not accepted by the settle cycle is
+  // taken back in the next one, and its read goes to POISON still counting
+  // on its write entry
+  logic [INDEX_W-1:0] dropped_index_q;
+
+  always_ff @(posedge clk) begin
+    dropped_index_q <= queue_rdp_fwd_req_o.rq_index[INDEX_W-1:0];
+  end
+
+  settled_flag_follows_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> failed_settled_q == $past(
+      failed_settled_i
+  ));
+
+  failed_accepts_no_forward_a :
+  assert property (@(posedge clk) disable iff (!rst_n) failed_settled_q |-> !rdp_queue_fwd_ready_i);
+
+  failed_takes_forward_back_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    failed_settled_q |=> !queue_rdp_fwd_req_o.valid);
+
+  dropped_forward_poisoned_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    failed_settled_q && queue_rdp_fwd_req_o.valid
+    |=> (state_q[dropped_index_q] == RQ_POISON) && linked_q[dropped_index_q]);
 
   forward_request_of_sent_entry_a :
   assert property (@(posedge clk) disable iff (!rst_n)

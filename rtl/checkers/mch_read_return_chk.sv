@@ -21,6 +21,7 @@ module mch_read_return_chk
     input logic                          wrp_ret_fwd_rd_ready_i,
     input mch_fwd_line_t                 wrp_ret_fwd_line_i,
     input logic                          fwd_commit,
+    input logic                          claim_start,
     input logic          [          1:0] fwd_pending_q,
     input logic                          claim_valid_q,
     input logic          [RET_IDX_W-1:0] claim_slot_q,
@@ -58,16 +59,19 @@ module mch_read_return_chk
   logic [RET_SLOTS-1:0] free_d1_q;
   logic [RET_SLOTS-1:0] free_d2_q;
   logic [RET_SLOTS-1:0] free_d3_q;
+  logic                 failed_previous_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_d1_q <= '0;
-      free_d2_q <= '0;
-      free_d3_q <= '0;
+      free_d1_q         <= '0;
+      free_d2_q         <= '0;
+      free_d3_q         <= '0;
+      failed_previous_q <= 1'b0;
     end else begin
-      free_d1_q <= ret_sched_free_o;
-      free_d2_q <= free_d1_q;
-      free_d3_q <= free_d2_q;
+      free_d1_q         <= ret_sched_free_o;
+      free_d2_q         <= free_d1_q;
+      free_d3_q         <= free_d2_q;
+      failed_previous_q <= queue_ret_failed_i;
     end
   end
 
@@ -102,9 +106,11 @@ module mch_read_return_chk
     |-> claim_valid_q && !busy[claim_slot_q] && !ret_sched_free_o[claim_slot_q]
         && !free_d1_q[claim_slot_q] && !free_d2_q[claim_slot_q] && !free_d3_q[claim_slot_q]);
 
+  // The settled failure withdraws a buffer read at the end of the settle
+  // cycle and a forward request one cycle later, and nothing else does
   fwd_read_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ret_wrp_fwd_rd_o.valid && !wrp_ret_fwd_rd_ready_i
+    ret_wrp_fwd_rd_o.valid && !wrp_ret_fwd_rd_ready_i && !queue_ret_failed_i
     |=> ret_wrp_fwd_rd_o.valid && $stable(
       ret_wrp_fwd_rd_o
   ));
@@ -112,9 +118,21 @@ module mch_read_return_chk
   fwd_request_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     queue_ret_fwd_req_i.valid && !ret_queue_fwd_ready_o
+    && !(queue_ret_failed_i && failed_previous_q)
     |=> queue_ret_fwd_req_i.valid && $stable(
       queue_ret_fwd_req_i
   ));
+
+  // A buffer read may still be accepted in the settle cycle, and none after
+  failed_starts_no_forward_a :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_ret_failed_i |-> !claim_start);
+
+  failed_reads_no_buffer_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_ret_failed_i |=> !ret_wrp_fwd_rd_o.valid && !ret_queue_fwd_ready_o);
+
+  failed_drops_claim_a :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_ret_failed_i |=> !claim_valid_q);
 
   fwd_line_next_cycle_a :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> wrp_ret_fwd_line_i.valid == $past(

@@ -34,12 +34,15 @@ module mch_write_buffer_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     wbuf_merge_rd_grant_o |-> merge_wbuf_rd_i.valid);
 
+  // A refused forward read keeps its index while it is offered. The read
+  // return withdraws one only at the end of a failure's settle cycle, which
+  // its own checker asserts, because this unit does not see the failure.
   fwd_request_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     rdp_wbuf_fwd_rd_i.valid && !wbuf_rdp_fwd_rd_ready_o
-    |=> rdp_wbuf_fwd_rd_i.valid && rdp_wbuf_fwd_rd_i.index == $past(
+    |=> !rdp_wbuf_fwd_rd_i.valid || (rdp_wbuf_fwd_rd_i.index == $past(
       rdp_wbuf_fwd_rd_i.index
-  ));
+  )));
 
   read_data_next_cycle_a :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> wbuf_enc_valid_o == $past(
