@@ -41,6 +41,7 @@ module mch_queues_conserve_props
     input logic                              rdp_queue_poison_ready_i,
     input logic                              scrub_cancelled,
     input logic                 [SETTLE_W-1:0] settle_count,
+    input logic                              read_settled,
     input logic                 [QUEUE_DEPTH-1:0] read_linked,
     input logic                 [QUEUE_DEPTH-1:0] read_unlink_entry,
     input mch_wbuf_idx_t                     unlink,
@@ -103,15 +104,18 @@ module mch_queues_conserve_props
   logic [SETTLE_W-1:0] failed_cycles_q;
   logic                settled;
   logic                settled_previous_q;
+  logic                settled_twice_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       failed_previous_q  <= 1'b0;
       failed_cycles_q    <= '0;
       settled_previous_q <= 1'b0;
+      settled_twice_q    <= 1'b0;
     end else begin
       failed_previous_q  <= phy_queue_failed_i;
       settled_previous_q <= settled;
+      settled_twice_q    <= settled_previous_q;
       if (phy_queue_failed_i && !settled) begin
         failed_cycles_q <= failed_cycles_q + SETTLE_W'(1);
       end
@@ -133,7 +137,7 @@ module mch_queues_conserve_props
   assert property (@(posedge clk) disable iff (!rst_n)
     (queue_rdp_failed_o == settled) && (settle_count == failed_cycles_q)
     && ((failed_cycles_q == '0) || failed_previous_q) && (failed_cycles_q <= SETTLE_CYCLES)
-    && (!settled_previous_q || settled));
+    && (!settled_previous_q || settled) && (read_settled == settled_previous_q));
 
   // Events
   logic               read_insert;
@@ -176,8 +180,8 @@ module mch_queues_conserve_props
   logic [QUEUE_DEPTH-1:0]              rd_unlinked_q;
   logic [QUEUE_DEPTH-1:0]              poison_taken;
 
-  // A failed subchannel answers POISON for every read that is not
-  // forwarding and whose RD has not been driven. A read that was forwarding
+  // A failed subchannel answers POISON for every read whose forward was not
+  // accepted and whose RD has not been driven. A read that was forwarding
   // from a write entry first gives up its count there (unlink). The return
   // slot of a driven RD answers for it.
   assign poison_taken = read_poison_entry
@@ -202,7 +206,8 @@ module mch_queues_conserve_props
     assign settle_served_here = settled && rd_valid_q[k] && !rd_served_q[k] && rd_issued_q[k];
     assign settle_poison_here = settled && rd_valid_q[k] && !rd_served_q[k] && !rd_poison_q[k]
                                 && !rd_issued_q[k]
-                                && !(rd_forward_q[k] && (rd_fwd_sent_q[k] || fwd_held_here));
+                                && !(rd_forward_q[k]
+                                     && (rd_fwd_sent_q[k] || (fwd_held_here && !settled_previous_q)));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -533,6 +538,12 @@ module mch_queues_conserve_props
   assume property (@(posedge clk) disable iff (!rst_n)
     !rdp_queue_fwd_done_i.valid
     || (rd_fwd_sent_q[fwd_rq_index] && (rd_source_q[fwd_rq_index] == fwd_wq_index)));
+
+  // The read return may still accept a forward in the settle cycle, and none
+  // after it
+  forward_accepted_before_settle :
+  assume property (@(posedge clk) disable iff (!rst_n)
+    !(settled_previous_q && rdp_queue_fwd_ready_i));
 
   // Once the failure has settled, the read return answers a merge RD or
   // scrub RD that was driven but did not retire with a poisoned line
@@ -934,7 +945,7 @@ module mch_queues_conserve_props
       (read_state[k] == rd_expected) && (read_ready[k] == (rd_expected == RQ_DRAM))
       && (!rd_valid_q[k] || (read_host[k] == HOST_W'(rd_host_q[k])))
       && (!rd_valid_q[k] || !rd_forward_q[k] || (read_source[k] == QIDX_W'(rd_source_q[k])))
-      && (read_linked[k] == (rd_counted[k] && !rd_fwd_sent_q[k] && !fwd_held)));
+      && (read_linked[k] == rd_counted[k]));
 
     // A scrub freed by its result keeps its merge state, which nothing reads
     // while the entry is free
@@ -978,6 +989,7 @@ module mch_queues_conserve_props
           || !(rd_valid_q[k] && !rd_served_q[k]
                && (rd_issued_q[k]
                    || (!rd_poison_q[k] && !(rd_forward_q[k] && (rd_fwd_sent_q[k] || fwd_held))))))
+      && (!settled_twice_q || !queue_rdp_fwd_req_o.valid)
       && (wr_valid_q[k] ? (wr_partial_q[k] || wr_merged_q[k])
                         : !(wr_partial_q[k] || wr_from_buffer_q[k] || wr_merge_sent_q[k]
                             || wr_mrd_issued_q[k] || wr_mrd_retired_q[k] || wr_merged_q[k]
@@ -1040,6 +1052,14 @@ module mch_queues_conserve_props
 
   forwarding_read_unlinked :
   cover property (@(posedge clk) disable iff (!rst_n) |read_unlink_entry);
+
+  forward_taken_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    settled && !settled_previous_q && queue_rdp_fwd_req_o.valid && !rdp_queue_fwd_ready_i);
+
+  forward_accepted_at_settle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    settled && !settled_previous_q && queue_rdp_fwd_req_o.valid && rdp_queue_fwd_ready_i);
 
   oldest_poison_read_unlinked :
   cover property (@(posedge clk) disable iff (!rst_n) oldest_waiting_linked && |read_unlink_entry);

@@ -184,6 +184,7 @@ module mch_queues_formal
       .rdp_queue_poison_ready_i(poison_ready_i),
       .scrub_cancelled        (u_queues.u_write_queue.scrub_cancelled_q),
       .settle_count           (u_queues.settle_count_q),
+      .read_settled           (u_queues.u_read_queue.failed_settled_q),
       .read_linked            (u_queues.u_read_queue.linked_q),
       .read_unlink_entry      (u_queues.u_read_queue.unlink_grant),
       .unlink                 (u_queues.u_read_queue.unlink_q),
