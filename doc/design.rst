@@ -1988,7 +1988,7 @@ A line with missing beats is never consumed, so it makes no error-log event.
 
 **Failed state.** At F no RD of the subchannel is in flight, and the read path
 lets the decoder drain its last lines. After that the queues answer their
-reads one per cycle. A read that is already forwarding from a write buffer
+reads one per cycle. A read whose forward has already read its write buffer
 line finishes normally with OK, and so does a read whose RD retired before
 the alert, since its line is in its slot. Every other read is answered
 POISON:
@@ -1999,8 +1999,7 @@ POISON:
 * A read with no slot is handed to the read return on
   ``queue_rdp_poison_valid_o`` with its host and tag. The read return gives
   it the lowest free slot from the same pick as the forward claim, marked the
-  same way, and the queues wait for ``rdp_queue_poison_ready_i``. In a cycle
-  in which a forward starts its claim, the answer waits.
+  same way, and the queues wait for ``rdp_queue_poison_ready_i``.
 * The queues and the read return act on the failure eight cycles after the
   flag rises, which lets the scheduler pipeline and the decoder drain. A
   slot answered without a line sends a zero line, never the stale line of an
@@ -2014,15 +2013,36 @@ A read that is not yet forwarding gives up its count on a write entry when the
 queues take it for its POISON answer, one read per cycle from F and oldest
 first, and not when the answer leaves. The answer never reads the write
 buffer, and a return slot for it may have to wait for the port's data channel,
-which must not hold the write entries. A merge RD or scrub RD that was driven
-before F still leaves its return slot, with a poisoned line when its RD had
-not retired. The scrub entry waits for its line, but a host write entry does
-not. Once the failure has settled, the write queue drops a merge whose RD is
-out just as it drops one whose RD never issued, as soon as no read counts on
-the entry. Waiting for the lines would be too slow, because the read return
-hands them over one by one from about F + 18 and the merge unit takes one
-every second cycle. With six such entries on the small build the last merge
-done comes at about F + 28, past its bound of F + 24.
+which must not hold the write entries.
+
+The same holds for a forward that the read return has not accepted when the
+failure settles. It may be waiting for a free slot, and while every slot waits
+for a held data channel it would keep its count on the write entry for as long
+as the channel is held. The read return starts no claim from the settle cycle
+on and drops a claim in progress at the end of that cycle, whose slot it never
+marked busy. It may still accept a buffer read in the settle cycle itself,
+which keeps the failed flag off the accept, a path that is already long
+because the write buffer's read port gives way to the WR data of an issue. A
+forward accepted by then has its line in its slot within four cycles and
+leaves with it. A buffer read that the write buffer refuses in the settle
+cycle, because a merge takes the read port, is withdrawn with the claim. In
+the cycle after the settle the read queue takes back a request that is still
+waiting and puts its read in the POISON state, still linked, and from then on
+it is unlinked and answered like a read that waited for its forward. For
+example, with the data channel held, 21 lines in the return path and a read
+forwarded from a write that waits behind an older RD of its line, the forward
+is taken back at F + 9, and the read leaves POISON once the channel moves
+again.
+
+A merge RD or scrub RD that was driven before F still leaves its return slot,
+with a poisoned line when its RD had not retired. The scrub entry waits for
+its line, but a host write entry does not. Once the failure has settled, the
+write queue drops a merge whose RD is out just as it drops one whose RD never
+issued, as soon as no read counts on the entry. Waiting for the lines would be
+too slow, because the read return hands them over one by one from about F + 18
+and the merge unit takes one every second cycle. With six such entries on the
+small build the last merge done comes at about F + 28, past its bound of
+F + 24.
 
 A line that arrives after its drop does no harm. It is written into the
 buffer line of its entry while that is still held, of a free entry, or of a
@@ -2120,8 +2140,7 @@ nothing of the subchannel can leave.
      - 6
    * - Unlink of the oldest read, when it counts on a write entry
      - 1
-   * - A forward claim that takes the free slot first (at most one forward is
-       open after F)
+   * - A forward still waiting at the settle, taken back one cycle later
      - 1
    * - The data channel's pick turns to the subchannel after a cycle without
        its line
@@ -2132,18 +2151,19 @@ nothing of the subchannel can leave.
 The last term is zero while the response unit picks among the lines of the
 same cycle. We allow it so that the bound still holds when that pick is
 registered for timing, which offers the cycle to the other subchannel when the
-failed one had no line in the cycle before. The sum is ``QUEUE_DEPTH`` + 39. A
-read granted after F + 5 has a path of 11 cycles from the cycle after its
-grant (2 to its insert, 1 before the POISON pick weighs it, 6 to the port, 1
-for a forward claim and 1 for the data channel's pick), so it leaves within
-``QUEUE_DEPTH`` + 33. Once a path has filled, every counted cycle hands over a
-response of the subchannel until the read leaves, because each stage passes
-one line per cycle and the third place of the read return FIFO makes up for
-its registered room. For example, at a depth of 8 a read can find 21 lines in
-the slots and FIFOs, one answer waiting for a slot and 7 other reads in the
-queue, and it then leaves as the 30th. The bound checker of the top level
-asserts the bound in every simulation, and also that no more than
-``QUEUE_DEPTH`` + 22 reads of one subchannel are outstanding.
+failed one had no line in the cycle before. The sum is ``QUEUE_DEPTH`` + 39.
+No forward claim can take a free slot ahead of an answer, because no claim
+starts once the failure has settled. A read granted after F + 5 has a path of
+10 cycles from the cycle after its grant (2 to its insert, 1 before the
+POISON pick weighs it, 6 to the port and 1 for the data channel's pick), so it
+leaves within ``QUEUE_DEPTH`` + 32. Once a path has filled, every counted
+cycle hands over a response of the subchannel until the read leaves, because
+each stage passes one line per cycle and the third place of the read return
+FIFO makes up for its registered room. For example, at a depth of 8 a read
+can find 21 lines in the slots and FIFOs, one answer waiting for a slot and 7
+other reads in the queue, and it then leaves as the 30th. The bound checker
+of the top level asserts the bound in every simulation, and also that no more
+than ``QUEUE_DEPTH`` + 22 reads of one subchannel are outstanding.
 
 The read queue's unlink and POISON picks are registered for timing. Each
 reduces the age matrix one cycle ahead, over the reads as they will stand in

@@ -1461,9 +1461,9 @@ Interface Specification states that every access completes without one.
      - Once the failure has settled, a merge whose RD is out is dropped
        without waiting for its line, which then lands on an entry whose data
        is never used. A write inserted after F leaves its entry in the next
-       cycle, and the arbiter returns its entry and host cap itself (W-6 to
-       W-10). A forward that waits for a return slot at F can still hold its
-       entry while the data channel is held (W-6, open).
+       cycle, and the arbiter returns its entry and host cap itself (W-7 to
+       W-10). A forward that still waits for a return slot when the failure
+       settles is taken back (W-6).
      - ``port_rules_*``: ``test_failed_write_entries_free``,
        ``test_failed_write_entries_free_refilled``, their ``_stuck`` forms and
        ``test_failed_write_entries_free_after_f``. Write queue checker,
@@ -1626,15 +1626,23 @@ Interface Specification states that every access completes without one.
        legal values)
    * - W-6
      - medium
-     - At F a read whose forward waits for a return slot keeps its count on
-       the write entry. With the port's data channel held the slots stay
-       busy, so the entry can still be held at F + 48.
-     - Open. A mend in which the read return starts no slot claim from the
-       settle and the read queue takes back a forward that it has not
-       accepted, to POISON, passed both cases below on both builds, but
-       synthesis of the full top with it missed 400 MHz, so it was not taken.
+     - At F a read whose forward waited for a return slot kept its count on
+       the write entry. With the port's data channel held the slots stayed
+       busy, so the entry could still be held at F + 48.
+     - From the settle cycle the read return starts no slot claim and drops
+       a claim in progress, also one whose buffer read the write buffer
+       refused in that cycle, and in the next cycle the read queue takes
+       back a forward that the read return has not accepted. The read goes
+       to POISON still linked and gives up its count through the unlink. A
+       forward whose buffer read was accepted still leaves with its line.
      - ``sub_failed_*``: ``test_failed_forward_waiting_for_slot`` and
-       ``test_failed_forward_with_data_channel_held``, listed as failing
+       ``test_failed_forward_with_data_channel_held``. Write queue checker,
+       ``failed_entry_freed_a``. Read queue checker,
+       ``failed_takes_forward_back_a`` and ``dropped_forward_poisoned_a``.
+       Read return checker, ``failed_starts_no_forward_a``,
+       ``failed_drops_claim_a`` and ``fwd_read_held_a``. The queue proof
+       (``queues_conserve``). No run reaches a buffer read refused in the
+       settle cycle
    * - W-7
      - low
      - A write inserted between F and the end of the settle could not ask for

@@ -1485,8 +1485,7 @@ timing or bank-state error, that ``STATUS.PHY_ERROR`` stays clear, and that
        write entry to ``QUEUE_DEPTH`` + 16 cycles of F. Then the held reads
        must leave OK, the first reads of the three lines POISON and the
        forwarded reads OK or POISON, each within ``QUEUE_DEPTH`` + 39 counted
-       cycles of F. Also run on ``sub_failed_small``. Both builds fail on
-       this tree (design review, W-6).
+       cycles of F. Also run on ``sub_failed_small``.
    * - ``sub_failed_default.test_failed_forward_with_data_channel_held``
      - Every host sends reads (55%), full writes (35%) and partial writes to
        three hot lines of its own on subchannel 1, so reads are forwarded
@@ -1509,8 +1508,7 @@ timing or bank-state error, that ``STATUS.PHY_ERROR`` stays clear, and that
        forward with its line and OK or with POISON, and every request is
        answered once. The write-queue checker holds every entry to
        ``QUEUE_DEPTH`` + 16 cycles of F. The seed of the traffic and the hold
-       is fixed (11). Also run on ``sub_failed_small``. Both builds fail on
-       this tree (design review, W-6).
+       is fixed (11). Also run on ``sub_failed_small``.
    * - ``sub_failed_default.test_alert_count``
      - Before init the DIMM models pulse the alert of subchannel 0 three
        times and of the last subchannel 260 times, one cycle low each.
