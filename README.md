@@ -107,13 +107,14 @@ test input is taken from elsewhere, so there is no `dv/tests/fixtures/`.
 This tree is not a release. Release 1.0 is commit fcfd531. Since then,
 faults found from the ports were mended, among them two hangs in which an
 RFM closed the row whose own ACT had asked for it, the layout constraints
-gained port loads, input edges and a wire allowance, and a timing write now
-keeps every new distance. This tree meets the release checks below, but it
-still breaks two rules of the Interface Specification in listed cases (rows
-closed unused by a forced refresh, and a failed subchannel's write entry
-held past its bound by a forward that waits for a return slot), and it
-misses the patrol scrub target under load with refresh on (see Known
-issues). The release checks were run on this tree as follows:
+gained port loads, input edges and a wire allowance, a timing write now
+keeps every new distance, and a failed subchannel takes back a forward that
+still waits for a return slot. This tree still breaks a rule of the
+Interface Specification in listed cases (rows closed unused by a forced
+refresh), and it misses the patrol scrub target under load with refresh on
+(see Known issues). The release checks below ran on this tree before the
+read queue and the read return took such a forward back (design review,
+W-6), and none of them has been run since:
 
 | Check | Result | Make target |
 | --- | --- | --- |
@@ -171,18 +172,21 @@ that measured each. `make test` runs them all.
 | Layout at both corners | every net routed, no DRC, no negative slack | all seven units pass at WC and BC, worst setup +90.3 ps and worst hold +2.1 ps (see Layout and sign-off) | `make pnr` |
 | CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 62.1 minutes | `.ci/run` under `taskset -c 0,1` |
 
-The `make test` figures come from runs of their cases on this tree's RTL,
-each top-level case from its own random start state, beside the CI run
-below. `make synth` ran on RTL byte for byte the same as this tree's. The
-CI time comes from one run of `.ci/run` on this tree's RTL and tests, under
+The `make test` figures come from runs of their cases on the RTL before the
+take-back of a failed subchannel's waiting forward (W-6), each top-level
+case from its own random start state, beside the CI run below. The cases of
+`top_default`, `rowhammer_default` and `sub_failed_*` in the table were run
+again on this tree's RTL and gave the same figures. `make synth` ran on RTL
+byte for byte the same as the tree before the take-back, and the CI time
+comes from one run of `.ci/run` on that tree's RTL and tests, under
 `taskset -c 0,1` on a fresh clone with an empty `HOME`, while layout,
 equivalence, the gate-level checks and coverage ran on the machine's
 other six cores, and the figures above are that run's. In that run 631
 cases passed and the 21 listed cases failed as listed, in 383 jobs. Of its
 62.1 minutes, lint, elab and mutants took 348 s, the formal proofs 259 s
-and the tests 3,116 s. Commits after that run change documents only. Each case has a fixed start state and stimulus. The RAM wrapper
-builds the ingress copies and the write buffers from the PDK's 1R1W
-register-file macros.
+and the tests 3,116 s. Each case has a fixed start state and stimulus. The
+RAM wrapper builds the ingress copies and the write buffers from the PDK's
+1R1W register-file macros.
 
 ## Layout and sign-off
 
@@ -268,9 +272,10 @@ neither corner (WC and BC) has negative setup or hold slack.
 
 ### Results
 
-Slacks are in ps. All seven units were laid out from this tree's RTL with
-one `make pnr` (`NUM_CORES=2`, two units at a time), which took 23.0 minutes
-of wall time pinned to two cores that the gate-level run shared, and
+Slacks are in ps. All seven units were laid out from the RTL before the
+take-back of a failed subchannel's waiting forward (W-6) with one `make pnr`
+(`NUM_CORES=2`, two units at a time), which took 23.0 minutes of wall time
+pinned to two cores that the gate-level run shared, and
 `scripts/pnr_report.py` read the seven folders together and printed PASS.
 
 | Unit | Cells | Area | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Synthesis and layout | Result |
@@ -293,7 +298,7 @@ The macros have one timing view for both corners, so their delay stays the
 same at BC, where the skew is smaller. Balancing the macros' clock pins with
 the registers in the clock tree would remove the cause and was not tried.
 
-`make equiv` proved the routed netlist of every unit of this tree's layout
+`make equiv` proved the routed netlist of every unit of that layout
 equal to its RTL (exit 0 for each). The registers are left free in the
 proof, so it holds for every power-up state of the netlist against some
 state of the RTL (`tools/README.rst` names the mode). The run was pinned to
@@ -321,8 +326,9 @@ its own name, which makes the second step quick.
 
 The gate-level release checks run on the small build, because the
 stuck-chip case takes about 500 CPU seconds on its netlist, against a few in
-RTL. The small top (one host, one channel, depth 8, tracker 4) of this tree
-is 398,426 cells after synthesis, 79,789 of them registers (`make gate`).
+RTL. The small top (one host, one channel, depth 8, tracker 4) of the tree
+before the take-back (W-6) is 398,426 cells after synthesis, 79,789 of them
+registers (`make gate`).
 Started from X in the simulator, it leaves reset with every control output
 known in its first cycle (`test_gate.test_reset_from_x` passes in 26 s).
 The top has no init or status pins, since those are read through APB. The
@@ -364,11 +370,12 @@ generate block reads the net of another iteration, and `$past` of a select
 by a live index does not build, so the checkers take `$past` only of
 module-level nets.
 
-`make coverage` ran in full on this tree's RTL and tests, with four jobs
-pinned to four cores that the CI run did not use. It built ten
-configurations and ran 454 cases in 379 simulator runs (10,087 CPU seconds
-in the runs, 3,054 s of wall time) and passed. The 21 listed cases failed
-as listed, and no other case failed.
+`make coverage` ran in full on the RTL and tests before the take-back of a
+failed subchannel's waiting forward (W-6), with four jobs pinned to four
+cores that the CI run did not use. It built ten configurations and ran 454
+cases in 379 simulator runs (10,087 CPU seconds in the runs, 3,054 s of wall
+time) and passed. The 21 listed cases failed as listed, and no other case
+failed.
 
 | Measure | Covered | Target |
 | --- | --- | --- |
@@ -393,7 +400,7 @@ bank that unrolls over 32 entries or 32 banks.
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_failures.yaml`,
-so they are reported but do not fail `make test`. Twenty-one cases fail, each
+so they are reported but do not fail `make test`. Seventeen cases fail, each
 under one of the items below.
 
 - Forced refresh and rows left unused (design review, G-8, P-4, W-11 to
@@ -424,16 +431,24 @@ under one of the items below.
   are not aged open rows during an aged WR's interrupt, which write mode then
   waits for. Each keeps ready reads out for about 8 to 9 cycles per
   interrupt at the reset timing.
-- Timing: `make synth` of this tree meets 400 MHz at the slow corner before
+- Timing: `make synth` of the tree before the take-back of a failed
+  subchannel's waiting forward (W-6) met 400 MHz at the slow corner before
   placement with +22.0 ps, from the recovery's state into the scheduler's
-  read lookup. The figure is a poor guide. Synthesis of the full top moves
-  by tens to hundreds of ps between trees whose changes are far from the
-  worst path, because high-fanout nets are not buffered before placement.
-  In this round a mend of the failed subchannel's forwards missed by 88.9 ps
-  on its own and by 104.5 ps merged, and two register copies that each took
+  read lookup. This tree has not been synthesized. The figure is a poor
+  guide. Synthesis of the full top moves by tens to hundreds of ps between
+  trees whose changes are far from the worst path, because high-fanout nets
+  are not buffered before placement. Two earlier forms of the take-back
+  missed. The first masked the read return's buffer read with the failed
+  flag and left -121 ps at the forward pick's pointer, reached from the
+  scheduler's issue through the write buffer's read port, the read return's
+  accept and the load of the forward request. The second loaded the forward
+  request only while it was empty, at one cycle per forward, and missed by
+  88.9 ps on its own and by 104.5 ps merged. In this tree the accept drives
+  the forward pick and the request's load as it did before the take-back,
+  and the failed flag is off the accept. Two register copies that each took
   its worst path off a decode or a loop (the recovery's run and failed
   flags, the scheduler's ACT flag for the in-flight table) moved the miss to
-  other paths (-55.4 and -165.6 ps), so none of the three was taken.
+  other paths (-55.4 and -165.6 ps), so neither was taken.
   Synthesis's own estimate with layout wires and port buffers also finds the
   response unit's data output from its FIFO's read pointer 199 ps late,
   while that unit's layout meets with a wide margin (see Layout and
@@ -460,17 +475,6 @@ under one of the items below.
   load was reported to give higher windows), and a bound on a scrub's completion
   under load would be a change of the scheduler's policy, which was not
   made.
-- Failed subchannel write entries (design review, W-6): a read whose
-  forward from a queued write waits for a return slot when the subchannel
-  fails keeps its count on the write entry, so with the port's data channel
-  held the entry is held past `QUEUE_DEPTH` + 16 cycles of F
-  (`sub_failed_default` and `sub_failed_small`:
-  `test_failed_forward_waiting_for_slot` and
-  `test_failed_forward_with_data_channel_held`, listed). Every request is
-  still answered with the right data. A mend that takes such a forward back
-  to POISON at the failure's settle passed these cases on both builds, but
-  synthesis of the full top with it missed 400 MHz (see Timing), so it is
-  not in this tree.
 - Refresh debt at the widest spacing: with `T_RP` at 1,023 nCK and
   `T_REFI` at 1,600 nCK, a forced REFsb round takes about 1,030 cycles, so
   the debt reads 6 at a limit of 4 and rounds at limit 8 lose 2 to 5 ticks.
@@ -520,8 +524,8 @@ under one of the items below.
   for the read field.
 - Formal: the timed refresh properties are checked in simulation only while
   no tick has overrun, as `formal/README.rst` explains. In the CI run of
-  this tree `make formal` passed all 12 tasks in 259 s of wall time, two at
-  a time. The debt proofs assume the debt limit's range of 1 to 8, which
+  the tree before the take-back (W-6) `make formal` passed all 12 tasks in
+  259 s of wall time, two at a time. The debt proofs assume the debt limit's range of 1 to 8, which
   the register file's and the refresh engine's checkers assert in
   simulation, and a scheduler that can place a refresh, so the debt above
   the limit during a recovery is checked in simulation only.
@@ -599,9 +603,9 @@ under one of the items below.
   the large build keeps them. Synthesis writes no netlist of the
   default build, so we have not found out why. Dropping the flags from the
   read queue's instance would need a change in the RTL.
-- CI took 62.1 minutes on two cores in the run of this tree, and 94.6
-  minutes on an older tree under another load, close to its 100-minute
-  limit. The two scrub-row cases of the small build scrub a whole row each
+- CI took 62.1 minutes on two cores in the run of the tree before the
+  take-back (W-6), and 94.6 minutes on an older tree under another load,
+  close to its 100-minute limit. The two scrub-row cases of the small build scrub a whole row each
   (about 111,000 cycles and 220 CPU seconds apiece), and the
   failed-subchannel cases keep the queue full through the failure.
 - Linting the default build with Verilator takes about five minutes of one
