@@ -13,19 +13,19 @@ module mch_phy_recovery
     input logic clk,
     input logic rst_n,
 
-    input logic           [RETRY_LIMIT_W-1:0] regs_recovery_retry_limit_i,
-    input logic           [              7:0] regs_recovery_window_i,
-    input logic                               seq_recovery_alert_n_i,
-    input logic                               seq_recovery_beat_error_i,
-    input mch_dram_addr_t                     seq_recovery_beat_dram_i,
-    input logic                               seq_recovery_init_done_i,
-    input logic                               seq_recovery_retime_i,
-    input logic                               align_recovery_idle_i,
-    input logic                               guard_recovery_clear_i,
-    input logic                               guard_recovery_settle_i,
-    input logic           [        NCK_W-1:0] guard_recovery_act_gap_i,
-    input logic           [              6:0] window_recovery_count_i,
-    input logic [$clog2(RETIRE_LANES+1)-1:0] window_recovery_retired_i,
+    input logic           [         RETRY_LIMIT_W-1:0] regs_recovery_retry_limit_i,
+    input logic           [                       7:0] regs_recovery_window_i,
+    input logic                                        seq_recovery_alert_n_i,
+    input logic                                        seq_recovery_beat_error_i,
+    input mch_dram_addr_t                              seq_recovery_beat_dram_i,
+    input logic                                        seq_recovery_init_done_i,
+    input logic                                        seq_recovery_retime_i,
+    input logic                                        align_recovery_idle_i,
+    input logic                                        guard_recovery_clear_i,
+    input logic                                        guard_recovery_settle_i,
+    input logic           [                 NCK_W-1:0] guard_recovery_act_gap_i,
+    input logic           [                       6:0] window_recovery_count_i,
+    input logic           [$clog2(RETIRE_LANES+1)-1:0] window_recovery_retired_i,
 
     input mch_sched_cmd_t [1:0]             window_recovery_replay_cmd_i,
     input logic           [1:0][HOST_W-1:0] window_recovery_replay_host_i,
@@ -75,6 +75,11 @@ module mch_phy_recovery
   logic                                running_q;
   logic                                failing_q;
   logic                                failed_q;
+  logic                                in_settle_q;
+  logic                                in_reopen_q;
+  logic                                in_replay_q;
+  logic                                in_close_q;
+  logic                                in_resume_q;
   logic                                alert_n_previous_q;
   logic            [      STUCK_W-1:0] low_cycles_q;
   logic            [RETRY_LIMIT_W-1:0] retries_q;
@@ -205,7 +210,7 @@ module mch_phy_recovery
 
   // Cycle A of a beat error, the cycle before it fires. Retirement stops here,
   // as the raw alert pin stops it in cycle A of an alert.
-  assign beat_due = beat_armed_q && (beat_start_q == 8'd1);
+  assign beat_due  = beat_armed_q && (beat_start_q == 8'd1);
 
   always_ff @(posedge clk) begin
     if (beat_error && !beat_seen_q) begin
@@ -234,22 +239,22 @@ module mch_phy_recovery
   // PHY data error, which may fail the subchannel instead of precharging.
   assign settled = seq_recovery_alert_n_i && guard_recovery_clear_i && align_recovery_idle_i
                    && (beat_wait_q == '0);
-  assign decide = (state_q == REC_SETTLE) && settled && !stuck && !beat_error;
+  assign decide = in_settle_q && settled && !stuck && !beat_error;
   assign phy_data = decide && beat_seen_q && !alert_seen_q;
   assign phy_failed = phy_data && ((retries_q + RETRY_LIMIT_W'(1)) >= retry_limit);
   assign precharge = decide && !phy_failed;
-  assign reopen = (state_q == REC_REOPEN) && !alert_low && (reopen_q != '0)
+  assign reopen = in_reopen_q && !alert_low && (reopen_q != '0)
                   && (guarded ? guard_recovery_clear_i : (act_wait_q == '0));
-  assign replay = (state_q == REC_REPLAY) && !alert_low && !window_recovery_replay_done_i
+  assign replay = in_replay_q && !alert_low && !window_recovery_replay_done_i
                   && (guarded ? guard_recovery_clear_i : window_recovery_replay_due_i);
-  assign close = (state_q == REC_CLOSE) && !alert_low && guard_recovery_clear_i;
+  assign close = in_close_q && !alert_low && guard_recovery_clear_i;
   assign fail_now = failing_q && (fail_wait_q == '0) && align_recovery_idle_i;
 
   always_comb begin
     state_next = state_q;
     if (stuck || retry_failed || phy_failed) begin
       state_next = REC_FAILING;
-    end else if (alert_event || (beat_fire && (state_q != REC_SETTLE))) begin
+    end else if (alert_event || (beat_fire && !in_settle_q)) begin
       state_next = REC_SETTLE;
     end else begin
       unique case (state_q)
@@ -300,17 +305,28 @@ module mch_phy_recovery
 
   // State flags
   // The hold and the failed flag fan out to every stage of the scheduler and
-  // the queues, so they come from flops of their own, loaded with the state,
-  // instead of from a decode of it.
+  // the queues, and the step states gate the commands that the window takes
+  // in, so they come from flops of their own, loaded with the state, instead
+  // of from a decode of it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running_q <= 1'b1;
       failing_q <= 1'b0;
-      failed_q  <= 1'b0;
+      failed_q <= 1'b0;
+      in_settle_q <= 1'b0;
+      in_reopen_q <= 1'b0;
+      in_replay_q <= 1'b0;
+      in_close_q <= 1'b0;
+      in_resume_q <= 1'b0;
     end else if (state_next != state_q) begin
       running_q <= state_next == REC_RUN;
       failing_q <= state_next == REC_FAILING;
-      failed_q  <= state_next == REC_FAILED;
+      failed_q <= state_next == REC_FAILED;
+      in_settle_q <= state_next == REC_SETTLE;
+      in_reopen_q <= state_next == REC_REOPEN;
+      in_replay_q <= state_next == REC_REPLAY;
+      in_close_q <= state_next == REC_CLOSE;
+      in_resume_q <= state_next == REC_RESUME;
     end
   end
 
@@ -360,7 +376,7 @@ module mch_phy_recovery
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_q <= 1'b0;
-    end else if (precharge || ((state_q == REC_REOPEN) && (reopen_q == '0))) begin
+    end else if (precharge || (in_reopen_q && (reopen_q == '0))) begin
       first_q <= 1'b1;
     end else if (reopen || replay) begin
       first_q <= 1'b0;
@@ -466,15 +482,14 @@ module mch_phy_recovery
 
   // Hold and stop from the cycle after the alert, or from a beat error's
   // delayed start, and for ever once failed
-  assign recovery_sched_hold_o = !running_q || (seq_recovery_init_done_i && alert_low)
-                                 || beat_fire;
+  assign recovery_sched_hold_o = !running_q || (seq_recovery_init_done_i && alert_low) || beat_fire;
 
   // Retirement is registered, so the stop lifts in the last cycle of the
   // resume. What pops then retires in the cycle in which normal traffic
   // starts, as the retirement rule allows.
   logic resume_ends;
 
-  assign resume_ends = (state_q == REC_RESUME) && (state_next == REC_RUN);
+  assign resume_ends = in_resume_q && (state_next == REC_RUN);
   assign recovery_window_stop_o = (recovery_sched_hold_o && !resume_ends) || beat_due;
 
   // Failure and alert reports

@@ -20,6 +20,11 @@ module mch_phy_recovery_chk
     input logic                               running_q,
     input logic                               failing_q,
     input logic                               failed_q,
+    input logic                               in_settle_q,
+    input logic                               in_reopen_q,
+    input logic                               in_replay_q,
+    input logic                               in_close_q,
+    input logic                               in_resume_q,
     input logic           [RETRY_LIMIT_W-1:0] retries_q,
     input logic                               last_close_q,
     input logic                               precharge,
@@ -38,6 +43,10 @@ module mch_phy_recovery_chk
 
   localparam logic [2:0] RUN = 3'd0;
   localparam logic [2:0] SETTLE = 3'd1;
+  localparam logic [2:0] REOPEN = 3'd2;
+  localparam logic [2:0] REPLAY = 3'd3;
+  localparam logic [2:0] CLOSE = 3'd4;
+  localparam logic [2:0] RESUME = 3'd5;
   localparam logic [2:0] FAILING = 3'd6;
   localparam logic [2:0] FAILED = 3'd7;
 
@@ -121,7 +130,9 @@ module mch_phy_recovery_chk
   // for the last one
   later_beat_error_keeps_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (beat_armed_q && (beat_start_q != '0)) |=> (beat_start_q == $past(beat_start_q) - 8'd1));
+    (beat_armed_q && (beat_start_q != '0)) |=> (beat_start_q == $past(
+      beat_start_q
+  ) - 8'd1));
 
   settle_not_before_start :
   assert property (@(posedge clk) disable iff (!rst_n) beat_armed_q |-> (beat_wait_q >= beat_start_q));
@@ -137,11 +148,13 @@ module mch_phy_recovery_chk
   state_flags_match_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     (running_q == (state_q == RUN)) && (failing_q == (state_q == FAILING))
-    && (failed_q == (state_q == FAILED)));
+    && (failed_q == (state_q == FAILED)) && (in_settle_q == (state_q == SETTLE))
+    && (in_reopen_q == (state_q == REOPEN)) && (in_replay_q == (state_q == REPLAY))
+    && (in_close_q == (state_q == CLOSE)) && (in_resume_q == (state_q == RESUME)));
 
 endmodule
 
 bind mch_phy_recovery mch_phy_recovery_chk u_chk (
-    .state_q       (state_q),
+    .state_q(state_q),
     .*
 );
