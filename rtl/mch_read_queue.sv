@@ -66,6 +66,7 @@ module mch_read_queue
   read_state_e    [QUEUE_DEPTH-1:0] state_next;
   logic           [QUEUE_DEPTH-1:0] ready_q;
   logic           [      AGE_W-1:0] age_q                [QUEUE_DEPTH];
+  logic           [QUEUE_DEPTH-1:0] aged_q;
   logic           [     HOST_W-1:0] host_q               [QUEUE_DEPTH];
   logic           [      TAG_W-1:0] tag_q                [QUEUE_DEPTH];
   logic           [     QIDX_W-1:0] source_q             [QUEUE_DEPTH];
@@ -434,6 +435,21 @@ module mch_read_queue
       end
     end
 
+    // The aged flag feeds the scheduler's oldest pick, so it comes from a flop
+    // loaded with the next state and age
+    logic aged_next;
+
+    assign aged_next = (state_next[k] != RQ_FREE)
+        && (insert_onehot[k] ? (regs_queue_age_cap_i == '0) : (age_q[k] <= AGE_W'(1)));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        aged_q[k] <= 1'b0;
+      end else if (aged_q[k] != aged_next) begin
+        aged_q[k] <= aged_next;
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (insert_onehot[k]) begin
         host_q[k]   <= arb_queue_insert_i.host;
@@ -455,7 +471,7 @@ module mch_read_queue
 
     assign queue_sched_rd_cand_o[k] = '{
             ready: ready_q[k] && !failed_offer_q,
-            aged: (state_q[k] != RQ_FREE) && (age_q[k] == '0),
+            aged: aged_q[k],
             host: host_q[k],
             dram: addr_q[k]
         };

@@ -39,6 +39,8 @@ module mch_read_queue_chk
     input logic            [       QIDX_W:0]      queue_sched_rd_count_o,
     input logic            [QUEUE_DEPTH-1:0][2:0] state_q,
     input logic            [QUEUE_DEPTH-1:0]      ready_q,
+    input logic            [      AGE_W-1:0]      age_q                   [QUEUE_DEPTH],
+    input logic            [QUEUE_DEPTH-1:0]      aged_q,
     input logic            [QUEUE_DEPTH-1:0]      free,
     input logic            [     QIDX_W-1:0]      source_q                [QUEUE_DEPTH],
     input logic                                   read_insert,
@@ -445,6 +447,13 @@ module mch_read_queue_chk
       unlinked_q <= (unlinked_q | unlink_grant) & ~insert_onehot;
       answered_q <= (answered_q | (poison_load ? poison_grant : '0)) & ~insert_onehot;
     end
+  end
+
+  // The aged flop follows the state and age
+  for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_aged
+    aged_flag_follows_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      aged_q[k] == ((state_q[k] != RQ_FREE) && (age_q[k] == '0)));
   end
 
   unlink_granted_once_a :
