@@ -435,11 +435,16 @@ module mch_read_queue
       end
     end
 
-    // The aged flag feeds the scheduler's oldest pick, so it comes from a flop
-    // loaded with the next state and age
+    // The aged flag feeds the scheduler's oldest pick, so it comes from a flop.
+    // An entry is taken by its insert and freed only by its release, and the
+    // flop is loaded from those two, because the next state waits for the
+    // PHY's late issue.
+    logic occupied_next;
     logic aged_next;
 
-    assign aged_next = (state_next[k] != RQ_FREE)
+    assign occupied_next = insert_onehot[k]
+        || ((state_q[k] != RQ_FREE) && !((state_q[k] == RQ_RELEASE) && release_grant[k]));
+    assign aged_next = occupied_next
         && (insert_onehot[k] ? (regs_queue_age_cap_i == '0) : (age_q[k] <= AGE_W'(1)));
 
     always_ff @(posedge clk or negedge rst_n) begin
