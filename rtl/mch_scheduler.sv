@@ -369,12 +369,13 @@ module mch_scheduler
   logic                                          wq_head_held_s2;
   logic                                          head_col_ready_s2;
   logic                                          head_opening_s2;
-  logic                                          rq_unused_head_col_ready_s2;
+  logic                                          rq_head_col_ready_s2;
   logic                                          rq_unused_head_opening_s2;
   logic                                          rq_unused_write_go_s2;
   logic   [QUEUE_DEPTH-1:0]                      rq_act_held_s1;
   logic   [QUEUE_DEPTH-1:0]                      wq_act_held_s1;
   logic   [QUEUE_DEPTH-1:0]                      wq_col_held_s1;
+  logic   [QUEUE_DEPTH-1:0]                      rq_col_held_s1;
 
   mch_sched_lookup #(
       .QUEUE_DEPTH(QUEUE_DEPTH)
@@ -392,7 +393,7 @@ module mch_scheduler
       .sched_lookup_head_i           (rq_head_s1),
       .sched_lookup_last_group_i     (last_group_q),
       .sched_lookup_act_held_i       (rq_act_held_s1),
-      .sched_lookup_col_held_i       ('0),
+      .sched_lookup_col_held_i       (rq_col_held_s1),
       .track_lookup_open_i           (track_open),
       .track_lookup_row_i            (track_row),
       .track_lookup_act_slots_i      (track_act_slots),
@@ -425,7 +426,7 @@ module mch_scheduler
       .lookup_sched_head_conflict_o  (rq_head_conflict_s2),
       .lookup_sched_head_write_hit_o (rq_unused_head_write_hit_s2),
       .lookup_sched_head_held_o      (rq_head_held_s2),
-      .lookup_sched_head_col_ready_o (rq_unused_head_col_ready_s2),
+      .lookup_sched_head_col_ready_o (rq_head_col_ready_s2),
       .lookup_sched_head_opening_o   (rq_unused_head_opening_s2),
       .lookup_sched_read_ready_o     (rq_any_ready_s2),
       .lookup_sched_write_ready_o    (rq_unused_write_ready_s2),
@@ -518,6 +519,7 @@ module mch_scheduler
   assign rq_act_held_s1 = rq_held_s1 | rq_in_ref_s1;
   assign wq_act_held_s1 = wq_held_s1 | wq_in_ref_s1;
   assign wq_col_held_s1 = wq_in_ref_s1 & {QUEUE_DEPTH{ref_sched_req_i.force_now}};
+  assign rq_col_held_s1 = rq_in_ref_s1 & {QUEUE_DEPTH{ref_sched_req_i.force_now}};
 
   always_comb begin
     ref_close_slots_s1   = track_any_slots;
@@ -541,11 +543,22 @@ module mch_scheduler
   logic         [QUEUE_DEPTH-1:0] rq_pick_aged_s2;
   logic                           head_read_s2;
   logic                           head_write_s2;
+  logic                           head_merge_s2;
+  logic         [  NUM_BANKS-1:0] head_read_bank_s1;
+  logic         [  NUM_BANKS-1:0] head_read_bank_s2;
   logic         [  NUM_BANKS-1:0] bank_col_ready_s1;
   logic         [  NUM_BANKS-1:0] bank_col_ready_s2;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_col_ready
     assign bank_col_ready_s1[b] = track_col_slots[b][0];
+  end
+
+  // Bank of the read queue's head
+  always_comb begin
+    head_read_bank_s1 = '0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      head_read_bank_s1 |= queue_sched_rd_bank_sel_i[i] & {NUM_BANKS{rq_head_s1[i]}};
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -558,39 +571,43 @@ module mch_scheduler
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_s2          <= '0;
-      rq_in_ref_s2    <= '0;
-      wq_in_ref_s2    <= '0;
-      ref_close_s2    <= 1'b0;
-      ref_slots_s2    <= '0;
-      ret_free_s2     <= '0;
-      faw_slots_s2    <= '0;
-      rd_count_s2     <= '0;
-      wr_count_s2     <= '0;
-      rq_pick_aged_s2 <= '0;
-      head_read_s2    <= 1'b0;
-      head_write_s2   <= 1'b0;
+      ref_s2            <= '0;
+      rq_in_ref_s2      <= '0;
+      wq_in_ref_s2      <= '0;
+      ref_close_s2      <= 1'b0;
+      ref_slots_s2      <= '0;
+      ret_free_s2       <= '0;
+      faw_slots_s2      <= '0;
+      rd_count_s2       <= '0;
+      wr_count_s2       <= '0;
+      rq_pick_aged_s2   <= '0;
+      head_read_s2      <= 1'b0;
+      head_write_s2     <= 1'b0;
+      head_merge_s2     <= 1'b0;
+      head_read_bank_s2 <= '0;
       bank_col_ready_s2 <= '0;
     end else if (sched_run) begin
-      ref_s2          <= ref_sched_req_i;
-      rq_in_ref_s2    <= rq_in_ref_s1;
-      wq_in_ref_s2    <= wq_in_ref_s1;
-      ref_close_s2    <= ref_close_s1;
-      ref_slots_s2    <= ref_close_s1 ? ref_close_slots_s1 : ref_refresh_slots_s1;
-      ret_free_s2     <= rdp_sched_ret_free_i;
-      faw_slots_s2    <= track_faw_slots;
-      rd_count_s2     <= queue_sched_rd_count_i;
-      wr_count_s2     <= queue_sched_wr_count_i;
-      rq_pick_aged_s2 <= rq_pick_aged_s1;
-      head_read_s2    <= head_read_s1;
-      head_write_s2   <= head_write_s1;
+      ref_s2            <= ref_sched_req_i;
+      rq_in_ref_s2      <= rq_in_ref_s1;
+      wq_in_ref_s2      <= wq_in_ref_s1;
+      ref_close_s2      <= ref_close_s1;
+      ref_slots_s2      <= ref_close_s1 ? ref_close_slots_s1 : ref_refresh_slots_s1;
+      ret_free_s2       <= rdp_sched_ret_free_i;
+      faw_slots_s2      <= track_faw_slots;
+      rd_count_s2       <= queue_sched_rd_count_i;
+      wr_count_s2       <= queue_sched_wr_count_i;
+      rq_pick_aged_s2   <= rq_pick_aged_s1;
+      head_read_s2      <= head_read_s1;
+      head_write_s2     <= head_write_s1;
+      head_merge_s2     <= head_merge_s1;
+      head_read_bank_s2 <= head_read_bank_s1;
       bank_col_ready_s2 <= bank_col_ready_s1;
     end
   end
 
   logic unused_config;
   assign unused_config = ^{regs_sched_cfg_i.age_cap, rq_unused_write_s2, rq_unused_write_ready_s2,
-                           rq_unused_head_col_ready_s2, rq_unused_head_opening_s2,
+                           rq_unused_head_opening_s2,
                            rq_unused_write_go_s2,
                            rq_unused_head_write_hit_s2,
                            track_unused_mrw_slots};
@@ -689,9 +706,15 @@ module mch_scheduler
 
   assign ref_banks = refresh_banks(ref_s2.valid, ref_s2.all_bank, ref_s2.bank);
   // An aged WR at the head opens its row in read mode too, and its hit keeps
-  // reads to other rows from closing that row before its WR
-  assign hits_waiting = rq_hits_s2 | wq_hits_s2 | wq_head_write_hit_s2;
-  assign aged_hits_waiting = rq_aged_hits_s2 | wq_aged_hits_s2 | wq_head_write_hit_s2;
+  // reads to other rows from closing that row before its WR. An aged RD at
+  // the head opens its row in write mode, and there its bank is kept from the
+  // PREs of WRs, because the read lookup sees no hits in write mode.
+  logic [NUM_BANKS-1:0] head_read_keep;
+
+  assign head_read_keep = head_read_bank_s2 & {NUM_BANKS{head_read_s2 && write_mode_s2}};
+  assign hits_waiting = rq_hits_s2 | wq_hits_s2 | wq_head_write_hit_s2 | head_read_keep;
+  assign aged_hits_waiting = rq_aged_hits_s2 | wq_aged_hits_s2 | wq_head_write_hit_s2
+                             | head_read_keep;
   assign aged_conflicts = rq_aged_conflicts_s2 | wq_aged_conflicts_s2;
 
   // Aged hits go before aged conflicts. Otherwise two aged entries to
@@ -732,6 +755,7 @@ module mch_scheduler
 
 
   // Stage 2: column command
+  logic   [QUEUE_DEPTH-1:0] wq_col_eligible_s2;
   logic                     col_place;
   logic   [QUEUE_DEPTH-1:0] rq_col_grant;
   logic   [QUEUE_DEPTH-1:0] wq_col_grant;
@@ -761,7 +785,7 @@ module mch_scheduler
       .rq_column_new_group_i       (rq_new_group_s2),
       .rq_column_bank_i            (rq_bank_s2),
       .rq_column_slots_i           (rq_col_slots_s2),
-      .wq_column_eligible_i        (wq_eligible_s2),
+      .wq_column_eligible_i        (wq_col_eligible_s2),
       .wq_column_ready_i           (wq_ready_s2),
       .wq_column_hit_i             (wq_hit_s2),
       .wq_column_aged_i            (wq_aged_s2),
@@ -795,14 +819,16 @@ module mch_scheduler
   );
 
   // Stage 2: refresh or ACT or PRE
-  // An aged WR at the head gets its PRE and ACT in either mode. The side that
-  // the mode is about to leave gets no new ACT, but its PREs still go.
+  // An aged WR or RD at the head gets its PRE and ACT in either mode, but a
+  // merge read only in read mode. The side that the mode is about to leave
+  // gets no new ACT, but its PREs still go.
   logic                   read_act_stop;
   logic                   write_act_stop;
   logic [QUEUE_DEPTH-1:0] rq_page_eligible_s2;
   logic [QUEUE_DEPTH-1:0] wq_page_eligible_s2;
 
-  assign rq_page_eligible_s2 = rq_eligible_s2 & (rq_open_s2 | {QUEUE_DEPTH{!read_act_stop}});
+  assign rq_page_eligible_s2 = (rq_eligible_s2 & (rq_open_s2 | {QUEUE_DEPTH{!read_act_stop}}))
+                               | (rq_head_s2 & {QUEUE_DEPTH{head_read_s2 && write_mode_s2}});
   assign wq_page_eligible_s2 = (wq_eligible_s2 & (wq_open_s2 | {QUEUE_DEPTH{!write_act_stop}}))
                                | (wq_head_s2 & {QUEUE_DEPTH{head_write_s2 && !write_mode_s2}});
 
@@ -928,20 +954,22 @@ module mch_scheduler
   // turnaround, and a forced refresh can close the row meanwhile. The tracker
   // sees an ACT two cycles late, so a bank with a command in flight does not
   // count as ready.
-  logic [NUM_BANKS-1:0] bank_col_ready_s3;
-  logic                 write_mode_s3;
-  mark_kind_t           mark_kind_s3;
-  logic [BANK_ID_W-1:0] col_bank_s3;
-  logic [BANK_ID_W-1:0] other_bank_s3;
-  logic [NUM_BANKS-1:0] read_rows_q;
-  logic [NUM_BANKS-1:0] write_rows_q;
-  logic [NUM_BANKS-1:0] rows_opened;
-  logic [NUM_BANKS-1:0] rows_served;
-  logic                 col_column_s3;
-  logic                 read_act_s3;
-  logic                 write_act_s3;
-  logic                 read_rows_wait;
-  logic                 write_rows_wait;
+  logic       [NUM_BANKS-1:0] bank_col_ready_s3;
+  logic                       write_mode_s3;
+  mark_kind_t                 mark_kind_s3;
+  logic       [BANK_ID_W-1:0] col_bank_s3;
+  logic       [BANK_ID_W-1:0] other_bank_s3;
+  logic       [NUM_BANKS-1:0] read_rows_q;
+  logic       [NUM_BANKS-1:0] write_rows_q;
+  logic       [NUM_BANKS-1:0] rows_opened;
+  logic       [NUM_BANKS-1:0] rows_served;
+  logic       [NUM_BANKS-1:0] rows_closed;
+  logic       [NUM_BANKS-1:0] write_rows_unused_q;
+  logic                       col_column_s3;
+  logic                       read_act_s3;
+  logic                       write_act_s3;
+  logic                       read_rows_wait;
+  logic                       write_rows_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -963,6 +991,14 @@ module mch_scheduler
   assign read_act_s3 = mark_kind_s3.act && mark_kind_s3.act_read;
   assign write_act_s3 = mark_kind_s3.act && mark_kind_s3.act_write && write_mode_s3;
 
+  logic [NUM_BANKS-1:0] col_banks_s3;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      col_banks_s3[b] = col_bank_s3 == BANK_ID_W'(b);
+    end
+  end
+
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       logic col_here;
@@ -970,13 +1006,27 @@ module mch_scheduler
       col_here = col_bank_s3 == BANK_ID_W'(b);
       other_here = other_bank_s3 == BANK_ID_W'(b);
       rows_opened[b] = mark_kind_s3.act && other_here;
-      rows_served[b] = closing[b] || (ref_s2.force_now && ref_banks[b])
-                       || (col_column_s3 && (col_here || bank_col_ready_s3[b]))
+      rows_closed[b] = closing[b] || (ref_s2.force_now && ref_banks[b])
                        || (mark_kind_s3.pre && col_here)
                        || (other_close_s3
                            && ((mark_kind_s3.one && other_here) || mark_kind_s3.all
                                || (mark_kind_s3.index
                                    && (other_bank_s3[BANK_W-1:0] == BANK_W'(b)))));
+      rows_served[b] = rows_closed[b] || (col_column_s3 && (col_here || bank_col_ready_s3[b]));
+    end
+  end
+
+  // Rows opened for WRs that have had no column command of their own. A
+  // column command to another bank clears the mark above but not this one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_rows_unused_q <= '0;
+    end else if (!sched_run) begin
+      write_rows_unused_q <= '0;
+    end else if ((|write_rows_unused_q) || (|rows_opened)) begin
+      write_rows_unused_q <= (write_rows_unused_q & ~rows_closed
+                              & ~({NUM_BANKS{col_column_s3}} & col_banks_s3))
+                             | (rows_opened & {NUM_BANKS{write_act_s3}});
     end
   end
 
@@ -995,8 +1045,21 @@ module mch_scheduler
 
   // Full return slots are an exception of the refresh rule, and they must not
   // hold writes back for as long as a host holds its data channel
-  assign read_rows_wait = ((|read_rows_q) || read_act_s3) && rq_any_ready_s2 && ret_available;
+  assign read_rows_wait  = ((|read_rows_q) || read_act_s3) && rq_any_ready_s2 && ret_available;
   assign write_rows_wait = ((|write_rows_q) || write_act_s3) && wr_any_go_s2;
+
+  // While an aged RD at the head waits in write mode for the write marks,
+  // only WRs to rows that were opened for WRs and not yet written take the
+  // data bus. Every other WR would restart the turnaround that the head RD
+  // then waits for.
+  logic [QUEUE_DEPTH-1:0] wq_marked_s2;
+
+  for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_marked
+    assign wq_marked_s2[i] = bank_flag(wq_group_sel_s2[i], wq_bank_sel_s2[i], write_rows_unused_q);
+  end
+
+  assign wq_col_eligible_s2 = wq_eligible_s2
+                              & (wq_marked_s2 | {QUEUE_DEPTH{!(head_read_s2 && write_mode_s2)}});
 
   // Stage 2: read and write mode
   // The register holds the write drain. A read or merge read at the head
@@ -1052,13 +1115,24 @@ module mch_scheduler
   // wanted and only once the marks of the side being left are clear. The
   // ACTs of that side stop from the registered want, so the cycle between
   // covers the last ACT that the stop missed, through its stage 3 term.
-  // Aged heads are not kept waiting: a head WR interrupts at once, and a
-  // head RD ends write mode at once.
+  // Aged heads are not kept waiting while they can go: a head WR interrupts
+  // at once, and a head RD whose column may go ends write mode at once. A
+  // head RD that still needs its row waits for the write marks, because read
+  // mode does not serve the rows just opened for WRs and a forced refresh
+  // can close them unused. No WR takes a new ACT meanwhile, and only WRs to
+  // those rows go, so the wait lasts only until T_RCD and the column spacing
+  // of those rows have passed. A merge read at the head gets no ACT
+  // in write mode while WRs are ready, so it ends write mode at once.
+  logic head_read_go;
+
+  assign head_read_go = head_read_s2 && (head_merge_s2 || rq_head_col_ready_s2);
+
   always_comb begin
     if (!write_mode_s2) begin
       write_mode_next = head_wanted || (drain_wanted && drain_wanted_q && !read_rows_wait);
     end else begin
-      write_mode_next = write_wanted || (!head_read_s2 && (write_wanted_q || write_rows_wait));
+      write_mode_next = write_wanted || (!head_read_s2 && write_wanted_q)
+                        || (write_rows_wait && !head_read_go);
     end
   end
 
