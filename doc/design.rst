@@ -675,10 +675,32 @@ follows after ``T_RTW``.
 
 Aged heads are exempt, because the Interface Specification sends aged requests
 ahead of all others in either mode. An aged WR interrupts read mode as soon as
-its column may go, and an aged RD at the head ends write mode at once. While
-the head WR's own row waits for ``T_RCD``, no row is opened for a RD, so the
-rows it can leave behind are those opened up to a few cycles before the head
-WR aged. A read mark does not hold writes back while every return slot is
+its column may go. While the head WR's own row waits for ``T_RCD``, no row is
+opened for a RD, so the rows it can leave behind are those opened up to a few
+cycles before the head WR aged.
+
+An aged RD at the head is served the same way from write mode. It gets its PRE
+and ACT in write mode, and it ends write mode once its column may go. While
+its row opens, write mode still waits for the write marks, because read mode
+would leave the rows just opened for WRs to a forced refresh. In that time no
+WR gets an ACT, and the head RD's bank is kept from the PREs of WRs (the read
+lookup sees no hits in write mode). Only WRs to rows that were opened for WRs
+and have had no column command of their own get the data bus, because every
+other WR would restart the turnaround that the RD then waits for. A third
+mark per bank (``write_rows_unused_q``) holds these rows. It is set with the
+write mark but cleared only by a column command to its own bank or by the
+bank's close, so it covers every bank with a write mark. For example, at the reset timing, if a row is opened for a WR in cycle
+99 and an aged RD to a closed bank becomes the head in cycle 100, the RD's ACT
+goes in about cycle 101 and the marked WR in about cycle 106. Read mode starts
+once the RD's row is ready, in about cycle 109, and the RD follows the
+turnaround from that WR, in about cycle 118. Ending write mode at once can
+place the RD up to a turnaround earlier, but a forced refresh due then closes
+the WR's row unused. A merge read at the head, a scrub's RD among them, still
+ends write mode at once, because it gets no ACT in write mode while WRs are
+ready. A forced refresh that holds the head RD's bank keeps its column from
+counting as ready.
+
+A read mark does not hold writes back while every return slot is
 taken, because a host may hold its data channel for any time. Full return
 slots are an exception of the refresh rule anyway.
 
@@ -913,7 +935,7 @@ when the counter of the RFM's index (all four for RFMab) is 0:
 
 The first term is the row's own wait, the second the longest spacing that
 other RDs and WRs can put in front of its column command, and the two cycles
-cover a change of mode for an aged WR at the head. At the reset timing the
+cover a change of mode for an aged head. At the reset timing the
 lead is 7 + 12 + 2 = 21 cycles, and at the largest register values it is 772,
 within the 10-bit counters. ACTs placed before the hold reaches the scheduler
 are reported up to three cycles after ``rfm_kept_q`` is set, so ``settle_q``

@@ -40,9 +40,11 @@ from the defect of an RFM closing the row whose own ACT called for it (X-1)
 and from the review of its mend before the RTL (X-2 to X-7 on its first form,
 a scheduler exemption that was not taken, and X-8 and X-9 on the RFM lead
 that was built), from driving both builds from their ports against the
-Interface Specification after the change of mode (X-10), and from cycle
+Interface Specification after the change of mode (X-10), from cycle
 traces of the rows that forced refreshes still close unused, with trial
-changes of the mode worked through against them (X-11 and X-12). Each
+changes of the mode worked through against them (X-11 and X-12), and from
+the review of the change for an aged RD at the head before its RTL (X-13 to
+X-19). Each
 finding below held for the plan or change, and its fix
 is in the design or, for a part not built yet, in the Interface
 Specification, except where the row says it is open. The last column names
@@ -1417,14 +1419,15 @@ Interface Specification states that every access completes without one.
        go, and opens its row in read mode (V-1 to V-3). The scheduler leaves
        a mode only once the rows it opened for that mode have had a column
        command, opens no rows for a mode it wants to leave, and an aged head
-       changes the mode at once (W-11 to W-16). The same-bank case and the
+       WR changes the mode as soon as its column may go (W-11 to W-16). The same-bank case and the
        small build now pass. One row of the default build's all-bank case
-       is still closed unused (traced in X-11), and the full-queue cases
-       close 24 and 18 rows instead of 79 and 38, most of them after other
-       traffic, which the rule allows. X-12 is a cause that no exception
-       covers.
-     - ``timing_rules_*``: ``test_forced_refresh_no_idle_rows_all_bank``
-       (default build listed as failing), ``..._same_bank``. Scheduler
+       was closed unused (traced in X-11), and an aged RD at the head left
+       the rows just opened for WRs (X-12). With the mend of X-12, two start
+       states of the all-bank case still find one row each, both of the
+       kind of X-11, and the full-queue cases close 23 and 5 rows instead of
+       79 and 38, most of them after other traffic, which the rule allows.
+     - ``timing_rules_*``: ``test_forced_refresh_no_idle_rows_*`` (two
+       start states of the default build listed as failing). Scheduler
        testbench: ``test_held_writes_leave_reads_going``,
        ``test_held_conflict_leaves_its_bank_open``,
        ``test_head_write_keeps_its_row``
@@ -1679,8 +1682,10 @@ Interface Specification states that every access completes without one.
      - medium
      - Holding an aged head WR back for read marks let RDs that were not aged
        go ahead of it.
-     - An aged head changes the mode at once in both directions. Only drains
-       and changes for requests that are not aged wait for the marks.
+     - An aged head WR interrupts read mode as soon as its column may go,
+       without waiting for read marks. Drains, changes for requests that are
+       not aged, and an aged head RD whose row is still opening wait for the
+       marks (X-12).
      - No case of its own. The scheduler testbench's aged-request cases
    * - W-13
      - medium
@@ -1826,13 +1831,13 @@ Interface Specification states that every access completes without one.
        exception that the Interface Specification (section Refresh) lists.
        The case counts it because it looks only for a RD or WR placed from
        the row's ready point on, and the WR that held it back went two
-       cycles before that point. Of 12 rows found at 8 start states of the
-       same load, 8 are of this kind (a WR to the row's bank group within
-       the row's ``T_RCD``), 2 are X-12, and 2 were closed by a PRE of their
-       own bank before the hold. Removing them would take a hold that leads
-       the tick by the column spacing as well as by ``T_RCD``. Open.
-     - ``timing_rules_default``: ``test_forced_refresh_no_idle_rows_all_bank``
-       (listed as failing)
+       cycles before that point. With the mend of X-12 the nine listed start
+       states of the same load find two rows, both of this kind (a WR to the
+       row's bank group two cycles before the row was ready), and this state
+       finds none. Removing them would take a hold that leads the tick by the
+       column spacing as well as by ``T_RCD``. Open.
+     - ``timing_rules_default``: ``test_forced_refresh_no_idle_rows_all_bank_c``
+       and ``..._all_bank_e`` (listed as failing)
    * - X-12
      - medium
      - With REFab at a debt limit of 2 and ``T_REFI`` at 3,200 nCK, subchannel
@@ -1843,18 +1848,99 @@ Interface Specification states that every access completes without one.
        tick held every ACT, read mode had no row hit and served no WR, and
        nothing was placed until the PREab of 3424 closed both rows unused.
        No exception of the rule covers it.
-     - Open. A head RD ends write mode at once, so the write marks hold
-       nothing back for it (W-12). Two trials in a copy of the tree made the
-       head RD wait for the marks. Waiting in every case removed these rows
-       and cut the rows of 8 start states from 12 to 4, but lets WRs that
-       are not aged go ahead of an aged RD that could go, against section
-       Scheduling. Waiting only while the head RD still needs its row gave
-       the same 4 rows but 29 rows in the all-bank full-queue case of
-       ``refresh_hold_default`` against 24, so neither was taken. Giving the
-       head RD its PRE and ACT in write mode as well, so that it waits for
-       the marks only while its own row opens, cut the 12 rows to 2 (both
-       X-11) and the full-queue cases to 21 and 8, left utilization and
-       fairness as they were and no scrub window lower, but synthesis of the
-       full top then missed by 378.4 ps (from the PHY's read-valid input to
-       the recovery's retry count), against +2.2 ps without it.
+     - An aged RD at the head gets its PRE and ACT in write mode and ends
+       write mode once its column may go. While its row opens, write mode
+       waits for the write marks, no WR gets an ACT, and only WRs to rows
+       opened for WRs that have had no column command of their own are
+       placed (X-13). In ``timing_rules_default`` seven of the nine listed
+       ``test_forced_refresh_no_idle_rows_*`` cases now pass, and the other
+       two find one row each, both of the kind of X-11. The full-queue cases
+       of ``refresh_hold_default`` close 23 and 5 rows instead of 24 and 18,
+       with worst reads of 1,059 and 1,131 cycles instead of 868 and 899.
+       Utilization and fairness of ``top_default`` stay at 90.6% and 97.1%.
+       The worst scrub windows of the three default scrub-rate cases rose
+       from 38, 35 and 33 to 38, 37 and 36, and the small build's three
+       cases now meet 39 in every window.
+     - ``timing_rules_*``: ``test_forced_refresh_no_idle_rows_*``,
+       ``refresh_hold_default``: the two full-queue cases (listed as
+       failing). Scheduler checker, ``a_aged_head_served``
+   * - X-13
+     - high
+     - While write mode waited for the marks of an aged RD at the head, every
+       ready WR hit could take the data bus, and each restarted the
+       write-to-read turnaround that the RD then waited for. At the reset
+       timing a WR placed in the cycle in which the RD's row became ready
+       put the RD back by about 12 cycles, for WRs that were not aged and
+       came after the RD became the head.
+     - In that time only WRs to rows that were opened for WRs and have had
+       no column command of their own are offered to the column pick
+       (``write_rows_unused_q``, cleared only by a column command to its own
+       bank or by the bank's close). The RD still waits for the turnaround
+       of those WRs, at most one turnaround after its row is ready, which
+       the aged-head bound of the scheduler checker includes. With the other
+       mends of this review, the all-bank full-queue case of
+       ``refresh_hold_default`` closed 30 rows unused in a trial without
+       this limit, 28 with a limit to banks with a write mark (which any
+       column command clears), and 23 as built. The figure moves by several
+       rows with any change of the schedule.
+     - Scheduler checker, ``a_aged_head_served``, in every run. No case
+       measures the RD's delay.
+   * - X-14
+     - high
+     - A merge read at the head, a placed scrub's RD among them, got no PRE
+       or ACT in write mode while WRs were ready, so under the wait of X-12
+       it waited for the write marks as well, against Interface
+       Specification, Patrol scrub.
+     - A merge read at the head ends write mode at once, as before
+       (``head_merge_s2``), and gets its PRE and ACT in read mode.
+     - ``scrub_log_*``: the scrub-rate window cases (rate only). No case of
+       its own
+   * - X-15
+     - medium
+     - The only synthesis of the first form of this change (X-12) missed
+       400 MHz by 378.4 ps, on a path from the PHY's read-valid input to the
+       recovery's retry count, outside the scheduler.
+     - Open. The change as built was not synthesized. It adds an OR level
+       to the RD page candidates and a mask on the WR column candidates and
+       on the bank hit flags, all from stage 2 registers, and one register
+       of the read head's bank.
+     - None yet (``make synth``)
+   * - X-16
+     - low
+     - The row that an aged head RD opened in write mode counted as no hit,
+       because the read lookup sees no hits in write mode, so the PRE of a
+       WR to another row of its bank could close it before its RD where
+       ``T_RAS`` is close to ``T_RCD``. At the reset timing and at the long
+       ``T_RCD`` of the refresh cases ``T_RAS`` is 6 or more cycles longer,
+       so it does not arise there.
+     - While the head RD waits in write mode, its bank counts as having a
+       hit and an aged hit waiting (``head_read_bank_s2``), so only the
+       head's own PRE can close it.
+     - None. No case sets ``T_RAS`` near ``T_RCD``
+   * - X-17
+     - low
+     - The read lookup's flag that the head's column may go ignored a forced
+       refresh of the head's bank, so a head RD in a forced REFsb's bank
+       index ended write mode at once, without the wait for the marks.
+     - The read lookup holds that flag for entries in a forced refresh, as
+       the write lookup does.
+     - ``timing_rules_*``: ``test_forced_refresh_no_idle_rows_same_bank``
+       and ``..._same_bank_limit_1``. The case itself was not traced to a
+       lost row
+   * - X-18
+     - low
+     - The proposed change read the read lookup's head column flag without
+       renaming the wire that left it unused.
+     - The wire is renamed and taken out of the unused list.
+     - ``make lint``, ``make elab``
+   * - X-19
+     - low
+     - The documents still said that an aged RD at the head ends write mode
+       at once (Design, Scheduler and tracker, and W-12), and that the two
+       cycles of the RFM lead cover a change of mode for an aged WR.
+     - Open as to the Interface Specification. Design, W-12 and the RFM
+       lead's text now describe the wait. The Scheduling section of the
+       Interface Specification still says only that an aged read ends a
+       write drain, not that its change to read mode can wait for rows just
+       opened for WRs.
      - None
