@@ -1833,8 +1833,10 @@ Interface Specification states that every access completes without one.
        the row's ready point on, and the WR that held it back went two
        cycles before that point. With the mend of X-12 the nine listed start
        states of the same load find two rows, both of this kind (a WR to the
-       row's bank group two cycles before the row was ready), and this state
-       finds none. Removing them would take a hold that leads the tick by the
+       row's bank group two cycles before the row was ready). In a trace of
+       both, the row was opened again after the refresh and its next column
+       command was a WR, so neither was the row of an aged head RD. This
+       state finds none. Removing them would take a hold that leads the tick by the
        column spacing as well as by ``T_RCD``. Open.
      - ``timing_rules_default``: ``test_forced_refresh_no_idle_rows_all_bank_c``
        and ``..._all_bank_e`` (listed as failing)
