@@ -819,12 +819,13 @@ module mch_regs
     end
   end
 
-  // Writes read 0
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_sel_q <= '0;
-    end else if (apb_setup) begin
-      read_sel_q <= apb_pwrite_i ? '0 : read_hit;
+  // Writes read 0. The select has no reset, so that synthesis may take a
+  // flop strong enough to drive the read data port. It is cleared in the
+  // first cycle out of reset instead, for an access phase that no setup
+  // phase went before.
+  always_ff @(posedge clk) begin
+    if (apb_setup || !apb_ready_q) begin
+      read_sel_q <= (apb_setup && !apb_pwrite_i) ? read_hit : '0;
     end
   end
 
