@@ -122,20 +122,27 @@ module mch_read_queue
   // matrix and the ready flags straight from a flop. An entry freed in this
   // cycle is offered one cycle later, which costs nothing because the
   // arbiter sees the release later still.
-  logic           [QUEUE_DEPTH-1:0] alloc_left;
   logic           [QUEUE_DEPTH-1:0] alloc_onehot_q;
 
   for (genvar k = 0; k < QUEUE_DEPTH; k++) begin : g_free
     assign free[k] = (state_q[k] == RQ_FREE);
   end
 
-  assign alloc_left = free & ~insert_onehot;
+  // The next entry is found both with and without this cycle's insert, and the
+  // late insert valid picks one of the two at the end
+  logic [QUEUE_DEPTH-1:0] alloc_kept;
+  logic [QUEUE_DEPTH-1:0] alloc_first;
+  logic [QUEUE_DEPTH-1:0] alloc_kept_first;
+
+  assign alloc_kept = free & ~alloc_onehot_q;
+  assign alloc_first = free & (~free + QUEUE_DEPTH'(1));
+  assign alloc_kept_first = alloc_kept & (~alloc_kept + QUEUE_DEPTH'(1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_onehot_q <= QUEUE_DEPTH'(1);
     end else begin
-      alloc_onehot_q <= alloc_left & (~alloc_left + QUEUE_DEPTH'(1));
+      alloc_onehot_q <= read_insert ? alloc_kept_first : alloc_first;
     end
   end
 
