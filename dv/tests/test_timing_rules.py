@@ -194,7 +194,14 @@ def idle_unused_rows(dimm, since_clock):
     return found
 
 
-async def forced_refresh_unused_rows(dut, same_bank, debt_limit, refi):
+def columns_before_ready(dimm, key, act, ready):
+    """RDs and WRs to the row's bank group from its ACT up to its ready
+    point, which may keep its own column command back by their spacing."""
+    return [r for r in dimm.commands if r.executed and r.command.cmd in (Cmd.RD, Cmd.WR)
+            and r.command.bg == key[0] and act <= r.clock < ready]
+
+
+async def forced_refresh_unused_rows(dut, same_bank, debt_limit, refi, ticks=None):
     env = await bring_up(dut, refresh=True, same_bank=same_bank, debt_limit=debt_limit, timing={"T_REFI": refi})
     for host in range(env.num_hosts):
         await env.write(REG_HOST_CAP + 4 * host, env.queue_depth | env.queue_depth << 8)
@@ -206,7 +213,9 @@ async def forced_refresh_unused_rows(dut, same_bank, debt_limit, refi):
     since = [d.cycle * SLOTS_PER_CYCLE for d in env.dimms]
     feed, _ = stream_hosts(env, some_hosts(env))
     # The small build runs faster, and gets more ticks for its two subchannels
-    await env.wait_cycles((6 if env.default_build else 16) * tick_cycles)
+    if ticks is None:
+        ticks = 6 if env.default_build else 16
+    await env.wait_cycles(ticks * tick_cycles)
     env.drive_hooks.remove(feed)
     for queue in env.link.queues:
         queue.clear()
@@ -214,10 +223,21 @@ async def forced_refresh_unused_rows(dut, same_bank, debt_limit, refi):
 
     found = {sub: idle_unused_rows(dimm, mark) for sub, (dimm, mark) in enumerate(zip(env.dimms, since))}
     refreshes = [d.refreshes_done() for d in env.dimms]
-    figure(dut, "forced_refresh_idle_rows", same_bank=same_bank, limit=debt_limit, refi=refi,
-           refreshes="/".join(map(str, refreshes)), rows="/".join(str(len(rows)) for rows in found.values()))
+    spacing = {(sub, key, act): columns_before_ready(env.dimms[sub], key, act, ready)
+               for sub, rows in found.items() for key, act, ready, _, _ in rows}
+    figure(dut, "forced_refresh_idle_rows", same_bank=same_bank, limit=debt_limit, refi=refi, ticks=ticks,
+           refreshes="/".join(map(str, refreshes)), rows="/".join(str(len(rows)) for rows in found.values()),
+           spaced=sum(1 for columns in spacing.values() if columns))
+
+    def spacing_note(sub, key, act):
+        columns = spacing[(sub, key, act)]
+        if not columns:
+            return f"no RD or WR to bg{key[0]} within T_RCD before it"
+        return "after " + ", ".join(f"{Cmd(r.command.cmd).name} to bg{key[0]} in {r.cycle}" for r in columns)
+
     shown = [f"subchannel {sub} bg{key[0]} bank{key[1]}: ACT in cycle {act // 4}, ready from {ready // 4}, "
-             f"closed in {close // 4} for the {'REFsb' if same_bank else 'REFab'} of {ref // 4}"
+             f"closed in {close // 4} for the {'REFsb' if same_bank else 'REFab'} of {ref // 4}, "
+             + spacing_note(sub, key, act)
              for sub, rows in found.items() for key, act, ready, close, ref in rows]
     for sub, rows in found.items():
         for key, act, _, _, ref in rows:
