@@ -919,6 +919,429 @@ async def test_failed_forward_with_data_channel_held(dut):
     await forward_with_data_channel_held(dut)
 
 
+# Write entries watched through write caps
+
+# Write cap of the watched hosts, the least that HOST_CAP stores
+WATCHED_CAP = 2
+# Cycles that the reads sent after F get to be granted before the release
+NEW_READ_GRANT = 48
+# Partial writes alone use this bank index, so the first RD of a bank group
+# there is the merge RD of that group's line
+PARTIAL_BANK = 1
+# Cycles between the lines of the merge case, so that the earlier lines are
+# merged and their reads forwarded before the last merge RD
+MERGE_SPACING = 40
+
+
+class CappedWrites:
+    """Writes that wait at the arbiter on their host's write cap of
+    WATCHED_CAP while the host's own entries of the subchannel are held, so
+    their grants show when those entries are free again. Each grant is
+    dated from both sides by HOST_PENDING, polled back to back, and from
+    above by the credit that its freed slot returns on the port."""
+
+    def __init__(self, env, hosts, sub, port):
+        self.env = env
+        self.port = port
+        self.lines = {host: lines_on_sub(env, host, sub, WATCHED_CAP, start=8192) for host in hosts}
+        self.sent = {host: [] for host in hosts}
+        self.probes = {}
+        self.mark = None
+        self.credit_log = None
+
+    async def send(self):
+        env = self.env
+        link = env.link
+        await env.wait_for(lambda: all(link.credits[self.port][host] == link.credit_limit[host] for host in self.sent),
+                           200, "every credit of the watched hosts back at the link")
+        link.credit_log = self.credit_log = []
+        self.mark = env.cycle
+        for host in self.sent:
+            self.probes[host] = PendingProbe(env, host)
+            for addr in self.lines[host]:
+                self.sent[host].append(env.request(host, Op.WRITE, addr, port=self.port))
+        await env.wait_for(lambda: all(r.accept is not None for r in self.all_sent()), 200,
+                           "the capped writes accepted")
+
+    def all_sent(self):
+        return [r for requests in self.sent.values() for r in requests]
+
+    def writes(self, host):
+        return [r for r in self.sent[host] if r.is_write]
+
+    def stop(self):
+        for probe in self.probes.values():
+            probe.stop()
+        self.env.link.credit_log = None
+
+    def credit_returns(self, host):
+        bit = self.port * self.env.num_hosts + host
+        return [cycle for cycle, vector in self.credit_log if cycle > self.mark and vector >> bit & 1]
+
+    def granted_by(self, host):
+        """Latest grant cycle of each request of the host since the mark:
+        the first HOST_PENDING read that no longer counts it, the credit of
+        its slot, or a write's completion."""
+        own = self.sent[host]
+        returns = self.credit_returns(host)
+        upper = []
+        for index, (request, polled) in enumerate(zip(own, self.probes[host].granted_by(own))):
+            bounds = [polled, returns[index] if index < len(returns) else None,
+                      request.response_cycle if request.is_write else None]
+            upper.append(min((c for c in bounds if c is not None), default=None))
+        return upper
+
+    def granted_from(self, host):
+        return self.probes[host].granted_from(self.sent[host])
+
+    def last_deadline(self, free_by):
+        """Grant deadline of the last capped write when every one of them
+        waits at free_by."""
+        env = self.env
+        return free_by + PROBE_AGE_LIMIT + 4 + 2 * env.num_hosts \
+            + (WATCHED_CAP - 1) * (2 * env.num_hosts + 1 + FREE_MARGIN)
+
+    def late(self, free_by, released):
+        """Capped writes not granted by their deadline + COMPLETION_SLACK, or
+        not seen granted before the release."""
+        found = []
+        for host in self.sent:
+            own = self.sent[host]
+            upper = self.granted_by(host)
+            deadlines = write_deadlines(self.env, own, upper, free_by, PROBE_AGE_LIMIT)
+            for request, bound in deadlines.items():
+                granted = upper[own.index(request)]
+                if granted is None or granted > min(bound + COMPLETION_SLACK, released):
+                    found.append(f"{request} granted by cycle {granted} at the earliest sign, deadline {bound} + "
+                                 f"{COMPLETION_SLACK}, every write entry free from cycle {free_by}, channels held "
+                                 f"until cycle {released}")
+        return found
+
+    def queued_after(self, failed_at):
+        """Capped writes that cannot have been granted before F."""
+        return [request for host in self.sent
+                for request, lower in zip(self.sent[host], self.granted_from(host))
+                if request.is_write and lower >= failed_at]
+
+    async def send_reads(self, sub, failed_at):
+        """One read of a new line per watched host whose writes are all
+        granted, sent after F, so that it is dated behind them."""
+        env = self.env
+        reads = []
+        for host in self.sent:
+            if await self.probes[host].sample():
+                continue
+            addr = lines_on_sub(env, host, sub, 1, start=12288)[0]
+            request = env.request(host, Op.READ, addr, port=self.port)
+            self.sent[host].append(request)
+            reads.append(request)
+        await env.wait_for(lambda: all(r.accept is not None for r in reads), 100, "the reads after F accepted")
+        return reads
+
+
+def bound_counts(env, probe, reads, starts, sub, recorder):
+    """Counted cycles of each read from its start to its response: ready
+    cycles of the data channel that hand over no response of the other
+    subchannel."""
+    busy = {r.response_cycle for r in recorder.done
+            if not r.is_write and r.status != Status.ERROR and env.model.map.sub(r.addr) != sub}
+    return [probe.counted_cycles(first, r.response_cycle, busy) for first, r in zip(starts, reads)]
+
+
+def read_bound_problems(reads, starts, counts, failed_at, bound):
+    return [f"{r} left in cycle {r.response_cycle}, {count} counted cycles from cycle {first} "
+            f"(F in cycle {failed_at}), bound {bound}"
+            for r, first, count in zip(reads, starts, counts) if count > bound]
+
+
+async def both_channels_held_at_failure(dut):
+    env = await bring_up(dut, refresh=True)
+    await env.write(REG_IRQ_ENABLE, IRQ_SUBCH_FAILED)
+    await env.write(REG_ARB_AGE_LIMIT, PROBE_AGE_LIMIT)
+    hosts = some_hosts(env)
+    watched = hosts[:POLLED_HOSTS]
+    sub = FAILED_SUB
+    depth = env.queue_depth
+    dimm = env.dimms[sub]
+    port = env.model.map.channel(lines_on_sub(env, SHARED_GRANULE, sub, 1)[0])
+    for host in watched:
+        await env.write(REG_HOST_CAP + 4 * host, depth | WATCHED_CAP << 8)
+    recorder = Recorder(env)
+    probe = PortProbe(env, port)
+
+    # Return path full, then the no-data channel held too
+    held = lines_on_sub(env, SHARED_GRANULE, sub, HELD_LINES, start=20480)
+    lines = {host: lines_on_sub(env, host, sub, WATCHED_CAP, start=4096) for host in watched}
+    for addr in held + [a for own in lines.values() for a in own]:
+        env.preload(addr)
+    env.link.hold.add(("data", port))
+    before = [env.request(hosts[index % len(hosts)], Op.READ, addr) for index, addr in enumerate(held)]
+    await env.wait_for(lambda: all(r.accept is not None for r in before), 2000, "held reads accepted")
+    await env.wait_cycles(300)
+    env.link.hold.add(("nodata", port))
+
+    # Read, write and forwarded read of each line, so that every watched
+    # host holds WATCHED_CAP write entries behind reads whose RD cannot go
+    queued_from = env.cycle
+    dram_reads, writes, forwarded = [], [], []
+    for host in watched:
+        for addr in lines[host]:
+            dram_reads.append(env.request(host, Op.READ, addr))
+            writes.append(env.request(host, Op.WRITE, addr))
+            forwarded.append(env.request(host, Op.READ, addr))
+    await env.wait_for(lambda: all(r.accept is not None for r in dram_reads + writes + forwarded), 2000,
+                       "the lines' requests accepted")
+    await env.wait_cycles(100)
+    waiting = [await env.host_pending(host) for host in hosts]
+    assert not any(waiting), f"requests still wait for their grant before the failure: HOST_PENDING {waiting}"
+
+    # Further writes of every watched host wait on its write cap
+    capped = CappedWrites(env, watched, sub, port)
+    await capped.send()
+    await env.wait_cycles(40)
+    waiting = [await capped.probes[host].sample() for host in watched]
+    assert all(count == WATCHED_CAP for count in waiting), \
+        f"HOST_PENDING {waiting} of the watched hosts, expected {WATCHED_CAP} writes each held by the write cap"
+    reads_before = before + dram_reads + forwarded
+    assert all(r.response_cycle is None for r in reads_before + writes), "a response left with its channel held"
+
+    # Stuck alert
+    env.model.may_fail(sub, env.cycle)
+    start = env.cycle
+    dimm.hold_alert(start + 1)
+    env.watchdog_limit = 2 * (STUCK_CYCLES + RESUME_BOUND)
+    seen = await wait_failed(env, sub, STUCK_CYCLES + 2000)
+    failed_at, _ = failure_cycle(env, dimm, True, start)
+    env.model.failure_read(sub, seen)
+    dimm.disarm_refresh_check()
+    dimm.release_alert(env.cycle)
+    late_writes = [r for r in commands_of(dimm, Cmd.WR, after=queued_from) if r.cycle < failed_at]
+    assert not late_writes, \
+        f"{late_writes[0]} driven before F in cycle {failed_at}, so a write did not wait behind its read"
+
+    # Both channels stay held past the capped writes' deadlines and the
+    # grants of new reads
+    free_by = failed_at + depth + FREE_MARGIN
+    until = capped.last_deadline(free_by) + COMPLETION_SLACK + 8
+    await env.wait_for(lambda: env.cycle >= until, until - env.cycle + 8, "the capped writes' deadlines")
+    new_reads = await capped.send_reads(sub, failed_at)
+    await env.wait_cycles(NEW_READ_GRANT)
+    before_release = [await capped.probes[host].sample() for host in watched]
+    assert all(r.response_cycle is None for r in reads_before + writes + capped.all_sent()), \
+        "a response left with its channel held"
+    released = env.cycle
+    env.link.hold.discard(("nodata", port))
+    env.link.hold.discard(("data", port))
+    read_bound = depth + READ_BOUND_MARGIN
+    await env.wait_for(lambda: all(r.response_cycle is not None for r in reads_before + new_reads),
+                       20 * read_bound, "the reads of the failed subchannel")
+    await env.drain()
+    capped.stop()
+
+    # Bound from F, or from the cycle after a new read's latest grant
+    upper = {}
+    for host in watched:
+        upper.update(zip(capped.sent[host], capped.granted_by(host)))
+    undated = [r for r in new_reads if upper[r] is None]
+    reads = reads_before + [r for r in new_reads if upper[r] is not None]
+    starts = [failed_at] * len(reads_before) + [max(failed_at, upper[r] + 1) for r in reads[len(reads_before):]]
+    counts = bound_counts(env, probe, reads, starts, sub, recorder)
+    late = capped.late(free_by, released)
+    queued_after = capped.queued_after(failed_at)
+    figure(dut, "failed_both_channels_held", alert_fell=start + 1, failed_at=failed_at, released=released,
+           capped=len(capped.all_sent()) - len(new_reads), capped_after_f=len(queued_after), late_writes=len(late),
+           new_reads=len(new_reads), forwarded_ok=sum(1 for r in forwarded if r.status == Status.OK),
+           worst=max(counts), read_bound=read_bound)
+
+    problems = list(late)
+    problems += read_bound_problems(reads, starts, counts, failed_at, read_bound)
+    if undated or len(new_reads) < len(watched):
+        problems.append(f"{len(watched) - len(new_reads)} watched hosts still had writes waiting after the "
+                        f"deadlines, and {len(undated)} reads sent after F cannot be dated: HOST_PENDING "
+                        f"{before_release} before the release in cycle {released}")
+    problems += [f"{r} answered {r.status}, its line was held before F" for r in before if r.status != Status.OK]
+    problems += [f"{r} answered {r.status}, its RD never went" for r in dram_reads if r.status != Status.POISON]
+    problems += [f"{r} answered {r.status}" for r in forwarded if r.status not in (Status.OK, Status.POISON)]
+    problems += [f"{r} answered {r.status}, it was queued at F and completed at its insert" for r in writes
+                 if r.status != Status.OK]
+    problems += [f"{r} answered {r.status}, it reached the queue after F in cycle {failed_at}" for r in queued_after
+                 if r.status != Status.ERROR]
+    problems += [f"{r} answered {r.status}, sent after F" for r in new_reads if r.status != Status.POISON]
+    for problem in problems:
+        env.log.error(problem)
+    assert not problems, problems[0]
+
+    check_silent(env, sub, failed_at)
+    await check_failure_report(env, sub)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_failed_with_both_channels_held(dut):
+    """The return path of FAILED_SUB is full and its no-data channel held as
+    well as its data channel. Up to four hosts each hold two write entries
+    behind reads whose RD cannot go, with a forwarded read of each line, and
+    two more writes each that wait on a write cap of 2. The alert is held low
+    for good, and both channels stay held past the capped writes' grant
+    deadlines counted from F + QUEUE_DEPTH + 16 and past the grants of one
+    new read per host. Grants are dated through HOST_PENDING and the
+    returned credits. Every read then leaves within QUEUE_DEPTH + 39 counted
+    cycles, the writes queued at F are completed OK and the capped ones
+    ERROR."""
+    await both_channels_held_at_failure(dut)
+
+
+class LastMergeRead:
+    """Parity predicate: the merge RD of the last partial line, the first RD
+    to PARTIAL_BANK of the last bank group still without one."""
+
+    def __init__(self, groups):
+        self.left = set(groups)
+        self.command = None
+
+    def __call__(self, command, cycle, slot):
+        if self.command is not None or command.cmd != Cmd.RD or command.bank != PARTIAL_BANK:
+            return False
+        if command.bg not in self.left:
+            return False
+        self.left.discard(command.bg)
+        if self.left:
+            return False
+        self.command = command
+        return True
+
+
+async def merge_in_flight_at_failure(dut):
+    env = await bring_up(dut, refresh=False, retry_limit=1)
+    await env.write(REG_IRQ_ENABLE, IRQ_SUBCH_FAILED)
+    await env.write(REG_ARB_AGE_LIMIT, PROBE_AGE_LIMIT)
+    hosts = some_hosts(env)
+    watched = hosts[:POLLED_HOSTS]
+    sub = FAILED_SUB
+    depth = env.queue_depth
+    dimm = env.dimms[sub]
+    port = env.model.map.channel(lines_on_sub(env, SHARED_GRANULE, sub, 1)[0])
+    for host in watched:
+        await env.write(REG_HOST_CAP + 4 * host, depth | WATCHED_CAP << 8)
+    recorder = Recorder(env)
+    probe = PortProbe(env, port)
+
+    # One line per bank group of PARTIAL_BANK, WATCHED_CAP of them per
+    # watched host
+    partial = []
+    index = 0
+    while len(partial) < WATCHED_CAP * len(watched):
+        addr = env.line_address(SHARED_GRANULE, index)
+        place = env.location(addr)
+        if place.sub == sub and place.bank == PARTIAL_BANK and place.bg == len(partial):
+            partial.append(addr)
+        index += 1
+    for addr in partial:
+        env.preload(addr)
+    owner = {addr: watched[number % len(watched)] for number, addr in enumerate(partial)}
+
+    # A partial write and two reads of each line, MERGE_SPACING cycles
+    # apart, with the data channel held so that the forwards wait
+    env.link.hold.add(("data", port))
+    faulty = LastMergeRead(env.location(addr).bg for addr in partial)
+    dimm.inject_parity_error(faulty)
+    env.model.may_fail(sub, env.cycle)
+    start = env.cycle
+    writes, reads = [], {}
+    for number, addr in enumerate(partial):
+        host = owner[addr]
+        at = start + number * MERGE_SPACING
+        writes.append(env.request(host, Op.WRITE_PARTIAL, addr, byte_en=env.rng.getrandbits(LINE_BYTES),
+                                  not_before=at))
+        reads[addr] = [env.request(host, Op.READ, addr, not_before=at) for _ in range(2)]
+    await env.wait_for(lambda: all(r.accept is not None for r in writes), 2000, "the partial writes accepted")
+    capped = CappedWrites(env, watched, sub, port)
+    await capped.send()
+
+    # Parity error on the last merge RD, and the retry limit of 1 fails the
+    # subchannel at that alert
+    env.watchdog_limit = 2 * (STUCK_CYCLES + RESUME_BOUND)
+    seen = await wait_failed(env, sub, 2000 + len(partial) * MERGE_SPACING)
+    failed_at, decided = failure_cycle(env, dimm, False, start)
+    env.model.failure_read(sub, seen)
+    assert faulty.command is not None, "no parity error on the last merge RD"
+    merge = next(r for r in dimm.commands if r.command == faulty.command)
+    assert not merge.executed, f"{merge} executed"
+    last_line = next(a for a in partial if env.location(a).bg == merge.command.bg)
+    merged = [r for r in dimm.commands if r.executed and r.command.cmd == Cmd.RD and r.command.bank == PARTIAL_BANK]
+    held_forwards = sum(1 for addr in partial if addr != last_line for r in reads[addr]
+                        if r.response_cycle is None)
+
+    free_by = failed_at + depth + FREE_MARGIN
+    until = capped.last_deadline(free_by) + COMPLETION_SLACK + 8
+    await env.wait_for(lambda: env.cycle >= until, until - env.cycle + 8, "the capped writes' deadlines")
+    new_reads = await capped.send_reads(sub, failed_at)
+    await env.wait_cycles(NEW_READ_GRANT)
+    before_release = [await capped.probes[host].sample() for host in watched]
+    all_reads = [r for own in reads.values() for r in own]
+    assert all(r.response_cycle is None for r in all_reads + new_reads), "a read left with the data channel held"
+    released = env.cycle
+    env.link.hold.discard(("data", port))
+    read_bound = depth + READ_BOUND_MARGIN
+    await env.wait_for(lambda: all(r.response_cycle is not None for r in all_reads + new_reads),
+                       20 * read_bound, "the reads of the failed subchannel")
+    await env.drain()
+    capped.stop()
+
+    upper = {}
+    for host in watched:
+        upper.update(zip(capped.sent[host], capped.granted_by(host)))
+    undated = [r for r in new_reads if upper[r] is None]
+    dated = all_reads + [r for r in new_reads if upper[r] is not None]
+    starts = [failed_at] * len(all_reads) + [max(failed_at, upper[r] + 1) for r in dated[len(all_reads):]]
+    counts = bound_counts(env, probe, dated, starts, sub, recorder)
+    late = capped.late(free_by, released)
+    queued_after = capped.queued_after(failed_at)
+    figure(dut, "failed_merge_in_flight", merge_read=merge.cycle, decided=decided, failed_at=failed_at,
+           released=released, merge_reads=len(merged), lines=len(partial), held_forwards=held_forwards,
+           forwards_ok=sum(1 for addr in partial if addr != last_line for r in reads[addr] if r.status == Status.OK),
+           capped_after_f=len(queued_after), late_writes=len(late), new_reads=len(new_reads),
+           worst=max(counts), read_bound=read_bound)
+
+    problems = list(late)
+    problems += read_bound_problems(dated, starts, counts, failed_at, read_bound)
+    if undated or len(new_reads) < len(watched):
+        problems.append(f"{len(watched) - len(new_reads)} watched hosts still had writes waiting after the "
+                        f"deadlines, and {len(undated)} reads sent after F cannot be dated: HOST_PENDING "
+                        f"{before_release} before the release in cycle {released}")
+    problems += [f"{r} answered {r.status}, it waits for the merge of its line, whose RD was dropped"
+                 for r in reads[last_line] if r.status != Status.POISON]
+    problems += [f"{r} answered {r.status}" for r in all_reads if r.status not in (Status.OK, Status.POISON)]
+    problems += [f"{r} answered {r.status} before F in cycle {failed_at}" for r in writes + capped.all_sent()
+                 if r.is_write and r.response_cycle < failed_at and r.status != Status.OK]
+    problems += [f"{r} answered {r.status}, it reached the queue after F in cycle {failed_at}" for r in queued_after
+                 if r.status != Status.ERROR]
+    problems += [f"{r} answered {r.status}, sent after F" for r in new_reads if r.status != Status.POISON]
+    for problem in problems:
+        env.log.error(problem)
+    assert held_forwards, "no read of a merged line was still held at the failure"
+    assert not problems, problems[0]
+
+    check_silent(env, sub, failed_at)
+    await check_failure_report(env, sub)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_failed_merge_in_flight_with_forwards(dut):
+    """Up to four hosts each send a partial write and two reads of one line
+    per bank group of bank 1 on FAILED_SUB, 40 cycles apart, with the data
+    channel held, so the earlier lines are merged and their reads forwarded
+    and held. The last line's merge RD meets a parity error, and the retry
+    limit of 1 fails the subchannel with that merge in flight. Two writes per
+    host wait on a write cap of 2. The channel stays held past their grant
+    deadlines from F + QUEUE_DEPTH + 16 and the grants of one new read per
+    host. The last line's reads must leave POISON, every other read OK with
+    its line or POISON within QUEUE_DEPTH + 39 counted cycles, and the capped
+    writes granted after F are completed ERROR."""
+    await merge_in_flight_at_failure(dut)
+
+
 async def bring_up_without_init(dut):
     env = await start_env(dut)
     await env.wait_for(lambda: not env.in_reset, 100, "reset released")
