@@ -1108,7 +1108,8 @@ These cases check single rules of the Interface Specification from the
 ports, each with the input that broke it. ``dv/tests/test_port_rules.py``
 runs as ``port_rules_default`` and ``port_rules_small``, and
 ``dv/tests/test_timing_rules.py`` as ``timing_rules_default`` and
-``timing_rules_small``. The DIMM model applies a timing register's new value
+``timing_rules_small``. ``dv/tests/test_forced_refresh_rows.py`` runs in
+``timing_rules_small`` only. The DIMM model applies a timing register's new value
 to every pair of commands whose later one is on the DFI from *t* + 2, where
 *t* is the write's access phase.
 
@@ -1162,7 +1163,16 @@ to every pair of commands whose later one is on the DFI from *t* + 2, where
        ``_all_bank_limit_2_refi_1600``, ``_same_bank_limit_1``
      - The same rule at other start states, debt limits of 1 and 2 and
        ``T_REFI`` of 1,600 and 3,200 nCK. The log lists the subchannel's
-       commands from the ACT to the refresh of every row found.
+       commands from the ACT to the refresh of every row found, and the
+       failure names any RD or WR to the row's bank group placed from its
+       ACT up to its ready point, whose spacing may have kept the row's own
+       column command back.
+   * - ``test_unused_rows_all_bank_limit_1_refi_1600_a`` to
+       ``test_unused_rows_same_bank_limit_2_refi_3200_c``
+     - The same count on the small build, at three start states (``_a``,
+       ``_b``, ``_c``) for each of REFab and REFsb, debt limits 1 and 2 and
+       ``T_REFI`` 1,600 and 3,200 nCK, 24 cases. At 3,200 nCK the hosts
+       stream for 9 ticks instead of 16 to keep a case under 10,000 cycles.
    * - ``test_rfm_holds_its_banks``
      - Under RFM traffic at near-zero timing, no ACT goes to a bank index
        after its PREsb until a refresh or RFM covers it.
@@ -1511,6 +1521,33 @@ timing or bank-state error, that ``STATUS.PHY_ERROR`` stays clear, and that
        ``QUEUE_DEPTH`` + 16 cycles of F. The seed of the traffic and the hold
        is fixed (11). Also run on ``sub_failed_small``. Both builds fail on
        this tree (design review, W-6).
+   * - ``sub_failed_default.test_failed_with_both_channels_held``
+     - As ``test_failed_forward_waiting_for_slot``, with the no-data channel
+       of the port held as well from before the writes, and with
+       ``ARB_AGE_LIMIT`` at 32. Up to four hosts each hold two write entries
+       behind reads whose RD cannot go, with a forwarded read of each line,
+       at a write cap of 2, and each sends two more writes that wait on the
+       cap. Both channels stay held past the capped writes' deadlines,
+       counted as in the case above from F + ``QUEUE_DEPTH`` + 16, and past
+       the grant of one new read per host. Each grant is dated by
+       ``HOST_PENDING`` and by the credit its slot returns. The writes queued
+       at F must be completed OK and the capped ones ERROR, the held reads
+       must leave OK, the first reads POISON, the forwards OK or POISON and
+       the new reads POISON, each within ``QUEUE_DEPTH`` + 39 counted cycles
+       of F or of its grant. The write queue checker holds every entry to
+       ``QUEUE_DEPTH`` + 16 cycles of F. Also run on ``sub_failed_small``.
+       Both builds fail on this tree through that checker (design review,
+       W-6), while the port checks pass.
+   * - ``sub_failed_default.test_failed_merge_in_flight_with_forwards``
+     - Up to four hosts each send a partial write and two reads of one line
+       per bank group of bank 1, 40 cycles apart, with the data channel held
+       and refresh and scrub off, so the reads of the earlier lines are
+       forwarded from their merged writes and held. ``REPLAY_RETRY_LIMIT`` is
+       1, and the last line's merge RD meets a parity error, so the
+       subchannel fails with that merge in flight. Two more writes per host
+       wait on a write cap of 2, and the checks on grants, outcomes and the
+       read bound are those of the case above. The last line's reads must
+       leave POISON. Also run on ``sub_failed_small``.
    * - ``sub_failed_default.test_alert_count``
      - Before init the DIMM models pulse the alert of subchannel 0 three
        times and of the last subchannel 260 times, one cycle low each.

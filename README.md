@@ -393,7 +393,7 @@ bank that unrolls over 32 entries or 32 banks.
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_failures.yaml`,
-so they are reported but do not fail `make test`. Twenty-one cases fail, each
+so they are reported but do not fail `make test`. Twenty-three cases fail, each
 under one of the items below.
 
 - Forced refresh and rows left unused (design review, G-8, P-4, W-11 to
@@ -404,7 +404,9 @@ under one of the items below.
   `test_forced_refresh_no_idle_rows_*` cases of `timing_rules_default` find
   one to three rows opened and closed unused while the subchannel placed no
   RD or WR after the row was ready, with REFab at debt limits of 1 and 2 and
-  with REFsb at limit 1. The small build found none at 36 start states. Of
+  with REFsb at limit 1. The small build found none at 36 start states, nor
+  in the 24 `test_unused_rows_*` cases of `timing_rules_small`, which cover
+  REFab and REFsb, debt limits 1 and 2 and `T_REFI` 1,600 and 3,200 nCK. Of
   the 12 such rows traced at eight start states, eight had their WR kept back
   by `T_CCD_L_WR` or the write-to-read turnaround after a WR to the same bank
   group placed just before the row was ready, which the Refresh rule allows
@@ -465,9 +467,12 @@ under one of the items below.
   fails keeps its count on the write entry, so with the port's data channel
   held the entry is held past `QUEUE_DEPTH` + 16 cycles of F
   (`sub_failed_default` and `sub_failed_small`:
-  `test_failed_forward_waiting_for_slot` and
-  `test_failed_forward_with_data_channel_held`, listed). Every request is
-  still answered with the right data. A mend that takes such a forward back
+  `test_failed_forward_waiting_for_slot`,
+  `test_failed_forward_with_data_channel_held` and
+  `test_failed_with_both_channels_held`, listed). Every request is still
+  answered with the right data. In the last case, where the no-data channel
+  is held as well, the writes that wait on their host's write cap are still
+  granted in time, so only the write queue checker sees the held entry. A mend that takes such a forward back
   to POISON at the failure's settle passed these cases on both builds, but
   synthesis of the full top with it missed 400 MHz (see Timing), so it is
   not in this tree.
