@@ -1168,11 +1168,13 @@ to every pair of commands whose later one is on the DFI from *t* + 2, where
        ACT up to its ready point, whose spacing may have kept the row's own
        column command back.
    * - ``test_unused_rows_all_bank_limit_1_refi_1600_a`` to
-       ``test_unused_rows_same_bank_limit_2_refi_3200_c``
+       ``test_unused_rows_same_bank_limit_2_refi_2800``
      - The same count on the small build, at three start states (``_a``,
        ``_b``, ``_c``) for each of REFab and REFsb, debt limits 1 and 2 and
-       ``T_REFI`` 1,600 and 3,200 nCK, 24 cases. At 3,200 nCK the hosts
-       stream for 9 ticks instead of 16 to keep a case under 10,000 cycles.
+       ``T_REFI`` 1,600 and 3,200 nCK, and at one start state for each mode
+       and limit at 2,000, 2,400 and 2,800 nCK, 36 cases. The hosts stream
+       for 16 ticks or 7,200 cycles, whichever is shorter (9 ticks at 3,200
+       nCK), to keep a case under 10,000 cycles.
    * - ``test_rfm_holds_its_banks``
      - Under RFM traffic at near-zero timing, no ACT goes to a bank index
        after its PREsb until a refresh or RFM covers it.

@@ -405,8 +405,9 @@ under one of the items below.
   one to three rows opened and closed unused while the subchannel placed no
   RD or WR after the row was ready, with REFab at debt limits of 1 and 2 and
   with REFsb at limit 1. The small build found none at 36 start states, nor
-  in the 24 `test_unused_rows_*` cases of `timing_rules_small`, which cover
-  REFab and REFsb, debt limits 1 and 2 and `T_REFI` 1,600 and 3,200 nCK. Of
+  in the 36 `test_unused_rows_*` cases of `timing_rules_small`, which cover
+  REFab and REFsb at debt limits 1 and 2 with `T_REFI` from 1,600 to 3,200
+  nCK. Of
   the 12 such rows traced at eight start states, eight had their WR kept back
   by `T_CCD_L_WR` or the write-to-read turnaround after a WR to the same bank
   group placed just before the row was ready, which the Refresh rule allows
