@@ -1023,7 +1023,7 @@ class CappedWrites:
                 for request, lower in zip(self.sent[host], self.granted_from(host))
                 if request.is_write and lower >= failed_at]
 
-    async def send_reads(self, sub, failed_at):
+    async def send_reads(self, sub):
         """One read of a new line per watched host whose writes are all
         granted, sent after F, so that it is dated behind them."""
         env = self.env
@@ -1124,7 +1124,7 @@ async def both_channels_held_at_failure(dut):
     free_by = failed_at + depth + FREE_MARGIN
     until = capped.last_deadline(free_by) + COMPLETION_SLACK + 8
     await env.wait_for(lambda: env.cycle >= until, until - env.cycle + 8, "the capped writes' deadlines")
-    new_reads = await capped.send_reads(sub, failed_at)
+    new_reads = await capped.send_reads(sub)
     await env.wait_cycles(NEW_READ_GRANT)
     before_release = [await capped.probes[host].sample() for host in watched]
     assert all(r.response_cycle is None for r in reads_before + writes + capped.all_sent()), \
@@ -1275,7 +1275,7 @@ async def merge_in_flight_at_failure(dut):
     free_by = failed_at + depth + FREE_MARGIN
     until = capped.last_deadline(free_by) + COMPLETION_SLACK + 8
     await env.wait_for(lambda: env.cycle >= until, until - env.cycle + 8, "the capped writes' deadlines")
-    new_reads = await capped.send_reads(sub, failed_at)
+    new_reads = await capped.send_reads(sub)
     await env.wait_cycles(NEW_READ_GRANT)
     before_release = [await capped.probes[host].sample() for host in watched]
     all_reads = [r for own in reads.values() for r in own]
