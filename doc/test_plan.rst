@@ -1536,8 +1536,6 @@ timing or bank-state error, that ``STATUS.PHY_ERROR`` stays clear, and that
        the new reads POISON, each within ``QUEUE_DEPTH`` + 39 counted cycles
        of F or of its grant. The write queue checker holds every entry to
        ``QUEUE_DEPTH`` + 16 cycles of F. Also run on ``sub_failed_small``.
-       Both builds fail on this tree through that checker (design review,
-       W-6), while the port checks pass.
    * - ``sub_failed_default.test_failed_merge_in_flight_with_forwards``
      - Up to four hosts each send a partial write and two reads of one line
        per bank group of bank 1, 40 cycles apart, with the data channel held
