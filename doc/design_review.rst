@@ -1948,9 +1948,9 @@ Interface Specification states that every access completes without one.
      - The documents still said that an aged RD at the head ends write mode
        at once (Design, Scheduler and tracker, and W-12), and that the two
        cycles of the RFM lead cover a change of mode for an aged WR.
-     - Open as to the Interface Specification. Design, W-12 and the RFM
-       lead's text now describe the wait. The Scheduling section of the
-       Interface Specification still says only that an aged read ends a
-       write drain, not that its change to read mode can wait for rows just
-       opened for WRs.
+     - Design, W-12 and the RFM lead's text describe the wait, and the
+       Scheduling section of the Interface Specification says that an aged
+       read whose row is not open gets its PRE and ACT in write mode, that
+       only WRs to rows just opened for WRs go meanwhile, and that the read
+       can wait one turnaround after the last of them.
      - None

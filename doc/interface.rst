@@ -618,10 +618,15 @@ waiting, and back to reads when no write is ready. Among the requests of the
 current mode, those whose bank is ready go first, and among them the oldest.
 A request that has waited ``SCHED_AGE_CAP`` cycles is aged. Aged requests go
 ahead of every request that is not aged, in either mode: an aged read ends a
-write drain and an aged write interrupts read mode. So every request is sent
-to the DRAM within ``SCHED_AGE_CAP`` cycles plus the time needed to send the
-requests of its subchannel that were aged before it, each a row miss at worst.
-The order of requests to different lines is otherwise free.
+write drain and an aged write interrupts read mode. An aged read whose row is
+not open yet gets its PRE and ACT in write mode, and write mode ends once its
+RD may go. Until then only WRs to rows that were just opened for WRs and have
+not had one are placed, so that a forced refresh does not find those rows
+unused, and the read can wait one write-to-read turnaround after the last of
+them. So every request is sent to the DRAM within ``SCHED_AGE_CAP`` cycles
+plus the time needed to send the requests of its subchannel that were aged
+before it, each a row miss at worst. The order of requests to different lines
+is otherwise free.
 
 A request whose ACT is held for row hammer (see Refresh management) waits in
 addition for the RFM that releases it. The two sources of RFMs take turns,
