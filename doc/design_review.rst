@@ -1910,11 +1910,14 @@ Interface Specification states that every access completes without one.
      - The only synthesis of the first form of this change (X-12) missed
        400 MHz by 378.4 ps, on a path from the PHY's read-valid input to the
        recovery's retry count, outside the scheduler.
-     - Open. The change as built was not synthesized. It adds an OR level
-       to the RD page candidates and a mask on the WR column candidates and
-       on the bank hit flags, all from stage 2 registers, and one register
-       of the read head's bank.
-     - None yet (``make synth``)
+     - The change adds an OR level to the RD page candidates and a mask on
+       the WR column candidates and on the bank hit flags, all from stage 2
+       registers, and one register of the read head's bank. The full top
+       with it, and with the register copies that keep the response ports,
+       the failed flag, the recovery's step states, the read queue's aged
+       flags and next entry and the APB read select off long paths, meets
+       400 MHz (see the README, Timing).
+     - ``make synth``
    * - X-16
      - low
      - The row that an aged head RD opened in write mode counted as no hit,
