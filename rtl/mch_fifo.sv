@@ -73,14 +73,21 @@ module mch_fifo #(
     // no read mux. The flops load the entry that the read pointer names after
     // this cycle, taking this cycle's push into that entry into account.
     logic [ADDR_W-1:0] read_pointer_step;
+    logic [ WIDTH-1:0] entry_stay;
     logic [ WIDTH-1:0] head_stay;
     logic [ WIDTH-1:0] head_step;
     logic [ WIDTH-1:0] head_q;
 
     assign read_pointer_step = (read_pointer_q == LAST_ADDR) ? '0 : read_pointer_q + ADDR_W'(1);
 
+    if (DEPTH == (1 << ADDR_W)) begin : g_stay_whole
+      assign entry_stay = entry_q[read_pointer_q];
+    end else begin : g_stay_guarded
+      assign entry_stay = (read_pointer_q <= LAST_ADDR) ? entry_q[read_pointer_q] : '0;
+    end
+
     always_comb begin
-      head_stay = (read_pointer_q <= LAST_ADDR) ? entry_q[read_pointer_q] : '0;
+      head_stay = entry_stay;
       head_step = entry_q[read_pointer_step];
       for (int port = 0; port < PUSH_PORTS; port++) begin
         if (push_fire[port] && (push_slot[port] == read_pointer_q)) begin
