@@ -1957,3 +1957,13 @@ Interface Specification states that every access completes without one.
        only WRs to rows just opened for WRs go meanwhile, and that the read
        can wait one turnaround after the last of them.
      - None
+   * - X-20
+     - medium
+     - With the change of X-12, the hosts' 2:1 streams with refresh off get
+       1.471 lines per cycle with the scrub at a period of 64 against 1.589
+       without it, 7.4% less, where the case allows 6.1%. Before the change
+       the figures were 1.492 and 1.543 (3.3% less). The scrub count keeps
+       the period.
+     - Open. Not traced. The scrub's merge read at the head still ends write
+       mode at once (X-14), so the cost comes from elsewhere in the change.
+     - ``scrub_log_default.test_scrub_rate_period_64`` (listed as failing)
