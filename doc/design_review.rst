@@ -44,8 +44,8 @@ Interface Specification after the change of mode (X-10), from cycle
 traces of the rows that forced refreshes still close unused, with trial
 changes of the mode worked through against them (X-11 and X-12), and from
 the review of the change for an aged RD at the head before its RTL (X-13 to
-X-19). Each
-finding below held for the plan or change, and its fix
+X-19), and from the runs of the suite on the tree with that change (X-20).
+Each finding below held for the plan or change, and its fix
 is in the design or, for a part not built yet, in the Interface
 Specification, except where the row says it is open. The last column names
 the test or run that covers it, or says that none does yet.
