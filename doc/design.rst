@@ -2606,7 +2606,10 @@ that is not its own. Beside the words, ``mch_regs`` compares the block number
 (``apb_paddr_i[15:8]``) and registers one select per block. A select is set
 only for a mapped offset of its block and only for a read. In the access
 phase ``apb_prdata_o`` is the OR of each word anded with its select, a few
-gates behind flops. ``apb_pslverr_o`` is registered in the setup phase when no
+gates behind flops. The selects have no reset, so that synthesis can take
+flops strong enough to drive all 32 data bits, and they are cleared in the
+first cycle out of reset instead, for an access phase that no setup phase
+went before. ``apb_pslverr_o`` is registered in the setup phase when no
 select is set.
 
 For example, a read of ``0x0844`` loads extent 17 into the pool word and the

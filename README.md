@@ -108,13 +108,13 @@ This tree is not a release. Release 1.0 is commit fcfd531. Since then,
 faults found from the ports were mended, among them two hangs in which an
 RFM closed the row whose own ACT had asked for it, the layout constraints
 gained port loads, input edges and a wire allowance, a timing write now
-keeps every new distance, and a failed subchannel takes back a forward that
-still waits for a return slot. This tree still breaks a rule of the
-Interface Specification in listed cases (rows closed unused by a forced
-refresh), and it misses the patrol scrub target under load with refresh on
-(see Known issues). The release checks below ran on this tree before the
-read queue and the read return took such a forward back (design review,
-W-6), and none of them has been run since:
+keeps every new distance, a failed subchannel takes back a forward that
+still waits for a return slot, and an aged RD at the head no longer leaves
+the rows just opened for WRs to a forced refresh. This tree still breaks a
+rule of the Interface Specification in listed cases (rows closed unused by
+a forced refresh, where other traffic kept the column command back), and it
+misses the patrol scrub target under load with refresh on (see Known
+issues). The release checks below ran on this tree:
 
 | Check | Result | Make target |
 | --- | --- | --- |
@@ -400,81 +400,78 @@ bank that unrolls over 32 entries or 32 banks.
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_failures.yaml`,
-so they are reported but do not fail `make test`. Seventeen cases fail, each
+so they are reported but do not fail `make test`. Ten cases fail, each
 under one of the items below.
 
 - Forced refresh and rows left unused (design review, G-8, P-4, W-11 to
-  W-16, X-11 and X-12): the scheduler changes mode only once the rows just
-  opened for the side it leaves have had a column command, but an aged head
-  is exempt, as the Interface Specification sends aged requests first. With
-  every host streaming and refreshes forced at every tick, nine of the ten
-  `test_forced_refresh_no_idle_rows_*` cases of `timing_rules_default` find
-  one to three rows opened and closed unused while the subchannel placed no
-  RD or WR after the row was ready, with REFab at debt limits of 1 and 2 and
-  with REFsb at limit 1. The small build found none at 36 start states. Of
-  the 12 such rows traced at eight start states, eight had their WR kept back
-  by `T_CCD_L_WR` or the write-to-read turnaround after a WR to the same bank
-  group placed just before the row was ready, which the Refresh rule allows
-  but the cases count (X-11). Two were closed by a PRE of their own bank
-  before the refresh's hold, which the cases count as well. Two are a fault
-  that no exception covers (X-12): an aged RD at the head that still needs
-  its row ends write mode at once, and the rows just opened for WRs are then
-  closed unused by the forced REFab. A trial that gave the head RD its PRE
-  and ACT in write mode cut the 12 rows to two allowed ones, but synthesis
-  of the full top then missed 400 MHz by 378.4 ps, so it was not taken. The
-  two full-queue cases of `refresh_hold_default` count every row closed
-  unused, also where other traffic kept its column command back, and find 24
-  (all-bank) and 18 (same-bank) rows, with worst reads of 868 and 899
-  cycles, for which no bound is specified. The review of the mode change
-  found two costs that were not mended: an aged head WR that needs an ACT
-  gets none while write mode waits for the marks of other WRs, and WRs that
-  are not aged open rows during an aged WR's interrupt, which write mode then
-  waits for. Each keeps ready reads out for about 8 to 9 cycles per
-  interrupt at the reset timing.
-- Timing: `make synth` of the tree before the take-back of a failed
-  subchannel's waiting forward (W-6) met 400 MHz at the slow corner before
-  placement with +22.0 ps, from the recovery's state into the scheduler's
-  read lookup. This tree has not been synthesized. The figure is a poor
-  guide. Synthesis of the full top moves by tens to hundreds of ps between
-  trees whose changes are far from the worst path, because high-fanout nets
-  are not buffered before placement. Two earlier forms of the take-back
-  missed. The first masked the read return's buffer read with the failed
-  flag and left -121 ps at the forward pick's pointer, reached from the
-  scheduler's issue through the write buffer's read port, the read return's
-  accept and the load of the forward request. The second loaded the forward
-  request only while it was empty, at one cycle per forward, and missed by
-  88.9 ps on its own and by 104.5 ps merged. In this tree the accept drives
-  the forward pick and the request's load as it did before the take-back,
-  and the failed flag is off the accept. Two register copies that each took
-  its worst path off a decode or a loop (the recovery's run and failed
-  flags, the scheduler's ACT flag for the in-flight table) moved the miss to
-  other paths (-55.4 and -165.6 ps), so neither was taken.
-  Synthesis's own estimate with layout wires and port buffers also finds the
-  response unit's data output from its FIFO's read pointer 199 ps late,
-  while that unit's layout meets with a wide margin (see Layout and
-  sign-off). Every unit's layout meets setup and hold at both corners.
+  W-16, X-11 to X-13): the scheduler changes mode only once the rows just
+  opened for the side it leaves have had a column command. An aged head WR
+  is exempt, as the Interface Specification sends aged requests first. An
+  aged RD at the head gets its PRE and ACT in write mode and ends write mode
+  once its column may go, and while its row opens only WRs to rows just
+  opened for WRs are placed. With every host streaming and refreshes forced
+  at every tick, two of the ten `test_forced_refresh_no_idle_rows_*` cases
+  of `timing_rules_default` (`_all_bank_c` and `_all_bank_e`) find one row
+  each opened and closed unused while the subchannel placed no RD or WR
+  after the row was ready. In both, a WR to the row's bank group went two
+  cycles before the row was ready and kept its column command back by
+  `T_CCD_L_WR`, which the Refresh rule allows but the cases count (X-11).
+  The small build's 46 cases of this kind find none. The two full-queue
+  cases of `refresh_hold_default` count every row closed unused, also where
+  other traffic kept its column command back, and find 23 (all-bank) and 5
+  (same-bank) rows. Their worst reads grew with the change for the aged
+  head RD, from 868 to 1,059 cycles and from 899 to 1,131, for which no
+  bound is specified. An ACT hold that leads the tick by the column spacing
+  as well as by `T_RCD` was tried in a copy of the tree. It removed most
+  rows of the X-11 kind but made both `test_refresh_accounting_widest_same_bank`
+  cases hang, because at the widest spacing the hold covers most of the
+  refresh interval, so it was not taken. The review of the mode change found
+  costs that were not mended: an aged head WR that needs an ACT gets none
+  while write mode waits for the marks of other WRs, WRs that are not aged
+  open rows during an aged WR's interrupt, which write mode then waits for,
+  and an aged head RD can wait one turnaround after the WRs to rows just
+  opened for WRs, as the Scheduling section says.
+- Timing: `make synth` of this tree meets 400 MHz at the slow corner before
+  placement with +72.0 ps, on a path inside the scheduler's third stage.
+  Synthesis's own estimate with layout wires, clock tree and port buffers
+  meets the clock with 11 ps to spare, the latest path by that estimate
+  running from the APB read select to `PRDATA`. While that estimate missed
+  the clock (on earlier trees by 199 ps, from the response unit's data FIFO
+  to the host port), synthesis aimed at the period it could reach, and the
+  worst slack of the timing report moved by up to about 400 ps between trees
+  whose changes were far from the worst path. This tree keeps the response
+  ports' FIFO heads, the queues' mask of a failed subchannel's candidates,
+  the recovery's state flags, the read queue's aged flags and next entry,
+  the released entry's host and the APB read select in registers or off
+  the late signals that fed them, with the same values at the ports in
+  every cycle. The estimate is still within a few ps of the clock, so a
+  later change far from these paths can again move the report by tens of
+  ps. Every unit's layout meets setup and hold at both corners.
 - Patrol scrub: at a period of 64 under 16 streaming hosts (sequential lines
   of each host's own region from a random start, two reads to a write, reset
   map, default credits and caps) with refresh on, the target of 39 scrubs
-  per subchannel in every window of 2,500 cycles is missed. Over four
-  windows after the first 2,000 cycles, at 26 start states per build, the
-  worst window was 33 on the default build (only one state met 39 in every
-  window) and 38 on the small build (16 states met it). The suite keeps the
-  two lowest states of each build (`scrub_log_default` and
-  `scrub_log_small`: `test_scrub_period_every_window_with_refresh`, `_g`
-  and `_l`), and the ones below 39 are listed as failing. The 26 states ran
-  on the RTL before the RFM lead, and the suite's six cases gave the same
-  windows on this tree. Runs at other
-  start states, not in the suite, have been reported as low as 18 on the
-  default build, which these 26 states did not reproduce. With refresh off,
-  one window 700 cycles from the start still counts 39 or more. Every late
-  scrub is placed within four cycles of becoming late, but a scrub ends a
-  load-dependent time after its due point, and a scrub that falls due while
-  two are already due is skipped. The scheduler's mode change for forced
-  refreshes lowered the rate (with the scheduler of release 1.0 the same
-  load was reported to give higher windows), and a bound on a scrub's completion
-  under load would be a change of the scheduler's policy, which was not
-  made.
+  per subchannel in every window of 2,500 cycles is missed on the default
+  build. Over four windows after the first 2,000 cycles, at 26 start states
+  per build on the RTL before the RFM lead, the worst window was 33 on the
+  default build and 38 on the small build. The suite keeps the two lowest
+  states of each build (`scrub_log_default` and `scrub_log_small`:
+  `test_scrub_period_every_window_with_refresh`, `_g` and `_l`). On this
+  tree the three default cases give worst windows of 38, 37 and 36 and are
+  listed as failing, and the three small cases meet 39 in every window. Runs
+  at other start states, not in the suite, have been reported as low as 18
+  on the default build, which these 26 states did not reproduce. With
+  refresh off, one window 700 cycles from the start still counts 39 or more.
+  Every late scrub is placed within four cycles of becoming late, but a
+  scrub ends a load-dependent time after its due point, and a scrub that
+  falls due while two are already due is skipped. A bound on a scrub's
+  completion under load would be a change of the scheduler's policy, which
+  was not made.
+- Scrub bandwidth (design review, X-20): with refresh off, the hosts' 2:1
+  streams get 1.471 lines per cycle with the scrub at a period of 64 against
+  1.589 without it, 7.4% less, where `scrub_log_default.test_scrub_rate_period_64`
+  allows 6.1%, so that case is listed. Before the change for the aged head
+  RD the figures were 1.492 and 1.543 (3.3% less). The scrub count keeps
+  its period, and the cause has not been traced.
 - Refresh debt at the widest spacing: with `T_RP` at 1,023 nCK and
   `T_REFI` at 1,600 nCK, a forced REFsb round takes about 1,030 cycles, so
   the debt reads 6 at a limit of 4 and rounds at limit 8 lose 2 to 5 ticks.
