@@ -118,8 +118,8 @@ issues). The release checks below ran on this tree:
 
 | Check | Result | Make target |
 | --- | --- | --- |
-| Synthesis of the full default build at 400 MHz, slow corner | meets, worst slack +22.0 ps | `make synth` |
-| Layout of all seven units at WC and BC | every net routed, no DRC, worst setup +90.3 ps, worst hold +2.1 ps | `make pnr` |
+| Synthesis of the full default build at 400 MHz, slow corner | meets, worst slack +72.0 ps | `make synth` |
+| Layout of all seven units at WC and BC | every net routed, no DRC, worst setup +90.3 ps, worst hold +5.0 ps | `make pnr` |
 | Routed netlists against their RTL | every unit proved equal (exit 0) | `make equiv` |
 | Synthesized small top | leaves reset from X with every control output known, and passes the stuck-chip case | `make gate` |
 | Line, branch and cover-point coverage | 99.3% of lines, 98.9% of branches, 64 of 64 cover points | `make coverage` |
@@ -167,9 +167,9 @@ that measured each. `make test` runs them all.
 | Patrol scrub at a period of 64 under 16 streaming hosts | at least 2,500 / 64 - 1 scrubs per subchannel in 2,500 cycles | 39, 39, 40 and 39 (met with no margin); 39 and 39 at the small build | `make test`, `scrub_log_default.test_scrub_period_under_load`, `scrub_log_small.test_scrub_period_under_load` |
 | The same with refresh on, every window of 2,500 cycles of four after the first 2,000 | at least 39 per subchannel in every window | missed: worst window 33 (default build) and 38 (small build), the worst of 26 start states each | `make test`, `scrub_log_default` and `scrub_log_small`: `test_scrub_period_every_window_with_refresh`, `_g`, `_l` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
-| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | met: worst slack +22.0 ps, from the recovery's state into the scheduler's read lookup | `make synth` |
+| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | met: worst slack +72.0 ps, inside the scheduler's third stage | `make synth` |
 | Line and branch coverage of `rtl/` | 90% each | 99.3% of lines and 98.9% of branches, 64 of 64 cover points (see Coverage) | `make coverage` |
-| Layout at both corners | every net routed, no DRC, no negative slack | all seven units pass at WC and BC, worst setup +90.3 ps and worst hold +2.1 ps (see Layout and sign-off) | `make pnr` |
+| Layout at both corners | every net routed, no DRC, no negative slack | all seven units pass at WC and BC, worst setup +90.3 ps and worst hold +5.0 ps (see Layout and sign-off) | `make pnr` |
 | CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 62.1 minutes | `.ci/run` under `taskset -c 0,1` |
 
 The `make test` figures come from runs of their cases on the RTL before the
@@ -272,21 +272,25 @@ neither corner (WC and BC) has negative setup or hold slack.
 
 ### Results
 
-Slacks are in ps. All seven units were laid out from the RTL before the
-take-back of a failed subchannel's waiting forward (W-6) with one `make pnr`
-(`NUM_CORES=2`, two units at a time), which took 23.0 minutes of wall time
-pinned to two cores that the gate-level run shared, and
-`scripts/pnr_report.py` read the seven folders together and printed PASS.
+Slacks are in ps. All seven units were laid out with one `make pnr`
+(`NUM_CORES=2`, two units at a time), which took 27.3 minutes of wall time
+pinned to two cores, and `scripts/pnr_report.py` read the seven folders
+together and printed PASS. The FIFO's head-flop branch was then restructured
+for lint, with no change of logic, and `mch_response`, the only unit that
+uses it, was laid out again from this tree's text (`make pnr-mch_response`),
+with the same figures as before. The other units do not use that branch and
+were laid out from the text before it, and `make equiv` proves every routed
+netlist against this tree's RTL.
 
 | Unit | Cells | Area | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Synthesis and layout | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `mch_response` | 9,569 | 1,198.4 um² | 52.8% | +548.4 | +32.3 | +760.9 | +9.9 | 0 | 0 | 1 s, 190 s | passes |
-| `mch_regs` | 29,306 | 4,133.1 um² | 51.4% | +282.8 | +35.9 | +707.4 | +10.0 | 0 | 0 | 5 s, 224 s | passes |
-| `mch_error_log` | 32,812 | 4,340.3 um² | 48.8% | +330.6 | +17.6 | +661.7 | +9.7 | 0 | 0 | 6 s, 178 s | passes |
-| `mch_ingress` | 19,209 (28 macros) | 4,988.8 um² | 50.4% | +90.3 | +15.0 | +624.1 | +10.3 | 0 | 0 | 2 s, 266 s | passes |
-| `mch_host_arbiter` | 45,806 | 5,788.9 um² | 49.0% | +488.7 | +16.3 | +812.7 | +9.4 | 0 | 0 | 14 s, 391 s | passes |
-| `mch_subchannel` | 380,280 (37 macros) | 51,124.4 um² | 49.4% | +245.6 | +11.8 | +618.7 | +2.1 | 0 | 0 | 144 s, 1,239 s | passes |
-| `mch_refresh_tick` | 205 | 21.2 um² | 54.0% | +279.7 | +24.9 | +841.8 | +19.3 | 0 | 0 | 1 s, 68 s | passes |
+| `mch_response` | 12,180 | 1,528.0 um² | 52.6% | +630.6 | +51.3 | +803.1 | +10.8 | 0 | 0 | 1 s, 114 s | passes |
+| `mch_regs` | 29,123 | 4,132.1 um² | 51.5% | +345.0 | +25.9 | +733.6 | +9.4 | 0 | 0 | 3 s, 202 s | passes |
+| `mch_error_log` | 32,812 | 4,340.3 um² | 48.8% | +330.6 | +17.6 | +661.7 | +9.7 | 0 | 0 | 5 s, 189 s | passes |
+| `mch_ingress` | 19,209 (28 macros) | 4,988.8 um² | 50.4% | +90.3 | +15.0 | +624.1 | +10.3 | 0 | 0 | 15 s, 657 s | passes |
+| `mch_host_arbiter` | 45,806 | 5,788.9 um² | 49.0% | +488.7 | +16.3 | +812.7 | +9.4 | 0 | 0 | 8 s, 252 s | passes |
+| `mch_subchannel` | 387,151 (37 macros) | 51,756.9 um² | 49.5% | +225.5 | +7.0 | +611.4 | +5.0 | 0 | 0 | 616 s, 1,000 s | passes |
+| `mch_refresh_tick` | 205 | 21.2 um² | 54.0% | +279.7 | +24.9 | +841.8 | +19.3 | 0 | 0 | 0 s, 95 s | passes |
 
 The layout repairs hold to a margin of 10 ps (`HOLD_SLACK_MARGIN` in
 `syn/config.mk`), because the clock tree reaches the register-file macros'
@@ -535,7 +539,7 @@ under one of the items below.
 - Layout and sign-off: every unit passes `make pnr` at WC and BC only with
   the hold repair margin of 10 ps, because the register-file macros' clock
   pins are reached well before the registers'. The worst hold slack is
-  +2.1 ps at BC in the subchannel, which is thin. Balancing the macros'
+  +5.0 ps at BC in the subchannel, which is thin. Balancing the macros'
   clocks in the clock tree was not tried. The port delays count from a
   register picked by name. No top-level layout is made, so the wire limit
   of 100 um between units and the top's reset tree are assumptions of the
