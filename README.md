@@ -330,16 +330,15 @@ its own name, which makes the second step quick.
 
 The gate-level release checks run on the small build, because the
 stuck-chip case takes about 500 CPU seconds on its netlist, against a few in
-RTL. The small top (one host, one channel, depth 8, tracker 4) of the tree
-before the take-back (W-6) is 398,426 cells after synthesis, 79,789 of them
-registers (`make gate`).
+RTL. The small top (one host, one channel, depth 8, tracker 4) of this tree
+is 402,872 cells after synthesis, 80,510 of them registers (`make gate`).
 Started from X in the simulator, it leaves reset with every control output
-known in its first cycle (`test_gate.test_reset_from_x` passes in 26 s).
+known in its first cycle (`test_gate.test_reset_from_x` passes in 17 s).
 The top has no init or status pins, since those are read through APB. The
 stuck-chip test also passes on the same netlist in four states
 (`test_gate.test_stuck_chip_correction`, which runs
-`test_top.test_stuck_chip_correction` unchanged), in 911 s, pinned to two
-cores that the layout run shared.
+`test_top.test_stuck_chip_correction` unchanged), in 644 s, pinned to two
+cores that the equivalence run and `make synth` shared.
 
 ## Coverage
 
