@@ -524,8 +524,8 @@ under one of the items below.
   for the read field.
 - Formal: the timed refresh properties are checked in simulation only while
   no tick has overrun, as `formal/README.rst` explains. In the CI run of
-  the tree before the take-back (W-6) `make formal` passed all 12 tasks in
-  259 s of wall time, two at a time. The debt proofs assume the debt limit's range of 1 to 8, which
+  this tree `make formal` passed all 12 tasks in 226 s of wall time, two at
+  a time. The debt proofs assume the debt limit's range of 1 to 8, which
   the register file's and the refresh engine's checkers assert in
   simulation, and a scheduler that can place a refresh, so the debt above
   the limit during a recovery is checked in simulation only.
@@ -559,8 +559,9 @@ under one of the items below.
   are waived with their reasons, the limit of two. In the CI run of this
   tree all 38 enabled rows pass and none survives. Their named tests catch
   32 of them and eqy proves the other six equal, and lint, elab and the
-  mutants took 348 s together. Two rows follow lines that moved (M17 and
-  M38). No test catches M17,
+  mutants took 347 s together. Rows whose lines moved are found again by
+  their text where it is unique, and the table's line numbers were brought
+  up to date where it is not (M15). No test catches M17,
   M19, M21, M35, M38 or M57, and eqy proves each equal, M17, M38 and M57 on
   a cut that keeps only the signal their line assigns (M57's cut also
   takes the registers and candidates that feed it as inputs, since the
