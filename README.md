@@ -190,7 +190,7 @@ RAM wrapper builds the ingress copies and the write buffers from the PDK's
 
 ## Layout and sign-off
 
-The default build is about 1.37 million cells, far too large to lay out in
+The default build is about 1.42 million cells, far too large to lay out in
 one piece here, so we lay it out unit by unit: the six units of the channel
 and subchannel logic and the refresh tick that the top feeds to every
 subchannel. Every unit comes from the same `syn/config.mk` and
