@@ -152,7 +152,7 @@ that measured each. `make test` runs them all.
 | Target | Requirement | Measured | Make target and test |
 | --- | --- | --- | --- |
 | Data-bus utilization, 2:1 sequential traffic from 16 hosts, refresh and row-hammer tracking on, one bank per stream (the test plan's map) | at least 80% | 90.6% | `make test`, `top_default.test_target_utilization` |
-| The same with patrol scrub on at its reset period of 128 | at least 80% | 87.6%, 127 scrubs in 4,000 cycles | `make test`, `top_default.test_target_utilization_scrub` |
+| The same with patrol scrub on at its reset period of 128 | at least 80% | 89.4%, 127 scrubs in 4,000 cycles | `make test`, `top_default.test_target_utilization_scrub` |
 | The same traffic under the reset address map | none, for comparison | 38.4% | `make test`, `top_default.test_target_utilization_reset_map` |
 | Fairness, one host offering eight times its share, row-hammer tracking on | every other host at least 90% of its weighted bandwidth, worst read under 2 us (800 cycles) | 97.1%, worst read 255 cycles (0.64 us) | `make test`, `top_default.test_target_fairness` |
 | The same with patrol scrub on at its reset period | as above | 98.8%, worst read 442 cycles (1.11 us) | `make test`, `top_default.test_target_fairness_scrub` |
@@ -165,7 +165,7 @@ that measured each. `make test` runs them all.
 | Read bound of a failed subchannel, queue full at F and reads still arriving | every read within `QUEUE_DEPTH` + 39 counted cycles of F or of its grant (71 at depth 32, 47 at depth 8) | 53 for reads queued at F and 54 for reads arriving after it (default build), 29 and 30 (small build) | `make test`, `sub_failed_default`, `sub_failed_small` |
 | Host arbiter age bound, `ARB_AGE_LIMIT` 8, with the conditions of the Interface Specification held | grant within `ARB_AGE_LIMIT` + 4 + 2 x `NUM_HOSTS` cycles of acceptance (44 at 16 hosts, 20 at 4 hosts) | granted at most 27 cycles after acceptance at 16 hosts, 7 at 4 hosts, and proved at two hosts and four slots | `make test`, `arbiter_default.test_arb_age_bound`, `arbiter_d8.test_arb_age_bound`; `make formal`, `arbiter_age_prove` |
 | Patrol scrub at a period of 64 under 16 streaming hosts | at least 2,500 / 64 - 1 scrubs per subchannel in 2,500 cycles | 39, 39, 40 and 39 (met with no margin); 39 and 39 at the small build | `make test`, `scrub_log_default.test_scrub_period_under_load`, `scrub_log_small.test_scrub_period_under_load` |
-| The same with refresh on, every window of 2,500 cycles of four after the first 2,000 | at least 39 per subchannel in every window | missed: worst window 33 (default build) and 38 (small build), the worst of 26 start states each | `make test`, `scrub_log_default` and `scrub_log_small`: `test_scrub_period_every_window_with_refresh`, `_g`, `_l` |
+| The same with refresh on, every window of 2,500 cycles of four after the first 2,000 | at least 39 per subchannel in every window | missed on the default build: worst window 38, 37 and 36 at the suite's three start states (33 at the worst of 26 states on the RTL before the RFM lead); met at the small build's three states | `make test`, `scrub_log_default` and `scrub_log_small`: `test_scrub_period_every_window_with_refresh`, `_g`, `_l` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
 | Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | met: worst slack +72.0 ps, inside the scheduler's third stage | `make synth` |
 | Line and branch coverage of `rtl/` | 90% each | 99.3% of lines and 98.9% of branches, 64 of 64 cover points (see Coverage) | `make coverage` |
