@@ -373,17 +373,16 @@ generate block reads the net of another iteration, and `$past` of a select
 by a live index does not build, so the checkers take `$past` only of
 module-level nets.
 
-`make coverage` ran in full on the RTL and tests before the take-back of a
-failed subchannel's waiting forward (W-6), with four jobs pinned to four
-cores that the CI run did not use. It built ten configurations and ran 454
-cases in 379 simulator runs (10,087 CPU seconds in the runs, 3,054 s of wall
-time) and passed. The 21 listed cases failed as listed, and no other case
+`make coverage` ran in full on this tree, with four jobs pinned to four
+cores that the CI run did not use. It built ten configurations and ran 494
+cases in 419 simulator runs (11,900 CPU seconds in the runs, 3,495 s of wall
+time) and passed. The 10 listed cases failed as listed, and no other case
 failed.
 
 | Measure | Covered | Target |
 | --- | --- | --- |
-| Lines of `rtl/` | 4,275 of 4,304 (99.3%) | 90% |
-| Branches of `rtl/` | 1,397 of 1,412 (98.9%) | 90% |
+| Lines of `rtl/` | 4,351 of 4,382 (99.3%) | 90% |
+| Branches of `rtl/` | 1,420 of 1,436 (98.9%) | 90% |
 | Cover points | 64 of 64 | every one |
 
 Two functions of `mch_pkg.sv` are left out of the figures by
@@ -529,7 +528,7 @@ under one of the items below.
   the register file's and the refresh engine's checkers assert in
   simulation, and a scheduler that can place a refresh, so the debt above
   the limit during a recovery is checked in simulation only.
-- Coverage: `make coverage` is outside CI. A full run takes about 10,100
+- Coverage: `make coverage` is outside CI. A full run takes about 11,900
   CPU seconds in its runs, which does not fit beside the rest of CI on two
   cores.
   `c_granule_reassigned` is reached only by a one-write handover of an
