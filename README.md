@@ -153,7 +153,7 @@ that measured each. `make test` runs them all.
 | --- | --- | --- | --- |
 | Data-bus utilization, 2:1 sequential traffic from 16 hosts, refresh and row-hammer tracking on, one bank per stream (the test plan's map) | at least 80% | 90.6% | `make test`, `top_default.test_target_utilization` |
 | The same with patrol scrub on at its reset period of 128 | at least 80% | 89.4%, 127 scrubs in 4,000 cycles | `make test`, `top_default.test_target_utilization_scrub` |
-| The same traffic under the reset address map | none, for comparison | 38.4% | `make test`, `top_default.test_target_utilization_reset_map` |
+| The same traffic under the reset address map | none, for comparison | 39.5% | `make test`, `top_default.test_target_utilization_reset_map` |
 | Fairness, one host offering eight times its share, row-hammer tracking on | every other host at least 90% of its weighted bandwidth, worst read under 2 us (800 cycles) | 97.1%, worst read 255 cycles (0.64 us) | `make test`, `top_default.test_target_fairness` |
 | The same with patrol scrub on at its reset period | as above | 98.8%, worst read 442 cycles (1.11 us) | `make test`, `top_default.test_target_fairness_scrub` |
 | Correction cost | at most 8 cycles, no stall | 0 cycles (median 33 cycles clean and corrected) | `make test`, `top_default.test_stuck_chip_correction` |
