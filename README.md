@@ -123,7 +123,7 @@ issues). The release checks below ran on this tree:
 | Routed netlists against their RTL | every unit proved equal (exit 0) | `make equiv` |
 | Synthesized small top | leaves reset from X with every control output known, and passes the stuck-chip case | `make gate` |
 | Line, branch and cover-point coverage | 99.3% of lines, 98.9% of branches, 64 of 64 cover points | `make coverage` |
-| CI on two cores, fresh clone, empty `HOME` | passes, 62.1 minutes | `.ci/run` under `taskset -c 0,1` |
+| CI on two cores, fresh clone, empty `HOME` | passes, 73.0 minutes | `.ci/run` under `taskset -c 0,1` |
 
 ## Build and test
 
@@ -170,21 +170,16 @@ that measured each. `make test` runs them all.
 | Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | met: worst slack +72.0 ps, inside the scheduler's third stage | `make synth` |
 | Line and branch coverage of `rtl/` | 90% each | 99.3% of lines and 98.9% of branches, 64 of 64 cover points (see Coverage) | `make coverage` |
 | Layout at both corners | every net routed, no DRC, no negative slack | all seven units pass at WC and BC, worst setup +90.3 ps and worst hold +5.0 ps (see Layout and sign-off) | `make pnr` |
-| CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 62.1 minutes | `.ci/run` under `taskset -c 0,1` |
+| CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 73.0 minutes | `.ci/run` under `taskset -c 0,1` |
 
-The `make test` figures come from runs of their cases on the RTL before the
-take-back of a failed subchannel's waiting forward (W-6), each top-level
-case from its own random start state, beside the CI run below. The cases of
-`top_default`, `rowhammer_default` and `sub_failed_*` in the table were run
-again on this tree's RTL and gave the same figures. `make synth` ran on RTL
-byte for byte the same as the tree before the take-back, and the CI time
-comes from one run of `.ci/run` on that tree's RTL and tests, under
+The `make test` figures come from the CI run of this tree, each top-level
+case from its own random start state. That run of `.ci/run` went under
 `taskset -c 0,1` on a fresh clone with an empty `HOME`, while layout,
-equivalence, the gate-level checks and coverage ran on the machine's
-other six cores, and the figures above are that run's. In that run 631
-cases passed and the 21 listed cases failed as listed, in 383 jobs. Of its
-62.1 minutes, lint, elab and mutants took 348 s, the formal proofs 259 s
-and the tests 3,116 s. Each case has a fixed start state and stimulus. The
+equivalence, the gate-level checks, `make synth` and coverage ran on the
+machine's other six cores. In it 682 cases passed and the 10 listed
+cases failed as listed, in 423 jobs. Of its 73.0 minutes, lint, elab and
+mutants took 347 s, the formal proofs 226 s
+and the tests 3,808 s. Each case has a fixed start state and stimulus. The
 RAM wrapper builds the ingress copies and the write buffers from the PDK's
 1R1W register-file macros.
 
@@ -603,8 +598,7 @@ under one of the items below.
   the large build keeps them. Synthesis writes no netlist of the
   default build, so we have not found out why. Dropping the flags from the
   read queue's instance would need a change in the RTL.
-- CI took 62.1 minutes on two cores in the run of the tree before the
-  take-back (W-6), and 94.6 minutes on an older tree under another load,
+- CI took 73.0 minutes on two cores in the run of this tree, and 94.6 minutes on an older tree under another load,
   close to its 100-minute limit. The two scrub-row cases of the small build scrub a whole row each
   (about 111,000 cycles and 220 CPU seconds apiece), and the
   failed-subchannel cases keep the queue full through the failure.
