@@ -179,7 +179,8 @@ equivalence, the gate-level checks, `make synth` and coverage ran on the
 machine's other six cores. In it 682 cases passed and the 10 listed
 cases failed as listed, in 423 jobs. Of its 73.0 minutes, lint, elab and
 mutants took 347 s, the formal proofs 226 s
-and the tests 3,808 s. Each case has a fixed start state and stimulus. The
+and the tests 3,808 s. Commits after that run change documents only. Each
+case has a fixed start state and stimulus. The
 RAM wrapper builds the ingress copies and the write buffers from the PDK's
 1R1W register-file macros.
 
