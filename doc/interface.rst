@@ -613,9 +613,10 @@ Scheduling
 ----------
 
 Each subchannel serves reads until its write queue holds ``HIGH`` writes, then
-drains writes until it holds ``LOW``. It also turns to writes when no read is
-waiting, and back to reads when no write is ready. Among the requests of the
-current mode, those whose bank is ready go first, and among them the oldest.
+drains writes until it holds ``LOW``. It also turns to writes when a write is
+ready and no read is, and back to reads when no write is ready. Among the
+requests of the current mode, those whose bank is ready go first, and among
+them the oldest.
 A request that has waited ``SCHED_AGE_CAP`` cycles is aged. Aged requests go
 ahead of every request that is not aged, in either mode: an aged read ends a
 write drain and an aged write interrupts read mode. An aged read whose row is
