@@ -1,9 +1,12 @@
 """Top-level cases of recovery, refresh and scheduling timing rules."""
 
+from fractions import Fraction
+from math import ceil, floor
+
 import cocotb
 
 from mch_tb import cases
-from mch_tb.dimm import PRECHARGES, ReadLoss
+from mch_tb.dimm import BURST_CLOCKS, PRECHARGES, DimmCore, ReadLoss
 from mch_tb.env import SHARED_GRANULE, MchEnv
 from mch_tb.errlog import dram_to_line, granule_row
 from mch_tb.host_fields import Op
@@ -201,6 +204,245 @@ def columns_before_ready(dimm, key, act, ready):
             and r.command.bg == key[0] and act <= r.clock < ready]
 
 
+# Rows judged by the Refresh rule with its exceptions
+#
+# A forced refresh stops RD and WR to its banks two cycles after its tick, so
+# a column command to them in cycle c puts the tick at c - 1 or later, and
+# the forced close (PREab, PREsb or the refresh itself) puts it at the close
+# less 2 or earlier. The tick is common to every subchannel and keeps its
+# remainder, so tick k + d falls floor(d x T_REFI/4) or ceil(d x T_REFI/4)
+# cycles after tick k, and every forced refresh of the run narrows the
+# others. A row is then judged against the earliest tick that its bounds
+# allow.
+
+LAST_SLOT = SLOTS_PER_CYCLE - 1
+# A RD can also be kept back by a write drain or by full return slots, which
+# the ports do not show, so a RD row is excused whenever the subchannel
+# placed a RD or WR in this many cycles before the row was ready or up to
+# the force.
+READ_EXCUSE_CYCLES = 32
+
+
+def banks_of(command):
+    return DimmCore._banks_of(command)
+
+
+def forced_events(dimm, since_clock, until_clock):
+    """The forced refreshes of one subchannel, the first REFsb of a round
+    standing for the round, with the last RD or WR to their banks and the
+    cycle of their first close."""
+    events = []
+    last_column = {}
+    first_close = None
+    round_open = False
+    for position, record in enumerate(r for r in dimm.commands if r.executed):
+        command = record.command
+        code = command.cmd
+        if code in (Cmd.RD, Cmd.WR):
+            last_column[(command.bg, command.bank)] = record.cycle
+            first_close = None
+        elif code in (Cmd.PREAB, Cmd.PRESB) and first_close is None:
+            first_close = record.cycle
+        elif code in (Cmd.REFAB, Cmd.REFSB):
+            banks = banks_of(command)
+            starts = code == Cmd.REFAB or not round_open
+            round_open = code == Cmd.REFSB and command.bank != 3
+            if starts and since_clock <= record.clock < until_clock:
+                seen = [last_column[key] for key in banks if key in last_column]
+                events.append({"position": position, "close": record.cycle if first_close is None else first_close,
+                               "last_column": max(seen) if seen else None})
+            for key in banks:
+                last_column.pop(key, None)
+            first_close = None
+    return events
+
+
+class ForcedTicks:
+    """Bounds on the tick of every forced refresh, over all subchannels."""
+
+    def __init__(self, refi, events_by_sub):
+        interval = Fraction(refi, SLOTS_PER_CYCLE)
+        pooled = sorted(((event["close"], sub, number) for sub, events in events_by_sub.items()
+                         for number, event in enumerate(events)))
+        self.index = {}
+        closes = []
+        for close, sub, number in pooled:
+            if not closes:
+                index = 0
+            else:
+                index = self.index[closes[-1][1]] + round((close - closes[-1][0]) / interval)
+            self.index[(sub, number)] = index
+            closes.append((close, (sub, number)))
+        self.low = {}
+        self.high = {}
+        for k in sorted(set(self.index.values())):
+            lows, highs = [], []
+            for (sub, number), j in self.index.items():
+                event = events_by_sub[sub][number]
+                spread = (k - j) * interval
+                if event["last_column"] is not None:
+                    lows.append(event["last_column"] - 1 + floor(spread))
+                highs.append(event["close"] - 2 + ceil(spread))
+            self.low[k] = max(lows) if lows else None
+            self.high[k] = min(highs)
+        self.events_by_sub = events_by_sub
+
+    def bounds(self, sub, number):
+        k = self.index[(sub, number)]
+        return self.low[k], self.high[k]
+
+    def conflicts(self):
+        return [(sub, self.events_by_sub[sub][number]["close"], self.low[k], self.high[k])
+                for (sub, number), k in sorted(self.index.items())
+                if self.low[k] is not None and self.low[k] > self.high[k]]
+
+
+def column_fits(columns, timing, code, bg, clock):
+    """Whether a RD or WR to bank group bg at DRAM clock keeps its spacing to
+    every RD and WR that the subchannel placed, before and after it."""
+    for other_clock, other_code, other_bg in columns:
+        same = other_bg == bg
+        distance = clock - other_clock
+        turnaround = timing["T_CWL"] + BURST_CLOCKS + timing["T_WTR_L" if same else "T_WTR_S"]
+        if code == other_code:
+            if code == Cmd.WR:
+                needed = timing["T_CCD_L_WR"] if same else timing["T_CCD_S"]
+            else:
+                needed = timing["T_CCD_L"] if same else timing["T_CCD_S"]
+            if abs(distance) < needed:
+                return False
+        elif code == Cmd.WR:
+            if 0 <= distance < timing["T_RTW"] or 0 < -distance < turnaround:
+                return False
+        elif 0 <= distance < turnaround or 0 < -distance < timing["T_RTW"]:
+            return False
+    return True
+
+
+def reopened(executed, start, key, row):
+    """The next ACT of the row and the column commands that it had up to its
+    close. Their kinds tell what the row was opened for."""
+    opened = None
+    kinds = []
+    for record in executed[start:]:
+        command = record.command
+        code = command.cmd
+        if opened is None:
+            if code == Cmd.ACT and (command.bg, command.bank) == key and command.row == row:
+                opened = record.clock
+        elif code in (Cmd.RD, Cmd.WR) and (command.bg, command.bank) == key:
+            kinds.append((record.clock, code))
+        elif code in PRECHARGES and key in banks_of(command):
+            break
+    return opened, kinds
+
+
+def judged_rows(dimm, sub, events, ticks, since_clock, until_clock):
+    """Rows of one subchannel that were opened and then closed before a
+    forced refresh with no RD or WR to them. Each gets a verdict: a fault,
+    excused by other traffic, closed early by a PRE of other traffic, or
+    unjudged where the tick bounds leave it open."""
+    timing = dimm.timing
+    executed = [r for r in dimm.commands if r.executed]
+    columns = [(r.clock, r.command.cmd, r.command.bg) for r in executed if r.command.cmd in (Cmd.RD, Cmd.WR)]
+    positions = [event["position"] for event in events]
+    found = []
+    opened = {}
+    closed = {}
+    for position, record in enumerate(executed):
+        command = record.command
+        code = command.cmd
+        if code == Cmd.ACT:
+            key = (command.bg, command.bank)
+            closed.pop(key, None)
+            opened[key] = (record.clock, command.row) if record.clock >= since_clock else None
+        elif code in (Cmd.RD, Cmd.WR):
+            opened.pop((command.bg, command.bank), None)
+        elif code in PRECHARGES:
+            for key in banks_of(command):
+                act = opened.pop(key, None)
+                if act is not None:
+                    closed[key] = act + (record.clock, code)
+        elif code in (Cmd.REFAB, Cmd.REFSB) and since_clock <= record.clock < until_clock:
+            started = [number for number, start in enumerate(positions) if start <= position]
+            for key in sorted(banks_of(command)):
+                if key not in closed or not started:
+                    continue
+                act, row, close, close_code = closed.pop(key)
+                low, high = ticks.bounds(sub, started[-1])
+                if low is None:
+                    continue
+                again, kinds = reopened(executed, position, key, row)
+                ready = act + timing["T_RCD"]
+                before = [c for c in columns if c[0] < ready]
+                found.append({
+                    "sub": sub, "key": key, "row": row, "act": act, "ready": ready, "close": close,
+                    "close_code": close_code, "refresh": record.clock, "refresh_code": code,
+                    "tick": (low, high), "again": again, "kinds": kinds, "fits": None,
+                    "kind": Cmd.WR if kinds and all(kind == Cmd.WR for _, kind in kinds) else Cmd.RD,
+                    "last_column": before[-1] if before else None})
+                row_found = found[-1]
+                end = min(SLOTS_PER_CYCLE * (low + 2) - 1, close - 1)
+                if close_code == Cmd.PRE and close < SLOTS_PER_CYCLE * (low + 2):
+                    row_found["verdict"] = "closed early"
+                elif ready > end:
+                    latest = min(SLOTS_PER_CYCLE * (high + 2) - 1, close - 1)
+                    row_found["verdict"] = "fault" if ready > latest else "unjudged"
+                elif row_found["kind"] == Cmd.RD and any(
+                        ready - SLOTS_PER_CYCLE * READ_EXCUSE_CYCLES <= c[0] <= end for c in columns):
+                    row_found["verdict"] = "excused"
+                    row_found["reason"] = "RD or WR traffic around it"
+                else:
+                    fits = [clock for clock in range(ready, end + 1)
+                            if clock % SLOTS_PER_CYCLE != LAST_SLOT
+                            and column_fits(columns, timing, row_found["kind"], key[0], clock)]
+                    row_found["fits"] = fits[0] if fits else None
+                    row_found["verdict"] = "fault" if fits else "excused"
+                    row_found["reason"] = "the spacing of other RDs and WRs"
+    return found
+
+
+def forced_refresh_rows(env, since, until, refi):
+    """Every subchannel's rows closed unused by a forced refresh, judged
+    against ticks taken from all of them, and the tick bounds."""
+    events = {sub: forced_events(dimm, mark, end)
+              for sub, (dimm, mark, end) in enumerate(zip(env.dimms, since, until))}
+    ticks = ForcedTicks(refi, events)
+    rows = [row for sub, (dimm, mark, end) in enumerate(zip(env.dimms, since, until))
+            for row in judged_rows(dimm, sub, events[sub], ticks, mark, end)]
+    return rows, ticks
+
+
+def row_text(row):
+    bg, bank = row["key"]
+    low, high = row["tick"]
+    kind = Cmd(row["kind"]).name
+    text = (f"subchannel {row['sub']} bg{bg} bank{bank} row 0x{row['row']:X} ({kind}): ACT in cycle "
+            f"{row['act'] // 4}, ready from {row['ready'] // 4}, closed by {Cmd(row['close_code']).name} "
+            f"in {row['close'] // 4} for the {Cmd(row['refresh_code']).name} of {row['refresh'] // 4}, "
+            f"tick in {low}" + ("" if low == high else f" to {high}"))
+    if row["fits"] is not None:
+        text += f", {kind} free to go in {row['fits'] // 4} slot {row['fits'] % 4}"
+    elif "reason" in row:
+        text += f", kept back by {row['reason']}"
+    last = row["last_column"]
+    if last is not None:
+        text += f", last RD or WR before ready in {last[0] // 4} ({Cmd(last[1]).name} to bg{last[2]})"
+    if row["again"] is not None:
+        text += f", opened again in {row['again'] // 4}"
+        if row["kinds"]:
+            clock, code = row["kinds"][0]
+            text += f" with its {Cmd(code).name} in {clock // 4}"
+    return text
+
+
+def verdict_counts(env, rows):
+    verdicts = ("fault", "excused", "closed early", "unjudged")
+    return {verdict: "/".join(str(sum(1 for row in rows if row["sub"] == sub and row["verdict"] == verdict))
+                              for sub in range(env.num_subch))
+            for verdict in verdicts}
+
+
 async def forced_refresh_unused_rows(dut, same_bank, debt_limit, refi, ticks=None):
     env = await bring_up(dut, refresh=True, same_bank=same_bank, debt_limit=debt_limit, timing={"T_REFI": refi})
     for host in range(env.num_hosts):
@@ -217,9 +459,19 @@ async def forced_refresh_unused_rows(dut, same_bank, debt_limit, refi, ticks=Non
         ticks = 6 if env.default_build else 16
     await env.wait_cycles(ticks * tick_cycles)
     env.drive_hooks.remove(feed)
+    until = [d.cycle * SLOTS_PER_CYCLE for d in env.dimms]
     for queue in env.link.queues:
         queue.clear()
     await env.drain()
+
+    # The Refresh rule with its exceptions, for comparison only
+    judged, judged_ticks = forced_refresh_rows(env, since, until, refi)
+    counts = verdict_counts(env, judged)
+    figure(dut, "forced_refresh_judged_rows", faults=counts["fault"], excused=counts["excused"],
+           closed_early=counts["closed early"], unjudged=counts["unjudged"],
+           tick_conflicts=len(judged_ticks.conflicts()))
+    for row in judged:
+        env.log.info(f"{row['verdict']}: {row_text(row)}")
 
     found = {sub: idle_unused_rows(dimm, mark) for sub, (dimm, mark) in enumerate(zip(env.dimms, since))}
     refreshes = [d.refreshes_done() for d in env.dimms]

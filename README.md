@@ -398,7 +398,7 @@ bank that unrolls over 32 entries or 32 banks.
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_failures.yaml`,
-so they are reported but do not fail `make test`. Ten cases fail, each
+so they are reported but do not fail `make test`. Twelve cases fail, each
 under one of the items below.
 
 - Forced refresh and rows left unused (design review, G-8, P-4, W-11 to
@@ -414,7 +414,12 @@ under one of the items below.
   after the row was ready. In both, a WR to the row's bank group went two
   cycles before the row was ready and kept its column command back by
   `T_CCD_L_WR`, which the Refresh rule allows but the cases count (X-11).
-  The small build's 46 cases of this kind find none. The two full-queue
+  The small build's 46 cases of this kind find none. Under one host's
+  mixed traffic to a few rows of a few banks, two cases of `timing_rules_small`
+  (`test_write_rows_all_bank_refi_2737_h` and `_t`) find a row opened for a WR
+  a few cycles before the hold and closed unused by the REFab, with no RD or
+  WR placed while its WR was free to go. These cases excuse every row that
+  other RDs and WRs kept back, as the Refresh rule does. The two full-queue
   cases of `refresh_hold_default` count every row closed unused, also where
   other traffic kept its column command back, and find 23 (all-bank) and 5
   (same-bank) rows. Their worst reads grew with the change for the aged
