@@ -2,6 +2,7 @@
 
 import cocotb
 
+from mch_tb.dimm import BURST_CLOCKS
 from mch_tb.env import GRANULE_LINES, MchEnv
 from mch_tb.host_fields import Op
 from mch_tb.model import REG_HOST_CAP, REG_REPLAY_WINDOW, REG_SCHED_AGE_CAP
@@ -300,3 +301,75 @@ async def test_aged_bound_reset_timing(dut):
 async def test_aged_bound_late_read_c(dut):
     """As test_aged_bound_late_read, from another start state."""
     await run_aged_bound(dut, LATE_READ, LATE_READ_WINDOW)
+
+
+
+# T_RTW at its reset value under the late read return of LATE_READ
+SHORT_TURNAROUND = {"T_CL": 265, "T_CWL": 23, "T_RTW": 12}
+
+
+def data_bus_meetings(env, sub):
+    """Pairs of a RD and a later WR of one subchannel whose bursts meet on
+    the data bus, as (RD record, WR record)."""
+    t = env.dimms[sub].timing
+    reads = []
+    meetings = []
+    for record in env.dimms[sub].commands:
+        if not record.executed:
+            continue
+        if record.command.cmd == Cmd.RD:
+            reads.append(record)
+        elif record.command.cmd == Cmd.WR:
+            begin = record.clock + t["T_CWL"]
+            for read in reads:
+                start = read.clock + t["T_CL"]
+                if start < begin + BURST_CLOCKS and begin < start + BURST_CLOCKS:
+                    meetings.append((read, record))
+    return meetings
+
+
+@cocotb.test()
+async def test_aged_bound_short_turnaround(dut):
+    """The late-read load with T_RTW left at 12 nCK, which keeps every
+    programmed timing. A WR placed between T_CL - T_CWL - 8 and
+    T_CL - T_CWL + 8 nCK after a RD drives its beats while the DIMM returns
+    the RD's, so no RD and WR of a subchannel may have bursts that meet.
+    Every response is checked against the model after a drain."""
+    env = MchEnv(dut)
+    await env.start()
+    await env.setup(refresh=False, timing=SHORT_TURNAROUND)
+    await env.write(REG_REPLAY_WINDOW, LATE_READ_WINDOW)
+    for host in range(env.num_hosts):
+        await env.write(REG_HOST_CAP + 4 * host, env.queue_depth | env.queue_depth << 8)
+    accepted = []
+
+    def make(host):
+        opcode = Op.READ if env.rng.random() < READ_SHARE else Op.WRITE
+        accepted.append(env.request(host, opcode, env.line_address(host, env.rng.randrange(GRANULE_LINES))))
+
+    feeder = Feeder(env, list(range(env.num_hosts)), make, depth=2)
+    start = env.cycle
+    await env.wait_cycles(TRAFFIC_CYCLES)
+    feeder.stop()
+    await env.drain(limit=20000)
+
+    meetings = [data_bus_meetings(env, sub) for sub in range(env.num_subch)]
+    for sub, pairs in enumerate(meetings):
+        if pairs:
+            read, write = pairs[0]
+            env.log.info(f"subchannel {sub}: first meeting on the data bus, {read.command} in cycle "
+                         f"{read.cycle} slot {read.slot} and {write.command} in cycle {write.cycle} slot "
+                         f"{write.slot}, {write.clock - read.clock} nCK apart")
+            columns = [r for r in env.dimms[sub].commands if r.executed and r.command.cmd in (Cmd.RD, Cmd.WR)
+                       and read.cycle <= r.cycle <= write.cycle]
+            env.log.info(f"subchannel {sub} column commands meanwhile: "
+                         + ", ".join(f"{r.cycle}.{r.slot} {r.command}" for r in columns[:COMMANDS_SHOWN]))
+    figure(dut, "short_turnaround", start=start, end=env.cycle,
+           accepted=sum(1 for request in accepted if request.accept is not None),
+           answered=env.scoreboard.answered,
+           meetings="/".join(str(len(pairs)) for pairs in meetings),
+           first_cycle=min((pairs[0][1].cycle for pairs in meetings if pairs), default="none"))
+
+    # Responses, drain and DIMM checks first, so that every fault is reported
+    await env.finish()
+    assert not any(meetings), "RD and WR bursts met on the data bus"

@@ -398,7 +398,7 @@ bank that unrolls over 32 entries or 32 banks.
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_failures.yaml`,
-so they are reported but do not fail `make test`. Twelve cases fail, each
+so they are reported but do not fail `make test`. Fourteen cases fail, each
 under one of the items below.
 
 - Forced refresh and rows left unused (design review, G-8, P-4, W-11 to
@@ -516,6 +516,11 @@ under one of the items below.
   and its age bound is 1,060 cycles at the reset `ARB_AGE_LIMIT`. The
   utilization target fell to 74.5% at a cap of 128, which was not analysed
   further.
+- Read-to-write turnaround: the Interface Specification gives no least
+  `T_RTW` for a `T_CL` and `T_CWL`. Below `T_CL` + 8 - `T_CWL` a WR can
+  drive its beats while the DIMM returns those of an earlier RD
+  (`aged_bound_default.test_aged_bound_short_turnaround`, `T_CL` 265,
+  `T_CWL` 23, `T_RTW` 12).
 - Host arbiter: the age bound is proved by induction at two hosts, one port,
   four slots and `QUEUE_DEPTH` 4 (`make formal`, `arbiter_age_prove`), and
   counted from the arbiter's new-request event, so the ingress latency is
