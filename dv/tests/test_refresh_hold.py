@@ -9,6 +9,7 @@ from mch_tb.dimm import ALL_BANKS, BURST_CLOCKS, NUM_BANK_GROUPS, PRECHARGES
 from mch_tb.host_fields import LINE_BYTES, Op
 from mch_tb.model import CTRL_REFRESH_EN, CTRL_REFRESH_SAME_BANK, REG_CTRL, timing_offset
 from mch_tb.phy_fields import Cmd
+from test_timing_rules import forced_refresh_rows, row_text, spacing_only, verdict_counts
 from test_top import Feeder, Recorder, bring_up, figure, read_back, some_hosts
 
 LONG_RCD = cases.timing("long_rcd")
@@ -192,6 +193,7 @@ async def forced_refresh_hold(dut, same_bank, paced=False):
         dimm.arm_unused_row_check()
     armed = [d.refreshes_done() for d in env.dimms]
     start = env.cycle
+    since = [d.cycle * 4 for d in env.dimms]
 
     # Row-miss traffic
     hosts = some_hosts(env)
@@ -219,6 +221,7 @@ async def forced_refresh_hold(dut, same_bank, paced=False):
     feeder.stop()
     await env.drain()
     await read_back(env, {addr: host for host, group in lines.items() for addr in group})
+    until = [d.cycle * 4 for d in env.dimms]
 
     # Figures, then the DIMM models' checks
     checked = [d.refreshes_done() - count for d, count in zip(env.dimms, armed)]
@@ -235,6 +238,28 @@ async def forced_refresh_hold(dut, same_bank, paced=False):
            unused_rows="/".join(map(str, unused)), unused_leads=unused_leads, unused_waits=waits,
            refresh_edges=edges, shortest_act_to_column=shortest,
            reads=len(reads), worst_read=max(r.latency for r in reads))
+
+    # The Refresh rule with its exceptions, for comparison only
+    judged, judged_ticks = forced_refresh_rows(env, since, until, LONG_RCD["T_REFI"])
+    counts = verdict_counts(env, judged)
+    figure(dut, "forced_refresh_judged_rows", faults=counts["fault"], excused=counts["excused"],
+           closed_early=counts["closed early"], unjudged=counts["unjudged"],
+           tick_conflicts=len(judged_ticks.conflicts()))
+    for row in judged:
+        env.log.info(f"{row['verdict']}: {row_text(row)}" + spacing_only(env.dimms[row["sub"]], row))
+        if row["verdict"] == "fault":
+            trace = ", ".join(f"{r.cycle}.{r.slot} {r.command}" for r in env.dimms[row["sub"]].commands
+                              if r.executed and row["act"] - 160 <= r.clock <= row["refresh"])
+            env.log.info(f"subchannel {row['sub']} commands from 40 cycles before the ACT to the refresh: {trace}")
+    seen = {(row["sub"], row["act"], row["refresh"]) for row in judged}
+    for sub, dimm in enumerate(env.dimms):
+        for act_clock, ref_clock in dimm.unused_row_log:
+            if (sub, act_clock, ref_clock) in seen:
+                continue
+            env.log.info(f"not judged: subchannel {sub} row opened in cycle {act_clock // 4} and closed unused "
+                         f"by the refresh of {ref_clock // 4}")
+    for sub, close, low, high in judged_ticks.conflicts():
+        env.log.info(f"no tick fits subchannel {sub}, close in {close}: tick at least {low}, at most {high}")
     assert min(checked) >= TICKS_CHECKED - 1, f"only {checked} refreshes while the check was armed"
     await env.finish()
 

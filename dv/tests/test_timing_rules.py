@@ -436,6 +436,25 @@ def row_text(row):
     return text
 
 
+def spacing_only(dimm, row):
+    """For a RD row excused by the traffic around it, the RDs and WRs that
+    the subchannel placed from the row's ready point to the force, and the
+    first slot in that time at which their spacing alone lets the RD go. The
+    ports do not show whether a write drain or full return slots held it
+    back there."""
+    if row["verdict"] != "excused" or row["kind"] != Cmd.RD:
+        return ""
+    columns = [(r.clock, r.command.cmd, r.command.bg) for r in dimm.commands
+               if r.executed and r.command.cmd in (Cmd.RD, Cmd.WR)]
+    end = min(SLOTS_PER_CYCLE * (row["tick"][0] + 2) - 1, row["close"] - 1)
+    placed = [code for clock, code, _ in columns if row["ready"] <= clock <= end]
+    text = f"; {placed.count(Cmd.RD)} RDs and {placed.count(Cmd.WR)} WRs placed from ready to the force"
+    for clock in range(row["ready"], end + 1):
+        if clock % SLOTS_PER_CYCLE != LAST_SLOT and column_fits(columns, dimm.timing, Cmd.RD, row["key"][0], clock):
+            return text + f", spacing alone lets the RD go in {clock // SLOTS_PER_CYCLE} slot {clock % SLOTS_PER_CYCLE}"
+    return text + ", spacing alone keeps the RD back"
+
+
 def verdict_counts(env, rows):
     verdicts = ("fault", "excused", "closed early", "unjudged")
     return {verdict: "/".join(str(sum(1 for row in rows if row["sub"] == sub and row["verdict"] == verdict))
@@ -471,7 +490,7 @@ async def forced_refresh_unused_rows(dut, same_bank, debt_limit, refi, ticks=Non
            closed_early=counts["closed early"], unjudged=counts["unjudged"],
            tick_conflicts=len(judged_ticks.conflicts()))
     for row in judged:
-        env.log.info(f"{row['verdict']}: {row_text(row)}")
+        env.log.info(f"{row['verdict']}: {row_text(row)}" + spacing_only(env.dimms[row["sub"]], row))
 
     found = {sub: idle_unused_rows(dimm, mark) for sub, (dimm, mark) in enumerate(zip(env.dimms, since))}
     refreshes = [d.refreshes_done() for d in env.dimms]
