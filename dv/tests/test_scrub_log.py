@@ -4,7 +4,7 @@ import math
 
 import cocotb
 
-from mch_tb import rs
+from mch_tb import cases, rs
 from mch_tb.env import GRANULE_LINES, SHARED_GRANULE, MchEnv, WatchdogError
 from mch_tb.errlog import (
     FAILED_VALID,
@@ -413,12 +413,26 @@ async def test_scrub_same_line_race(dut):
     await env.finish()
 
 
-def stream_hosts(env, hosts):
-    """2:1 read/write streams from every host, six requests deep. Returns
-    the feed hook, already installed, and the list of response cycles."""
+def stream_hosts(env, hosts, starts=None, avoid_row=None):
+    """2:1 read/write streams from every host, six requests deep. Each host
+    streams from random lines of its own granule, from the read and write
+    start lines that starts gives in that granule, or, where starts gives
+    one line, from that line address as one stream with every third line
+    written. No host line may fall in row avoid_row, whose RDs the caller
+    counts. Returns the feed hook, already installed, and the list of
+    response cycles."""
     granule_lines = 1 << 22
-    read_at = {host: env.rng.randrange(granule_lines // 2) for host in hosts}
-    write_at = {host: env.rng.randrange(granule_lines // 2, granule_lines - 8192) for host in hosts}
+    shared = starts is not None and isinstance(starts[hosts[0]], int)
+    if starts is None:
+        read_at = {host: env.line_address(host, env.rng.randrange(granule_lines // 2)) for host in hosts}
+        write_at = {host: env.line_address(host, env.rng.randrange(granule_lines // 2, granule_lines - 8192))
+                    for host in hosts}
+    elif shared:
+        read_at = {host: starts[host] for host in hosts}
+        write_at = read_at
+    else:
+        read_at = {host: env.line_address(host, starts[host][0]) for host in hosts}
+        write_at = {host: env.line_address(host, starts[host][1]) for host in hosts}
     issued = {host: 0 for host in hosts}
     served = []
     env.scoreboard.listeners.append(lambda request: served.append(request.response_cycle))
@@ -427,11 +441,14 @@ def stream_hosts(env, hosts):
 
     def make(host):
         issued[host] += 1
+        addr = write_at[host] if issued[host] % 3 == 0 else read_at[host]
+        if avoid_row is not None and env.location(addr).row == avoid_row:
+            raise ValueError(f"host {host} line 0x{addr:x} falls in the counted row 0x{avoid_row:x}")
         if issued[host] % 3 == 0:
-            env.request(host, Op.WRITE, env.line_address(host, write_at[host]), data=fills[host])
+            env.request(host, Op.WRITE, write_at[host], data=fills[host])
             write_at[host] += 1
         else:
-            env.request(host, Op.READ, env.line_address(host, read_at[host]))
+            env.request(host, Op.READ, read_at[host])
             read_at[host] += 1
 
     def feed(edge):
@@ -521,29 +538,12 @@ async def test_scrub_rate_period_1024(dut):
 
 @cocotb.test()
 async def test_scrub_period_under_load(dut):
-    """The same streams with the scrub at period 64. A placed scrub goes
-    ahead of host requests, and a late one holds back the host requests of
-    its subchannel until it is placed, so every subchannel must finish at
-    least 2,500 / 64 - 1 scrubs in 2,500 cycles."""
-    env, log = await bring_up_untapped(dut, refresh=False)
-    feed, _ = stream_hosts(env, hosts_of(env))
-    period = 64
-    window = 2500
-    await env.wait_cycles(600)
-    await log.start_scrub(period, 0, 0xFFFF)
-    await env.wait_cycles(100)
-    before = await log.scrub_counts()
-    await env.wait_cycles(window)
-    after = await log.scrub_counts()
-    await stop_streams(env, feed, log)
-    counts = [(b - a) & 0xFFFFFFFF for a, b in zip(before, after)]
-    least = math.ceil(window / period - 1)
-    figure(dut, "scrub_period_under_load", period=period, window=window, scrubs="/".join(map(str, counts)),
-           least=least)
-    short = {sub: count for sub, count in enumerate(counts) if count < least}
-    assert not short, f"scrubs per subchannel {counts} in {window} cycles at period {period}, expected " \
-        f"at least {least} each"
-    await env.finish()
+    """The same streams with the scrub at period 64 and refresh off, counted
+    as in the case with refresh on below. A placed scrub goes ahead of host
+    requests, and a late one holds back the host requests of its subchannel
+    until it is placed, so every subchannel must finish at least
+    2,500 / 64 - 1 scrubs in every window of 2,500 cycles."""
+    await scrub_every_window(dut, refresh=False)
 
 
 @cocotb.test()
@@ -571,17 +571,50 @@ async def test_scrub_period_every_window_with_refresh_l(dut):
     await scrub_every_window(dut)
 
 
-async def scrub_every_window(dut):
-    env, tap, log = await bring_up(dut, refresh=True)
+# The streams of these two start at the lines of the lowest state found for
+# each build, and the case name still sets the flop values at the start.
+
+@cocotb.test()
+async def test_scrub_period_every_window_with_refresh_worst(dut):
+    """As above, from the stream start lines named scrub_period_worst."""
+    await scrub_every_window(dut, starts="scrub_period_worst")
+
+
+@cocotb.test()
+async def test_scrub_period_under_load_worst(dut):
+    """As above with refresh off, from the same stream start lines."""
+    await scrub_every_window(dut, refresh=False, starts="scrub_period_worst")
+
+
+async def scrub_every_window(dut, refresh=True, starts=None):
+    env, tap, log = await bring_up(dut, refresh=refresh)
     period = 64
     window = 2500
     windows = 4
     least = math.ceil(window / period - 1)
     row = walk_row(env, SHARED_GRANULE)
-    feed, _ = stream_hosts(env, hosts_of(env))
+    hosts = hosts_of(env)
+    lines = None
+    if starts is not None:
+        state = cases.stream_starts(starts, build_name(env), len(hosts))
+        lines = state.lines
+        # Host h owns granules granules * h on, as in the run the state came from
+        if state.granules > 1:
+            for host in hosts:
+                await env.set_extent(host, state.granules * host, state.granules * host + state.granules - 1, host)
+    feed, _ = stream_hosts(env, hosts, lines, avoid_row=row)
     await log.start_scrub(period, row, row)
     begin = env.cycle + 2000
-    await env.wait_cycles(2000 + windows * window)
+    await env.wait_cycles(2000)
+    # Scrubs ended in each window, from SCRUB_COUNT read at its edges, as a
+    # second figure beside the scrub RDs that the case judges
+    ended = []
+    before = await log.scrub_counts()
+    for index in range(windows):
+        await env.wait_cycles(begin + (index + 1) * window - env.cycle)
+        after = await log.scrub_counts()
+        ended.append([(b - a) & 0xFFFFFFFF for a, b in zip(before, after)])
+        before = after
     debt = await env.refresh_debts()
     await stop_streams(env, feed, log)
 
@@ -592,15 +625,29 @@ async def scrub_every_window(dut):
         index = (access.cycle - begin) // window
         if index < windows:
             counts[index][access.sub] += 1
+    end = begin + windows * window
+    refreshes = [sum(1 for record in dimm.commands if record.executed and begin <= record.cycle < end
+                     and record.command.cmd in (Cmd.REFAB, Cmd.REFSB)) for dimm in env.dimms]
     worst = min(min(row_counts) for row_counts in counts)
-    figure(dut, "scrub_every_window", period=period, window=window, least=least,
-           scrubs=" ".join("/".join(map(str, row_counts)) for row_counts in counts), worst=worst,
-           debt_at_end="/".join(map(str, debt)))
+    worst_ended = min(min(row_counts) for row_counts in ended)
+    name = "scrub_every_window" if refresh else "scrub_period_under_load"
+    figure(dut, name, period=period, window=window, least=least, refresh=int(refresh),
+           starts=starts or "random", scrubs=" ".join("/".join(map(str, row_counts)) for row_counts in counts),
+           worst=worst, ended=" ".join("/".join(map(str, row_counts)) for row_counts in ended),
+           worst_ended=worst_ended, debt_at_end="/".join(map(str, debt)), refreshes_in_windows="/".join(map(str, refreshes)))
     short = [f"window {index} subchannel {sub}: {count}" for index, row_counts in enumerate(counts)
              for sub, count in enumerate(row_counts) if count < least]
-    assert not short, f"scrub RDs below {least} per {window} cycles at period {period} with refresh on: " \
-        + ", ".join(short)
+    assert not short, f"scrub RDs below {least} per {window} cycles at period {period} with refresh " \
+        f"{'on' if refresh else 'off'}: " + ", ".join(short)
     await env.finish()
+
+
+def build_name(env):
+    if env.default_build:
+        return "default"
+    if (env.num_hosts, env.num_channels, env.queue_depth) == (1, 1, 8):
+        return "small"
+    return f"{env.num_hosts}_hosts_{env.num_channels}_channels_depth_{env.queue_depth}"
 
 
 # Late scrubs against disable and failure

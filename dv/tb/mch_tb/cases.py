@@ -82,3 +82,23 @@ def extents(name, num_hosts=None):
 
 def faults(name):
     return _named("faults", name)
+
+
+class StreamStart(NamedTuple):
+    granules: int
+    lines: tuple
+
+
+def stream_starts(name, build, num_hosts):
+    """Start lines of each host's streams on a build: a read and a write line
+    offset in the host's own granule, or one line address of a single
+    stream, where each host owns granules granules (1 unless given)."""
+    builds = _named("stream_starts", name)
+    if build not in builds:
+        raise KeyError(f"stream start state {name} has no lines for the {build} build")
+    state = builds[build]
+    rows = state["lines"]
+    if len(rows) != num_hosts or not all(isinstance(row, int) or len(row) == 2 for row in rows):
+        raise ValueError(f"stream start state {name}: the {build} build needs one line or a read and "
+                         f"a write line for each of {num_hosts} hosts")
+    return StreamStart(state.get("granules", 1), tuple(row if isinstance(row, int) else tuple(row) for row in rows))
