@@ -652,15 +652,29 @@ mode for about 28 cycles while it opens its row, with one or two WRs placed
 in that time, and rows opened for reads just before a forced refresh would
 be closed unused.
 
+When the aged WR becomes the head in write mode, write mode stays until it
+has gone, unless its ACT is held, and its PRE and ACT go even while the ACTs
+of other WRs are stopped because the mode is about to end. Its row then opens
+during the read-to-write turnaround that it has to wait for anyway. Leaving
+write mode first would open the row under reads, and each RD placed before
+its column may go starts ``T_RTW`` again. At a ``T_RTW`` of 252 nCK that is a
+second turnaround of 63 cycles, which takes the head past its bound.
+
 A held entry (row hammer, or its bank in a refresh request) gets no ACT, so it
 may not close its bank either. It sets neither the head's nor the aged
 conflict's closing. A drain whose ready WRs are all held row misses, or WRs
 to the banks of a forced refresh, is suspended. ``drain_q`` stays set and
 reads go, and write mode comes back as soon as one WR can go. We suspend
 rather than end it, because a forced REFab holds every WR and ending the drain
-there would lose its hysteresis. The lookups register whether the head's
-column may go and whether any WR can place its next command, so the next
-mode still comes from stage 2 registers alone.
+there would lose its hysteresis. The reverse holds as well. While every ready
+read and merge read is held and some WR can go, writes are wanted
+(``reads_held``) without setting ``drain_q``, and the reads take the data bus
+back as soon as one of them can go. Without this the subchannel idles through
+the hold before a forced refresh whenever all its reads are row misses, and
+a row just opened for a WR can wait there until the force closes it. An aged
+RD at the head ends this as it ends a drain. The lookups register whether the
+head's column may go and whether any RD, merge read or WR can place its next
+command, so the next mode still comes from stage 2 registers alone.
 
 A change of mode also waits for the rows that were just opened for the side
 being left. The first column command after a change waits for the turnaround
@@ -668,13 +682,19 @@ being left. The first column command after a change waits for the turnaround
 against a ``T_RCD`` of 7 cycles), so a row opened a few cycles before the
 change could otherwise sit unused until a forced refresh closes it. We keep
 one mark per bank for each side (``read_rows_q``, ``write_rows_q``). An ACT
-placed for a RD sets the read mark of its bank, and an ACT placed in write
-mode for a WR sets the write mark. A mark clears when a RD or WR goes to its
-bank, or when any RD or WR goes once the bank's column is allowed, or when
-the bank is closed, closing or in a forced refresh. A drain then starts only
-once no read mark is set, and write mode ends only once no write mark is set.
-From the cycle in which the change is first wanted, the side being left gets
-no new ACT, so each wait is at most about ceil(``T_RCD``/4) + 2 cycles. For
+placed for a RD or a merge read sets the read mark of its bank, and an ACT
+placed in write mode for a WR sets the write mark. A mark clears when a RD or
+WR goes to its bank, or when any RD or WR goes once the bank's column is
+allowed, or when the bank is closed, closing or in a forced refresh. A drain
+then starts only once no read mark is set, and write mode ends only once no
+write mark is set. From the cycle in which the change is first wanted, the
+side being left gets no new ACT (merge reads stop with the reads), so each
+wait is at most about ceil(``T_RCD``/4) + 2 cycles. A write mark holds the
+mode only while some WR can go, so that WRs which are all held cannot keep
+it. The lookup sees a new row only three cycles after its ACT, and until then
+the WR it was opened for looks like a closed-bank WR, held if an ACT hold for
+a refresh has just started. So every WR ACT holds write mode for the two
+cycles after it regardless. For
 example, if a drain is wanted in cycle 100 and a row was opened for a RD in
 cycle 98, its RD can go in cycle 105, the mark clears, and the first WR
 follows after ``T_RTW``.
@@ -685,26 +705,25 @@ its column may go. While the head WR's own row waits for ``T_RCD``, no row is
 opened for a RD, so the rows it can leave behind are those opened up to a few
 cycles before the head WR aged.
 
-An aged RD at the head is served the same way from write mode. It gets its PRE
-and ACT in write mode, and it ends write mode once its column may go. While
-its row opens, write mode still waits for the write marks, because read mode
-would leave the rows just opened for WRs to a forced refresh. In that time no
-WR gets an ACT, and the head RD's bank is kept from the PREs of WRs (the read
-lookup sees no hits in write mode). Only WRs to rows that were opened for WRs
-and have had no column command of their own get the data bus, because every
-other WR would restart the turnaround that the RD then waits for. A third
-mark per bank (``write_rows_unused_q``) holds these rows. It is set with the
-write mark but cleared only by a column command to its own bank or by the
-bank's close, so it covers every bank with a write mark. For example, at the reset timing, if a row is opened for a WR in cycle
-99 and an aged RD to a closed bank becomes the head in cycle 100, the RD's ACT
-goes in about cycle 101 and the marked WR in about cycle 106. Read mode starts
-once the RD's row is ready, in about cycle 109, and the RD follows the
-turnaround from that WR, in about cycle 118. Ending write mode at once can
-place the RD up to a turnaround earlier, but a forced refresh due then closes
-the WR's row unused. A merge read at the head, a scrub's RD among them, still
-ends write mode at once, because it gets no ACT in write mode while WRs are
-ready. A forced refresh that holds the head RD's bank keeps its column from
-counting as ready.
+An aged RD or merge read at the head is served from write mode in a similar
+way. It gets its PRE and ACT in write mode, and write mode ends once the write
+marks are clear, whether or not its own column may go yet, because read mode
+would leave the
+rows just opened for WRs to a forced refresh. In that time no WR gets an ACT,
+and the head's bank is kept from the PREs of WRs (the lookups see no read hits
+in write mode while WRs are ready). Only WRs to rows that were opened for WRs and have had no
+column command of their own get the data bus, because every other WR would
+restart the turnaround that the RD then waits for. A third mark per bank
+(``write_rows_unused_q``) holds these rows. It is set with the write mark but
+cleared only by a column command to its own bank or by the bank's close, so it
+covers every bank with a write mark. For example, at the reset timing, if a
+row is opened for a WR in cycle 99 and an aged RD to a closed bank becomes the
+head in cycle 100, the RD's ACT goes in about cycle 101 and the marked WR in
+about cycle 106. Read mode starts once that WR has gone, in about cycle 108,
+and the RD follows the turnaround from it, in about cycle 118. The wait for
+the marks lasts at most ``T_RCD`` and the column spacing of those rows, less
+than the row miss that the head's bound allows. A merge read at the head, a
+scrub's RD among them, waits the same way.
 
 A read mark does not hold writes back while every return slot is
 taken, because a host may hold its data channel for any time. Full return

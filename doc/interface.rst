@@ -620,11 +620,11 @@ them the oldest.
 A request that has waited ``SCHED_AGE_CAP`` cycles is aged. Aged requests go
 ahead of every request that is not aged, in either mode: an aged read ends a
 write drain and an aged write interrupts read mode. An aged read whose row is
-not open yet gets its PRE and ACT in write mode, and write mode ends once its
-RD may go. Until then only WRs to rows that were just opened for WRs and have
-not had one are placed, so that a forced refresh does not find those rows
-unused, and the read can wait one write-to-read turnaround after the last of
-them. So every request is sent to the DRAM within ``SCHED_AGE_CAP`` cycles
+not open yet gets its PRE and ACT in write mode, and write mode ends for an
+aged read once the rows just opened for WRs have had one. Until then only WRs
+to those rows are placed, so that a forced refresh does not find them unused,
+and the read can wait one write-to-read turnaround after the last of them.
+So every request is sent to the DRAM within ``SCHED_AGE_CAP`` cycles
 plus the time needed to send the requests of its subchannel that were aged
 before it, each a row miss at worst. The order of requests to different lines
 is otherwise free.

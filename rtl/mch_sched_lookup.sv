@@ -11,7 +11,7 @@
 // of the page picks are registered once for each pick, masked to row misses,
 // closed banks and row conflicts. For the mode we also register whether the
 // head's column may go, whether a WR at the head waits for T_RCD, and whether
-// any WR can place its next command.
+// any RD or WR can place its next command.
 module mch_sched_lookup
   import mch_pkg::*;
 #(
@@ -72,6 +72,7 @@ module mch_sched_lookup
     output logic                                        lookup_sched_head_col_ready_o,
     output logic                                        lookup_sched_head_opening_o,
     output logic                                        lookup_sched_read_ready_o,
+    output logic                                        lookup_sched_read_go_o,
     output logic                                        lookup_sched_write_ready_o,
     output logic                                        lookup_sched_write_go_o
 );
@@ -197,6 +198,7 @@ module mch_sched_lookup
       lookup_sched_head_col_ready_o <= 1'b0;
       lookup_sched_head_opening_o   <= 1'b0;
       lookup_sched_read_ready_o     <= 1'b0;
+      lookup_sched_read_go_o        <= 1'b0;
       lookup_sched_write_ready_o    <= 1'b0;
       lookup_sched_write_go_o       <= 1'b0;
     end else if (sched_lookup_enable_i) begin
@@ -228,6 +230,7 @@ module mch_sched_lookup
       lookup_sched_head_opening_o <= |(sched_lookup_head_i & queue_lookup_write_i & hit_s1
                                        & ~rcd_done_s1 & ~sched_lookup_col_held_i);
       lookup_sched_read_ready_o <= |(queue_lookup_ready_i & ~queue_lookup_write_i);
+      lookup_sched_read_go_o <= |(queue_lookup_ready_i & ~queue_lookup_write_i & can_go_s1);
       lookup_sched_write_ready_o <= |(queue_lookup_ready_i & queue_lookup_write_i);
       lookup_sched_write_go_o <= |(queue_lookup_ready_i & queue_lookup_write_i & can_go_s1);
     end

@@ -80,9 +80,7 @@ module mch_sched_page
     output logic           page_sched_refresh_o,
     output logic           page_sched_act_o,
     output logic           page_sched_act_scrub_o,
-    output logic           page_sched_main_read_o,
     output logic           page_sched_main_write_o,
-    output logic           page_sched_pair_read_o,
     output logic           page_sched_pair_write_o,
     output logic           page_sched_pair_act_o,
     output mch_sched_cmd_t page_sched_pre_o,
@@ -572,12 +570,10 @@ module mch_sched_page
   assign page_sched_act_scrub_o = (!column_page_place_i && pair_without_column && page_open)
                                   ? act_scrub : page_scrub;
 
-  // Whether the lane 1 ACT opens a row for a RD or for a WR, for the main
-  // pick and for the ACT of a pair. The column select between them is left
-  // to the scheduler.
-  assign page_sched_main_read_o  = !from_wq;
+  // Whether the lane 1 ACT opens a row for a WR, for the main pick and for
+  // the ACT of a pair. Every other ACT is for a RD or a merge read. The
+  // column select between them is left to the scheduler.
   assign page_sched_main_write_o = from_wq && (|(wq_grant & wq_page_write_i));
-  assign page_sched_pair_read_o  = !act_from_wq;
   assign page_sched_pair_write_o = act_from_wq && (|(wq_act_grant & wq_page_write_i));
   assign page_sched_pair_act_o   = pair_without_column && page_open;
 

@@ -109,7 +109,6 @@ module mch_scheduler
     logic one;
     logic all;
     logic index;
-    logic act_read;
     logic act_write;
   } mark_kind_t;
 
@@ -337,6 +336,7 @@ module mch_scheduler
   logic   [  NUM_BANKS-1:0]                      rq_aged_conflicts_s2;
   logic   [  NUM_BANKS-1:0]                      rq_head_conflict_s2;
   logic                                          rq_any_ready_s2;
+  logic                                          rq_any_go_s2;
   logic                                          rq_unused_write_ready_s2;
 
   logic   [QUEUE_DEPTH-1:0]                      wq_ready_s2;
@@ -361,6 +361,7 @@ module mch_scheduler
   logic   [  NUM_BANKS-1:0]                      wq_aged_conflicts_s2;
   logic   [  NUM_BANKS-1:0]                      wq_head_conflict_s2;
   logic                                          mrd_any_ready_s2;
+  logic                                          mrd_any_go_s2;
   logic                                          wr_any_ready_s2;
   logic                                          wr_any_go_s2;
   logic   [  NUM_BANKS-1:0]                      rq_unused_head_write_hit_s2;
@@ -369,7 +370,7 @@ module mch_scheduler
   logic                                          wq_head_held_s2;
   logic                                          head_col_ready_s2;
   logic                                          head_opening_s2;
-  logic                                          rq_head_col_ready_s2;
+  logic                                          rq_unused_head_col_ready_s2;
   logic                                          rq_unused_head_opening_s2;
   logic                                          rq_unused_write_go_s2;
   logic   [QUEUE_DEPTH-1:0]                      rq_act_held_s1;
@@ -426,9 +427,10 @@ module mch_scheduler
       .lookup_sched_head_conflict_o  (rq_head_conflict_s2),
       .lookup_sched_head_write_hit_o (rq_unused_head_write_hit_s2),
       .lookup_sched_head_held_o      (rq_head_held_s2),
-      .lookup_sched_head_col_ready_o (rq_head_col_ready_s2),
+      .lookup_sched_head_col_ready_o (rq_unused_head_col_ready_s2),
       .lookup_sched_head_opening_o   (rq_unused_head_opening_s2),
       .lookup_sched_read_ready_o     (rq_any_ready_s2),
+      .lookup_sched_read_go_o        (rq_any_go_s2),
       .lookup_sched_write_ready_o    (rq_unused_write_ready_s2),
       .lookup_sched_write_go_o       (rq_unused_write_go_s2)
   );
@@ -485,6 +487,7 @@ module mch_scheduler
       .lookup_sched_head_col_ready_o (head_col_ready_s2),
       .lookup_sched_head_opening_o   (head_opening_s2),
       .lookup_sched_read_ready_o     (mrd_any_ready_s2),
+      .lookup_sched_read_go_o        (mrd_any_go_s2),
       .lookup_sched_write_ready_o    (wr_any_ready_s2),
       .lookup_sched_write_go_o       (wr_any_go_s2)
   );
@@ -553,11 +556,13 @@ module mch_scheduler
     assign bank_col_ready_s1[b] = track_col_slots[b][0];
   end
 
-  // Bank of the read queue's head
+  // Bank of a RD or merge read at the head
   always_comb begin
     head_read_bank_s1 = '0;
     for (int i = 0; i < QUEUE_DEPTH; i++) begin
       head_read_bank_s1 |= queue_sched_rd_bank_sel_i[i] & {NUM_BANKS{rq_head_s1[i]}};
+      head_read_bank_s1 |= queue_sched_wr_bank_sel_i[i]
+                           & {NUM_BANKS{wq_head_s1[i] && !wq_write_s1[i]}};
     end
   end
 
@@ -607,7 +612,7 @@ module mch_scheduler
 
   logic unused_config;
   assign unused_config = ^{regs_sched_cfg_i.age_cap, rq_unused_write_s2, rq_unused_write_ready_s2,
-                           rq_unused_head_opening_s2,
+                           rq_unused_head_col_ready_s2, rq_unused_head_opening_s2,
                            rq_unused_write_go_s2,
                            rq_unused_head_write_hit_s2,
                            track_unused_mrw_slots};
@@ -706,9 +711,10 @@ module mch_scheduler
 
   assign ref_banks = refresh_banks(ref_s2.valid, ref_s2.all_bank, ref_s2.bank);
   // An aged WR at the head opens its row in read mode too, and its hit keeps
-  // reads to other rows from closing that row before its WR. An aged RD at
-  // the head opens its row in write mode, and there its bank is kept from the
-  // PREs of WRs, because the read lookup sees no hits in write mode.
+  // reads to other rows from closing that row before its WR. An aged RD or
+  // merge read at the head opens its row in write mode, and there its bank is
+  // kept from the PREs of WRs, because the lookups see no read hits in write
+  // mode while WRs are ready.
   logic [NUM_BANKS-1:0] head_read_keep;
 
   assign head_read_keep = head_read_bank_s2 & {NUM_BANKS{head_read_s2 && write_mode_s2}};
@@ -819,26 +825,26 @@ module mch_scheduler
   );
 
   // Stage 2: refresh or ACT or PRE
-  // An aged WR or RD at the head gets its PRE and ACT in either mode, but a
-  // merge read only in read mode. The side that the mode is about to leave
-  // gets no new ACT, but its PREs still go.
+  // The head gets its PRE and ACT in either mode, also while the ACTs of its
+  // side are stopped. The side that the mode is about to leave gets no new
+  // ACT, but its PREs still go. Merge reads stop with the reads in read mode.
   logic                   read_act_stop;
   logic                   write_act_stop;
+  logic                   wq_act_stop;
   logic [QUEUE_DEPTH-1:0] rq_page_eligible_s2;
   logic [QUEUE_DEPTH-1:0] wq_page_eligible_s2;
 
+  assign wq_act_stop = write_act_stop || (read_act_stop && !write_mode_s2);
   assign rq_page_eligible_s2 = (rq_eligible_s2 & (rq_open_s2 | {QUEUE_DEPTH{!read_act_stop}}))
                                | (rq_head_s2 & {QUEUE_DEPTH{head_read_s2 && write_mode_s2}});
-  assign wq_page_eligible_s2 = (wq_eligible_s2 & (wq_open_s2 | {QUEUE_DEPTH{!write_act_stop}}))
-                               | (wq_head_s2 & {QUEUE_DEPTH{head_write_s2 && !write_mode_s2}});
+  assign wq_page_eligible_s2 = (wq_eligible_s2 & (wq_open_s2 | {QUEUE_DEPTH{!wq_act_stop}}))
+                               | (wq_head_s2 & {QUEUE_DEPTH{head_write_s2 || (head_merge_s2 && write_mode_s2)}});
 
   mch_sched_cmd_t other_next;
   logic           other_refresh;
   logic           other_act;
   logic           other_scrub;
-  logic           other_main_read;
   logic           other_main_write;
-  logic           other_pair_read;
   logic           other_pair_write;
   logic           other_pair_act;
   mch_sched_cmd_t pair_pre;
@@ -908,9 +914,7 @@ module mch_scheduler
       .page_sched_refresh_o       (other_refresh),
       .page_sched_act_o           (other_act),
       .page_sched_act_scrub_o     (other_scrub),
-      .page_sched_main_read_o     (other_main_read),
       .page_sched_main_write_o    (other_main_write),
-      .page_sched_pair_read_o     (other_pair_read),
       .page_sched_pair_write_o    (other_pair_write),
       .page_sched_pair_act_o      (other_pair_act),
       .page_sched_pre_o           (pair_pre),
@@ -949,11 +953,11 @@ module mch_scheduler
   // Stage 3: rows opened for each mode
   // A bank is marked from an ACT until a column command goes once its row is
   // ready, or the bank is closed. Reads and writes each have their own
-  // marks. The mode changes only once the marks of the side it leaves are
-  // clear, because the first column command of the other side waits for the
-  // turnaround, and a forced refresh can close the row meanwhile. The tracker
-  // sees an ACT two cycles late, so a bank with a command in flight does not
-  // count as ready.
+  // marks, and the ACT of a merge read counts as a read's. The mode changes
+  // only once the marks of the side it leaves are clear, because the first
+  // column command of the other side waits for the turnaround, and a forced
+  // refresh can close the row meanwhile. The tracker sees an ACT two cycles
+  // late, so a bank with a command in flight does not count as ready.
   logic       [NUM_BANKS-1:0] bank_col_ready_s3;
   logic                       write_mode_s3;
   mark_kind_t                 mark_kind_s3;
@@ -968,6 +972,8 @@ module mch_scheduler
   logic                       col_column_s3;
   logic                       read_act_s3;
   logic                       write_act_s3;
+  logic                       any_write_act_s3;
+  logic                       any_write_act_s4;
   logic                       read_rows_wait;
   logic                       write_rows_wait;
 
@@ -988,8 +994,19 @@ module mch_scheduler
 
   assign col_column_s3 = mark_kind_s3.column;
   assign other_close_s3 = other_s3.valid && !other_kind_s3.act;
-  assign read_act_s3 = mark_kind_s3.act && mark_kind_s3.act_read;
-  assign write_act_s3 = mark_kind_s3.act && mark_kind_s3.act_write && write_mode_s3;
+  assign read_act_s3 = mark_kind_s3.act && !mark_kind_s3.act_write;
+  assign any_write_act_s3 = mark_kind_s3.act && mark_kind_s3.act_write;
+  assign write_act_s3 = any_write_act_s3 && write_mode_s3;
+
+  // WR ACTs of the last two cycles, in either mode. The lookup sees the row
+  // open only from the third cycle after its ACT.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      any_write_act_s4 <= 1'b0;
+    end else if (any_write_act_s4 != any_write_act_s3) begin
+      any_write_act_s4 <= any_write_act_s3;
+    end
+  end
 
   logic [NUM_BANKS-1:0] col_banks_s3;
 
@@ -1044,9 +1061,15 @@ module mch_scheduler
   end
 
   // Full return slots are an exception of the refresh rule, and they must not
-  // hold writes back for as long as a host holds its data channel
-  assign read_rows_wait  = ((|read_rows_q) || read_act_s3) && rq_any_ready_s2 && ret_available;
-  assign write_rows_wait = ((|write_rows_q) || write_act_s3) && wr_any_go_s2;
+  // hold writes back for as long as a host holds its data channel.
+  // A write mark holds only while some WR can go, so that WRs which are all
+  // held cannot keep the mode. Until the lookup sees a new row, though, its
+  // own WR still looks like a closed-bank WR, held if an ACT hold has just
+  // started, so the WR ACTs of the last two cycles hold the mode regardless.
+  assign read_rows_wait  = ((|read_rows_q) || read_act_s3) && (rq_any_ready_s2 || mrd_any_ready_s2)
+                           && ret_available;
+  assign write_rows_wait = ((|write_rows_q) && wr_any_go_s2) || any_write_act_s3
+                           || any_write_act_s4;
 
   // While an aged RD at the head waits in write mode for the write marks,
   // only WRs to rows that were opened for WRs and not yet written take the
@@ -1069,8 +1092,13 @@ module mch_scheduler
   // once its own column may go, and until then reads keep the data bus while
   // its PRE and ACT are placed. A drain whose ready WRs are all held is
   // suspended rather than ended, so that reads go meanwhile and the drain
-  // still runs down to LOW afterwards.
+  // still runs down to LOW afterwards. In the same way, while every ready
+  // read is held (its ACT by a refresh, an RFM or row hammer, or its column
+  // by a forced refresh) and some WR can go, writes are wanted without a
+  // drain, and reads take the bus back as soon as one of them can go.
   logic read_side_ready;
+  logic read_side_go;
+  logic reads_held;
   logic drain_next;
   logic drain_held;
   logic drain_wanted;
@@ -1080,6 +1108,7 @@ module mch_scheduler
   logic write_wanted_q;
 
   assign read_side_ready = rq_any_ready_s2 || mrd_any_ready_s2;
+  assign read_side_go    = rq_any_go_s2 || mrd_any_go_s2;
 
   always_comb begin
     drain_next = drain_q;
@@ -1097,7 +1126,8 @@ module mch_scheduler
   end
 
   assign drain_held   = wr_any_ready_s2 && !wr_any_go_s2;
-  assign drain_wanted = drain_next && !drain_held;
+  assign reads_held   = read_side_ready && !read_side_go && wr_any_go_s2 && !head_read_s2;
+  assign drain_wanted = (drain_next && !drain_held) || reads_held;
   assign head_wanted  = head_write_s2 && head_col_ready_s2;
   assign write_wanted = drain_wanted || head_wanted;
 
@@ -1115,42 +1145,30 @@ module mch_scheduler
   // wanted and only once the marks of the side being left are clear. The
   // ACTs of that side stop from the registered want, so the cycle between
   // covers the last ACT that the stop missed, through its stage 3 term.
-  // Aged heads are not kept waiting while they can go: a head WR interrupts
-  // at once, and a head RD whose column may go ends write mode at once. A
-  // head RD that still needs its row waits for the write marks, because read
-  // mode does not serve the rows just opened for WRs and a forced refresh
-  // can close them unused. No WR takes a new ACT meanwhile, and only WRs to
-  // those rows go, so the wait lasts only until T_RCD and the column spacing
-  // of those rows have passed. A merge read at the head gets no ACT
-  // in write mode while WRs are ready, so it ends write mode at once.
-  logic head_read_go;
-
-  assign head_read_go = head_read_s2 && (head_merge_s2 || rq_head_col_ready_s2);
-
+  // A head WR is not kept waiting while it can go and interrupts at once.
+  // Write mode also stays for a head WR whose ACT is not held, because its
+  // ACT may go in write mode at any time and read mode would then open its
+  // row under reads, each of which restarts T_RTW. A head RD or merge read
+  // waits for the write marks, also when its own column may go, because
+  // read mode does not serve the rows just opened for WRs and a forced
+  // refresh can close them unused. It gets its PRE and ACT meanwhile, no WR
+  // takes a new ACT, and only WRs to those rows go, so the wait lasts only
+  // until T_RCD and the column spacing of those rows have passed, which is
+  // less than the row miss that the head's bound allows.
   always_comb begin
     if (!write_mode_s2) begin
       write_mode_next = head_wanted || (drain_wanted && drain_wanted_q && !read_rows_wait);
     end else begin
       write_mode_next = write_wanted || (!head_read_s2 && write_wanted_q)
-                        || (write_rows_wait && !head_read_go);
+                        || write_rows_wait
+                        || (head_write_s2 && !wq_head_held_s2);
     end
   end
 
-  // The head WR's row is seen open by the lookup three cycles after its ACT
-  logic head_act_s3;
-  logic head_act_s4;
-
-  assign head_act_s3 = mark_kind_s3.act && mark_kind_s3.act_write && !write_mode_s3;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_act_s4 <= 1'b0;
-    end else if (head_act_s4 != head_act_s3) begin
-      head_act_s4 <= head_act_s3;
-    end
-  end
-
-  assign read_act_stop = drain_wanted_q || head_wanted || head_act_s3 || head_act_s4
+  // No RD ACT while a WR's row is opening for the head, or just after the
+  // last WR ACT of write mode. The lookup sees the row three cycles after
+  // its ACT.
+  assign read_act_stop = drain_wanted_q || head_wanted || any_write_act_s3 || any_write_act_s4
                          || (head_write_s2 && head_opening_s2);
   assign write_act_stop = write_mode_s2 && (!write_wanted_q || head_read_s2);
 
@@ -1194,14 +1212,12 @@ module mch_scheduler
 
   assign lane_next = col_place ? col_next : pair_pre;
 
-  // Whether the lane 1 ACT opens a row for a RD or a WR. The pair's ACT only
-  // goes without a column command, and the late column select is left to the
-  // last gate before the flops, because their stage 3 flags feed back into
-  // the ACT picks of the next cycle.
-  logic pair_or_main_read;
+  // Whether the lane 1 ACT opens a row for a WR. The pair's ACT only goes
+  // without a column command, and the late column select is left to the last
+  // gate before the flops, because their stage 3 flags feed back into the ACT
+  // picks of the next cycle.
   logic pair_or_main_write;
 
-  assign pair_or_main_read  = other_pair_act ? other_pair_read : other_main_read;
   assign pair_or_main_write = other_pair_act ? other_pair_write : other_main_write;
 
   // The lane's valid bit is built from the picks below
@@ -1291,7 +1307,6 @@ module mch_scheduler
           one: other_kind_next.one,
           all: other_kind_next.all,
           index: other_kind_next.index,
-          act_read: col_place ? other_main_read : pair_or_main_read,
           act_write: col_place ? other_main_write : pair_or_main_write
       };
       if (run_s2) begin

@@ -1468,6 +1468,81 @@ async def test_head_write_keeps_its_row(dut):
     assert len(acts) == 2, f"{len(acts)} ACTs to the bank of one WR and one RD"
 
 
+async def write_row_at_hold(dut, hold_after):
+    """A lone WR drains while no read waits. hold_after cycles after it comes in, the ACTs of
+    every bank are held as before a predicted tick, reads to closed banks come in, and the
+    forced REFab stops RD and WR two cycles after the tick. Returns the bench, the WR, the
+    REFab and the rows closed unused."""
+    bench = Bench(dut, base_seed(), age_cap=LONG_AGE_CAP, wr_high=2, wr_low=1,
+                  free_delay=(2, 3), ret_hold=(8, 16))
+    await bench.start()
+    unused = RowsClosedUnused()
+    bench.monitors.append(unused)
+    write = bench.add_write(Addr(5, 0, 0x24, 77))
+    await bench.step(hold_after)
+    hold_at = bench.cycle + 1
+    bench.act_block = set(ALL_BANKS)
+    for bg in range(4):
+        bench.add_read(Addr(bg, 2, 0x30 + bg, bg))
+    # The tick is ceil(tRCD/4) - 1 cycles after the hold, and RD and WR stop two cycles later
+    await bench.step(math.ceil(bench.timing["t_rcd"] / 4) + 1)
+    refresh = bench.request_refresh(all_bank=True, force=True)
+    await bench.run_until(lambda: refresh.done_at is not None, 200, "the forced REFab")
+    bench.act_block = set()
+    await bench.drain(400)
+    return bench, write, refresh, hold_at, unused.closed
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_write_row_at_refresh_hold(dut):
+    """The ACT of a drain's WR goes in the last cycle before the hold for a forced REFab, so
+    the lookup sees that WR as a held row miss for two cycles while reads wait to closed
+    banks. Write mode stays until the WR, which goes before the force. The hold starts at
+    each cycle around the ACT in turn."""
+    unused = []
+    offsets = []
+    for hold_after in range(1, 11):
+        bench, write, refresh, hold_at, closed = await write_row_at_hold(dut, hold_after)
+        acts = [p.cycle - hold_at for p in bench.placed_of(Cmd.ACT)
+                if (p.command.bg, p.command.bank) == (write.addr.bg, write.addr.bank)
+                and p.cycle < refresh.done_at]
+        offsets += acts
+        if closed:
+            unused.append(f"hold from cycle {hold_at}: ACT {acts}, WR in {write.issued[Src.WQ_WR]}, "
+                          f"REFab in {refresh.done_at}, closed unused {closed}")
+    # An ACT seen one cycle after the hold's first was placed in the last cycle it allows
+    dut._log.info(f"ACTs of the WR before the REFab, in cycles from the hold's first: {offsets}")
+    assert 1 in offsets, "no run placed the WR's ACT in the last cycle before the hold"
+    assert not unused, "rows opened for the WR closed unused: " + "; ".join(unused)
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def test_writes_go_while_reads_held(dut):
+    """Every ready read is a row miss whose ACT is held, as under an RFM or before a forced
+    refresh. WRs to other banks go meanwhile instead of waiting for the hold to end, and
+    the reads go once it ends."""
+    bench = Bench(dut, base_seed(), age_cap=LONG_AGE_CAP, free_delay=(2, 3), ret_hold=(8, 16))
+    await bench.start()
+    t = bench.timing
+    held = [(bg, 0) for bg in range(4)]
+    bench.act_block = set(held)
+    start = bench.cycle
+    reads = [bench.add_read(Addr(*bank, 0x50, number)) for number, bank in enumerate(held)]
+    writes = [bench.add_write(Addr(bg, 3, 0x60, bg)) for bg in range(4, 8)]
+    # Four row misses in four bank groups, one tFAW apart at most, then their WRs
+    bound = pipeline_bound(t["t_faw"] + t["t_rcd"] + 3 * t["t_ccd_s"], 8)
+    await bench.run_until(lambda: all(Src.WQ_WR in w.issued for w in writes), bound,
+                          "the WRs while every read is held")
+    waited = bench.cycle - start
+    await bench.step(100)
+    assert not any(Src.RQ in r.issued for r in reads), "a held read went"
+    bench.act_block = set()
+    await bench.run_until(lambda: all(Src.RQ in r.issued for r in reads), 100,
+                          "the reads after the hold")
+    await bench.drain(400)
+    dut._log.info(f"WRs done {waited} cycles into the hold (bound {bound})")
+
+
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def test_merge_reads(dut):
     """Partial writes get a RD with src WQ_MRD and a return slot, then their WR."""
