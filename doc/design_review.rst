@@ -45,6 +45,12 @@ traces of the rows that forced refreshes still close unused, with trial
 changes of the mode worked through against them (X-11 and X-12), and from
 the review of the change for an aged RD at the head before its RTL (X-13 to
 X-19), and from the runs of the suite on the tree with that change (X-20).
+The Y-cases come from driving both builds from their ports after that change
+(Y-1 and Y-2, a row opened for a WR as the mode turned to reads and an aged
+WR past its bound at a long ``T_RTW``), from the review of their mend before
+its RTL (Y-3 to Y-7), from a trace of the scrubs lost under load and the
+review of a scrub-first order that was not taken (Y-8 to Y-14), and from a
+probe of ``T_RTW`` against the read latency (Y-15).
 Each finding below held for the plan or change, and its fix
 is in the design or, for a part not built yet, in the Interface
 Specification, except where the row says it is open. The last column names
@@ -1715,11 +1721,9 @@ Interface Specification states that every access completes without one.
        the marks of other WRs. It waits for those WRs and a turn to read
        mode, about 8 cycles more at the reset timing and 24 at a ``T_RCD`` of
        80 nCK, inside the aged-head bound.
-     - Open. Keeping the head WR eligible for its ACT in both modes mends
-       the case but, in a trial in a copy of the tree, raised the rows closed
-       unused in the all-bank full-queue case from 24 to 33 and its worst read
-       from 868 to 1,059 cycles, which were not traced.
-     - None
+     - The head WR gets its PRE and ACT in either mode, also while the
+       write ACTs are stopped, and write mode stays while it waits (Y-2).
+     - ``aged_bound_default.test_aged_bound_late_read_c``
    * - W-16
      - low
      - WRs that are not aged open rows during an aged WR's interrupt, and
@@ -1964,6 +1968,154 @@ Interface Specification states that every access completes without one.
        without it, 7.4% less, where the case allows 6.1%. Before the change
        the figures were 1.492 and 1.543 (3.3% less). The scrub count keeps
        the period.
-     - Open. Not traced. The scrub's merge read at the head still ends write
-       mode at once (X-14), so the cost comes from elsewhere in the change.
+     - Traced to the change of X-12 by running the case on the trees
+       before and after it: the load without the scrub gained from the
+       change, and the scrub's merge read at the head still ended write mode
+       at once. Open: with Y-1 to Y-7 (the merge read at the head now waits
+       for the write marks) the loss is 7.0%, still above the 6.1% the case
+       allows. A form without the wait of Y-3 gave 5.5% in a designer's run.
      - ``scrub_log_default.test_scrub_rate_period_64`` (listed as failing)
+   * - Y-1
+     - high
+     - Small build, REFab forced at every tick (``T_REFI`` 2,737 nCK, limit
+       1), one host sending reads, full and partial writes to a few rows of
+       a few banks. A drain's ready WR was held for two cycles because the
+       lookup sees a new row only three cycles after its ACT and the ACT hold
+       for the tick had begun, so the drain was suspended and read mode began
+       the cycle after the ACT of a WR's row. In read mode every read was a
+       held row miss but still counted as waiting, so no drain started, and
+       the REFab closed the WR's row unused while the WR was free to go.
+     - A WR ACT holds write mode for the two cycles before the lookup sees
+       its row. While every ready read and merge read is held (an ACT hold
+       for a refresh, an RFM or row hammer, or a forced refresh) and some WR
+       can go, writes are wanted without starting a drain, and reads take
+       the bus back as soon as one can go.
+     - ``timing_rules_small``: ``test_write_rows_all_bank_refi_2737_h`` and
+       ``_t`` (fail before the mend), scheduler testbench
+       ``test_write_row_at_refresh_hold`` and
+       ``test_writes_go_while_reads_held``
+   * - Y-2
+     - high
+     - Default build, ``T_CL`` 265, ``T_CWL`` 23, ``T_RTW`` 252 nCK, every host
+       streaming reads and writes. An aged WR at the head needing a row miss
+       got its PRE but no ACT while write mode waited for the marks of other
+       WRs, so its ACT came only after a turn to reads, and a RD of a request
+       aged later restarted ``T_RTW`` while its row opened. The WR waited 129
+       cycles at the head against the checker's 128 (W-15 made a bound
+       violation by a long ``T_RTW``).
+     - See W-15.
+     - ``aged_bound_default.test_aged_bound_late_read_c`` (fails before the
+       mend), with a bound check from the ports
+   * - Y-3
+     - high
+     - The proposed mend kept a merge read at the head ending write mode at
+       once. With refreshes forced, a WR row opened during a drain just
+       before a partial write's merge read became the head was left in read
+       mode, where every ACT was held, and the REFab closed it unused.
+     - A merge read at the head waits for the write marks as an aged RD does,
+       gets its PRE and ACT in write mode, and its bank is kept from the
+       PREs of WRs. It costs the small build's every-window scrub cases one
+       scrub RD in one window (38 of 39), see Y-10.
+     - ``timing_rules_*`` forced-refresh cases. No case of its own
+   * - Y-4
+     - high
+     - The aged head WR's new ACT in write mode could land in the last cycle
+       of write mode, when the drain had ended and the marks of other WRs
+       had cleared, so its row opened as the mode turned to reads.
+     - Write mode stays while the head is a WR whose ACT is not held.
+     - ``aged_bound_default``. No case of its own
+   * - Y-5
+     - medium
+     - The proposed start of a latched drain while every read was held kept
+       draining down to ``LOW`` after the refresh, with reads waiting.
+     - Writes are wanted while every read is held, without setting the
+       drain, so reads take the bus back as soon as one can go.
+     - Scheduler testbench ``test_writes_go_while_reads_held``
+   * - Y-6
+     - medium
+     - The read marks held the mode only while a host read was ready, so a
+       merge read's row could be left when a drain started under a load of
+       writes only.
+     - The read marks hold the mode while a host read or a merge read is
+       ready. Full return slots still release them.
+     - None
+   * - Y-7
+     - low
+     - The proposal said that an aged RD at the head ends write mode once
+       its column may go and the marks are clear, where the RTL waits only
+       for the marks.
+     - The design description and the Interface Specification's Scheduling
+       section say that write mode ends for an aged read once the rows just
+       opened for WRs have had one.
+     - None
+   * - Y-8
+     - medium
+     - Patrol scrub at a period of 64 under 16 streaming hosts misses 39
+       scrubs per subchannel in a window of 2,500 cycles, with refresh on and
+       off alike. A placed scrub is aged, but aged requests are served in the
+       order they aged, and under this load several host requests have aged
+       before each scrub, each served as a row miss with a turnaround. A
+       scrub can then take over two periods, and a tick that finds two scrubs
+       due skips one. A scratch run of the same stream offsets with each
+       host in its own granule gave a worst window of 24 on the RTL of
+       release 1.0 and 20 on the tree before the mend of Y-1 to Y-7. The
+       counts fell with the aged WR's change of mode and with the row marks
+       of the mode change (W-11 to W-16).
+     - Open. A scrub-first aged order was tried and not taken (Y-9 to
+       Y-14).
+     - ``scrub_log_default`` and ``scrub_log_small``:
+       ``test_scrub_period_every_window_with_refresh_worst`` and
+       ``test_scrub_period_under_load_worst`` (listed as failing)
+   * - Y-9
+     - high
+     - A scrub that takes the head from an aged host WR in every period ends
+       write mode each time. At ``T_RTW`` 63 cycles write mode lasted 22 to
+       53 cycles per period, so no WR of the subchannel would ever go, and
+       the checker restarted its count at every change of head.
+     - Not taken.
+     - None
+   * - Y-10
+     - high
+     - An aged host WR's row, opened in read mode, was left when the scrub
+       took the head, and a forced REFab closed it unused.
+     - Not taken.
+     - None
+   * - Y-11
+     - high
+     - Before the mend of Y-3, a scrub at the head in every period would
+       have left the rows just opened for WRs in a drain once per period.
+     - Not taken. Y-3 mends the merge read at the head.
+     - None
+   * - Y-12
+     - high
+     - The proposed bound counted one row miss per scrub, but a scrub is the
+       head twice (its RD and its write-back WR) and can close the displaced
+       head's row. At a period shorter than a scrub takes, no bound holds.
+     - Not taken.
+     - None
+   * - Y-13
+     - medium
+     - Clearing the drain at every scrub placement would have added about two
+       turnarounds per period.
+     - Not taken.
+     - None
+   * - Y-14
+     - medium
+     - The scrub-first term lay on the order-to-lookup path without a
+       register.
+     - Not taken.
+     - None
+   * - Y-15
+     - medium
+     - Default build, ``T_CL`` 265, ``T_CWL`` 23, ``T_RTW`` 12 nCK. A WR
+       placed 44 nCK after a RD drove its beats while the DIMM returned the
+       RD's, 405 times in 3,000 cycles over four subchannels. Every
+       programmed distance was kept, and the Interface Specification sets no
+       least ``T_RTW`` for a ``T_CL`` and ``T_CWL``. The scheduler checker's
+       retirement bound also fires there, on WRs that retire in order behind
+       the late RDs, which the specification allows.
+     - Open. Either the Interface Specification requires ``T_RTW`` of at
+       least ``T_CL`` + 8 - ``T_CWL``, or the scheduler keeps the bursts
+       apart itself.
+     - ``aged_bound_default.test_aged_bound_short_turnaround`` (listed as
+       failing)
