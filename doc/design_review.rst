@@ -1973,7 +1973,7 @@ Interface Specification states that every access completes without one.
        change, and the scrub's merge read at the head still ended write mode
        at once. Open: with Y-1 to Y-7 (the merge read at the head now waits
        for the write marks) the loss is 7.0%, still above the 6.1% the case
-       allows. A form without the wait of Y-3 gave 5.5% in a designer's run.
+       allows. A form without the wait of Y-3 gave 5.5% in a trial run.
      - ``scrub_log_default.test_scrub_rate_period_64`` (listed as failing)
    * - Y-1
      - high
