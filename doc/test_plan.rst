@@ -632,11 +632,11 @@ checks, because the specification does not say whether a waiting scrub keeps
        cases, so that they can run side by side. These cases and the next
        build no DRAM tap, because they judge only counts and responses.
    * - ``test_scrub_period_under_load``
-     - The same streams with the scrub at period 64 for one window of
-       2,500 cycles. A placed scrub goes ahead of host requests and a late
-       one holds back its subchannel's host requests until it is placed, so
-       every subchannel must count at least 2,500 / 64 - 1 scrubs, rounded
-       up to 39.
+     - The same streams with the scrub at period 64 and refresh off, counted
+       as ``test_scrub_period_every_window_with_refresh`` counts them (see
+       Port and timing rule tests): every subchannel must count at least
+       2,500 / 64 - 1 scrub RDs, rounded up to 39, in each of four windows
+       of 2,500 cycles after the first 2,000.
    * - ``test_scrub_disable_while_late``
      - The same streams with the scrub at period 1, so that a late scrub
        waits for its entry after every scrub. In each of 16 rounds (40 at
@@ -1099,7 +1099,9 @@ plain PRE closed with no RD or WR is counted there too.
        ``test_forced_refresh_hold_same_bank``
      - The same in either mode with every host's queue kept full of 80%
        reads, 10% full and 10% partial writes, so RDs also wait behind
-       other requests.
+       other requests. Every row closed unused counts, and the judge of the
+       Refresh rule (see Port and timing rule tests) gives its faults,
+       excused rows and rows closed early as a figure.
 
 Port and timing rule tests
 --------------------------
@@ -1175,6 +1177,22 @@ to every pair of commands whose later one is on the DFI from *t* + 2, where
        and limit at 2,000, 2,400 and 2,800 nCK, 36 cases. The hosts stream
        for 16 ticks or 7,200 cycles, whichever is shorter (9 ticks at 3,200
        nCK), to keep a case under 10,000 cycles.
+   * - ``test_write_rows_all_bank_refi_2737_h``, ``_t``
+     - Small build, REFab forced at every tick (``T_REFI`` 2,737 nCK, limit
+       1, ``HOST_CAP`` 8), the host sending reads (1/2), full writes (1/4)
+       and partial writes (1/4) to four rows in each of four banks for eight
+       ticks. These cases judge the Refresh rule with its exceptions. The
+       tick is not seen at the ports, so its bounds are taken from every
+       forced refresh of the run (the last RD or WR to its banks, the first
+       PRE or REF) and carried between refreshes by the tick spacing. A row
+       closed unused by a forced refresh is a fault if a column command of
+       its kind keeps every spacing rule to the placed RDs and WRs in some
+       slot from its ready point to the cycle after the tick. It is excused
+       if none does, or, for a RD row, if any RD or WR was placed from 32
+       cycles before its ready point to the force, because a write drain and
+       full return slots are not seen at the ports. The cases fail on any
+       fault or on tick bounds that do not meet. The other forced-refresh
+       cases print the same judge's figure beside their own count.
    * - ``test_rfm_holds_its_banks``
      - Under RFM traffic at near-zero timing, no ACT goes to a bank index
        after its PREsb until a refresh or RFM covers it.
@@ -1233,9 +1251,34 @@ all-bank and same-bank refresh.
 The scrub-rate case ``test_scrub_period_every_window_with_refresh`` of
 ``scrub_log_*`` counts scrub RDs at the PHY port in four windows of 2,500
 cycles after the first 2,000, with every host streaming, refresh on and a
-period of 64, and needs 39 in every window of every subchannel. The cases
-``_g`` and ``_l`` drive the same load from two other start states, those
-that gave the lowest windows on the default build.
+period of 64, and needs 39 in every window of every subchannel. It also
+reads ``SCRUB_COUNT`` at the window edges and gives the scrubs ended per
+window as a figure. The cases ``_g`` and ``_l`` drive the same load from
+two other start states, those that gave the lowest windows on the default
+build. ``test_scrub_period_every_window_with_refresh_worst`` and
+``test_scrub_period_under_load_worst`` (refresh off) start the streams at
+the lines of the state ``scrub_period_worst`` in
+``dv/tests/cases/stream_starts.yaml``: on the default build one stream per
+host, every third line written, with each host owning eight granules, and
+on the small build a read and a write stream. No host line may fall in the
+row that the scrub walks.
+
+``dv/tests/test_aged_bound.py`` runs as ``aged_bound_default``. Every host
+sends reads (80%) and full writes (20%) to random lines of its own granule
+whenever it holds a credit, with ``HOST_CAP`` 32, refresh off, for 3,000
+cycles. The cases judge the Scheduling bound from the ports: whenever a
+request is surely aged and still waiting, a request of its subchannel that
+was possibly aged by then must reach its RD or WR within one row miss with
+a turnaround, computed from the timing registers with every term added end
+to end plus 9 cycles of placement (121 cycles at ``T_CL`` 265 nCK, 70 at
+the reset timing). A request's queue entry is not seen at the ports, so it
+is aged ``SCHED_AGE_CAP`` cycles after its acceptance at the earliest and
+after the credit that proves its grant at the latest.
+``test_aged_bound_late_read`` and ``_c`` run at ``T_CL`` 265, ``T_CWL`` 23
+and ``T_RTW`` 252 nCK with ``REPLAY_WINDOW`` 15,
+``test_aged_bound_reset_timing`` at the reset timing, and
+``test_aged_bound_short_turnaround`` at ``T_CL`` 265 with ``T_RTW`` left at
+12, where it also fails if a RD's and a WR's bursts share the data bus.
 
 Builds
 ------

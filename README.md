@@ -109,17 +109,20 @@ faults found from the ports were mended, among them two hangs in which an
 RFM closed the row whose own ACT had asked for it, the layout constraints
 gained port loads, input edges and a wire allowance, a timing write now
 keeps every new distance, a failed subchannel takes back a forward that
-still waits for a return slot, and an aged RD at the head no longer leaves
-the rows just opened for WRs to a forced refresh. This tree still breaks a
-rule of the Interface Specification in listed cases (rows closed unused by
-a forced refresh, where other traffic kept the column command back), and it
-misses the patrol scrub target under load with refresh on (see Known
+still waits for a return slot, an aged RD or merge read at the head no
+longer leaves the rows just opened for WRs to a forced refresh, a row opened
+for a WR as the mode turns to reads is no longer left to one either, and an
+aged WR at the head keeps its bound at a long `T_RTW`. Listed cases still
+count rows closed unused by a forced refresh, all of them rows whose column
+command other traffic kept back, which the Refresh rule excuses. The tree
+misses the patrol scrub target under load with and without refresh, and the
+Interface Specification sets no least `T_RTW` for a `T_CL` (see Known
 issues). The release checks below ran on this tree:
 
 | Check | Result | Make target |
 | --- | --- | --- |
-| Synthesis of the full default build at 400 MHz, slow corner | meets, worst slack +72.0 ps | `make synth` |
-| Layout of all seven units at WC and BC | every net routed, no DRC, worst setup +90.3 ps, worst hold +5.0 ps | `make pnr` |
+| Synthesis of the full default build at 400 MHz, slow corner | meets, worst slack +32.8 ps | `make synth` |
+| Layout of all seven units at WC and BC | every net routed, no DRC, worst setup +90.3 ps, worst hold +9.2 ps | `make pnr` |
 | Routed netlists against their RTL | every unit proved equal (exit 0) | `make equiv` |
 | Synthesized small top | leaves reset from X with every control output known, and passes the stuck-chip case | `make gate` |
 | Line, branch and cover-point coverage | 99.3% of lines, 98.9% of branches, 64 of 64 cover points | `make coverage` |
@@ -152,8 +155,8 @@ that measured each. `make test` runs them all.
 | Target | Requirement | Measured | Make target and test |
 | --- | --- | --- | --- |
 | Data-bus utilization, 2:1 sequential traffic from 16 hosts, refresh and row-hammer tracking on, one bank per stream (the test plan's map) | at least 80% | 90.6% | `make test`, `top_default.test_target_utilization` |
-| The same with patrol scrub on at its reset period of 128 | at least 80% | 89.4%, 127 scrubs in 4,000 cycles | `make test`, `top_default.test_target_utilization_scrub` |
-| The same traffic under the reset address map | none, for comparison | 39.5% | `make test`, `top_default.test_target_utilization_reset_map` |
+| The same with patrol scrub on at its reset period of 128 | at least 80% | 89.0%, 127 scrubs in 4,000 cycles | `make test`, `top_default.test_target_utilization_scrub` |
+| The same traffic under the reset address map | none, for comparison | 39.3% | `make test`, `top_default.test_target_utilization_reset_map` |
 | Fairness, one host offering eight times its share, row-hammer tracking on | every other host at least 90% of its weighted bandwidth, worst read under 2 us (800 cycles) | 97.1%, worst read 255 cycles (0.64 us) | `make test`, `top_default.test_target_fairness` |
 | The same with patrol scrub on at its reset period | as above | 98.8%, worst read 442 cycles (1.11 us) | `make test`, `top_default.test_target_fairness_scrub` |
 | Correction cost | at most 8 cycles, no stall | 0 cycles (median 33 cycles clean and corrected) | `make test`, `top_default.test_stuck_chip_correction` |
@@ -164,12 +167,12 @@ that measured each. `make test` runs them all.
 | Failed subchannel (stuck alert, retry limit), forced refreshes every 400 cycles | worst read of the serving subchannels under 800 cycles | 670 (stuck alert) and 668 (retry limit) cycles, 278 and 277 at the small build | `make test`, `sub_failed_default` and `sub_failed_small`: `test_failed_by_stuck_alert`, `test_failed_by_retry_limit` |
 | Read bound of a failed subchannel, queue full at F and reads still arriving | every read within `QUEUE_DEPTH` + 39 counted cycles of F or of its grant (71 at depth 32, 47 at depth 8) | 53 for reads queued at F and 54 for reads arriving after it (default build), 29 and 30 (small build) | `make test`, `sub_failed_default`, `sub_failed_small` |
 | Host arbiter age bound, `ARB_AGE_LIMIT` 8, with the conditions of the Interface Specification held | grant within `ARB_AGE_LIMIT` + 4 + 2 x `NUM_HOSTS` cycles of acceptance (44 at 16 hosts, 20 at 4 hosts) | granted at most 27 cycles after acceptance at 16 hosts, 7 at 4 hosts, and proved at two hosts and four slots | `make test`, `arbiter_default.test_arb_age_bound`, `arbiter_d8.test_arb_age_bound`; `make formal`, `arbiter_age_prove` |
-| Patrol scrub at a period of 64 under 16 streaming hosts | at least 2,500 / 64 - 1 scrubs per subchannel in 2,500 cycles | 39, 39, 40 and 39 (met with no margin); 39 and 39 at the small build | `make test`, `scrub_log_default.test_scrub_period_under_load`, `scrub_log_small.test_scrub_period_under_load` |
-| The same with refresh on, every window of 2,500 cycles of four after the first 2,000 | at least 39 per subchannel in every window | missed on the default build: worst window 38, 37 and 36 at the suite's three start states (33 at the worst of 26 states on the RTL before the RFM lead); met at the small build's three states | `make test`, `scrub_log_default` and `scrub_log_small`: `test_scrub_period_every_window_with_refresh`, `_g`, `_l` |
+| Patrol scrub at a period of 64 under 16 streaming hosts, refresh off, every window of 2,500 cycles of four after the first 2,000 | at least 2,500 / 64 - 1 scrubs per subchannel in every window | missed: worst window 21 scrub RDs on the default build at the start state `scrub_period_worst`, 38 from a random start; 38 at the small build's `scrub_period_worst`, 39 from a random start | `make test`, `scrub_log_default` and `scrub_log_small`: `test_scrub_period_under_load_worst`, `test_scrub_period_under_load` |
+| The same with refresh on | as above | missed, with the same counts as with refresh off at `scrub_period_worst` (21 and 38); from the three random start states 38, 35 and 35 on the default build and 38, 39 and 38 on the small build | `make test`, `scrub_log_default` and `scrub_log_small`: `test_scrub_period_every_window_with_refresh_worst`, `test_scrub_period_every_window_with_refresh`, `_g`, `_l` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
-| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | met: worst slack +72.0 ps, inside the scheduler's third stage | `make synth` |
+| Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | met: worst slack +32.8 ps, in the read queue's forward pick | `make synth` |
 | Line and branch coverage of `rtl/` | 90% each | 99.3% of lines and 98.9% of branches, 64 of 64 cover points (see Coverage) | `make coverage` |
-| Layout at both corners | every net routed, no DRC, no negative slack | all seven units pass at WC and BC, worst setup +90.3 ps and worst hold +5.0 ps (see Layout and sign-off) | `make pnr` |
+| Layout at both corners | every net routed, no DRC, no negative slack | all seven units pass at WC and BC, worst setup +90.3 ps and worst hold +9.2 ps (see Layout and sign-off) | `make pnr` |
 | CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 73.0 minutes | `.ci/run` under `taskset -c 0,1` |
 
 The `make test` figures come from the CI run of this tree, each top-level
@@ -268,25 +271,20 @@ neither corner (WC and BC) has negative setup or hold slack.
 
 ### Results
 
-Slacks are in ps. All seven units were laid out with one `make pnr`
-(`NUM_CORES=2`, two units at a time), which took 27.3 minutes of wall time
-pinned to two cores, and `scripts/pnr_report.py` read the seven folders
-together and printed PASS. The FIFO's head-flop branch was then restructured
-for lint, with no change of logic, and `mch_response`, the only unit that
-uses it, was laid out again from this tree's text (`make pnr-mch_response`),
-with the same figures as before. The other units do not use that branch and
-were laid out from the text before it, and `make equiv` proves every routed
-netlist against this tree's RTL.
+Slacks are in ps. All seven units were laid out from this tree's RTL with
+one `make pnr` (`NUM_CORES=2`, two units at a time), which took 25.2 minutes
+of wall time beside a test run, and `scripts/pnr_report.py` read the seven
+folders together and printed PASS.
 
 | Unit | Cells | Area | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Unrouted | Synthesis and layout | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `mch_response` | 12,180 | 1,528.0 um² | 52.6% | +630.6 | +51.3 | +803.1 | +10.8 | 0 | 0 | 1 s, 114 s | passes |
-| `mch_regs` | 29,123 | 4,132.1 um² | 51.5% | +345.0 | +25.9 | +733.6 | +9.4 | 0 | 0 | 3 s, 202 s | passes |
-| `mch_error_log` | 32,812 | 4,340.3 um² | 48.8% | +330.6 | +17.6 | +661.7 | +9.7 | 0 | 0 | 5 s, 189 s | passes |
-| `mch_ingress` | 19,209 (28 macros) | 4,988.8 um² | 50.4% | +90.3 | +15.0 | +624.1 | +10.3 | 0 | 0 | 15 s, 657 s | passes |
-| `mch_host_arbiter` | 45,806 | 5,788.9 um² | 49.0% | +488.7 | +16.3 | +812.7 | +9.4 | 0 | 0 | 8 s, 252 s | passes |
-| `mch_subchannel` | 387,151 (37 macros) | 51,756.9 um² | 49.5% | +225.5 | +7.0 | +611.4 | +5.0 | 0 | 0 | 616 s, 1,000 s | passes |
-| `mch_refresh_tick` | 205 | 21.2 um² | 54.0% | +279.7 | +24.9 | +841.8 | +19.3 | 0 | 0 | 0 s, 95 s | passes |
+| `mch_response` | 12,180 | 1,528.0 um² | 52.6% | +630.6 | +51.3 | +803.1 | +10.8 | 0 | 0 | 2 s, 146 s | passes |
+| `mch_regs` | 29,123 | 4,132.1 um² | 51.5% | +345.0 | +25.9 | +733.6 | +9.4 | 0 | 0 | 4 s, 273 s | passes |
+| `mch_error_log` | 32,812 | 4,340.3 um² | 48.8% | +330.6 | +17.6 | +661.7 | +9.7 | 0 | 0 | 9 s, 193 s | passes |
+| `mch_ingress` | 19,209 (28 macros) | 4,988.8 um² | 50.4% | +90.3 | +15.0 | +624.1 | +10.3 | 0 | 0 | 2 s, 218 s | passes |
+| `mch_host_arbiter` | 45,806 | 5,788.9 um² | 49.0% | +488.7 | +16.3 | +812.7 | +9.4 | 0 | 0 | 15 s, 366 s | passes |
+| `mch_subchannel` | 385,901 (37 macros) | 52,028.8 um² | 49.9% | +266.3 | +19.6 | +622.6 | +9.2 | 0 | 0 | 133 s, 1,369 s | passes |
+| `mch_refresh_tick` | 205 | 21.2 um² | 54.0% | +279.7 | +24.9 | +841.8 | +19.3 | 0 | 0 | 0 s, 85 s | passes |
 
 The layout repairs hold to a margin of 10 ps (`HOLD_SLACK_MARGIN` in
 `syn/config.mk`), because the clock tree reaches the register-file macros'
@@ -398,83 +396,83 @@ bank that unrolls over 32 entries or 32 banks.
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_failures.yaml`,
-so they are reported but do not fail `make test`. Fourteen cases fail, each
+so they are reported but do not fail `make test`. Twenty cases fail, each
 under one of the items below.
 
 - Forced refresh and rows left unused (design review, G-8, P-4, W-11 to
-  W-16, X-11 to X-13): the scheduler changes mode only once the rows just
-  opened for the side it leaves have had a column command. An aged head WR
-  is exempt, as the Interface Specification sends aged requests first. An
-  aged RD at the head gets its PRE and ACT in write mode and ends write mode
-  once its column may go, and while its row opens only WRs to rows just
-  opened for WRs are placed. With every host streaming and refreshes forced
-  at every tick, two of the ten `test_forced_refresh_no_idle_rows_*` cases
-  of `timing_rules_default` (`_all_bank_c` and `_all_bank_e`) find one row
-  each opened and closed unused while the subchannel placed no RD or WR
-  after the row was ready. In both, a WR to the row's bank group went two
-  cycles before the row was ready and kept its column command back by
-  `T_CCD_L_WR`, which the Refresh rule allows but the cases count (X-11).
-  The small build's 46 cases of this kind find none. Under one host's
-  mixed traffic to a few rows of a few banks, two cases of `timing_rules_small`
-  (`test_write_rows_all_bank_refi_2737_h` and `_t`) find a row opened for a WR
-  a few cycles before the hold and closed unused by the REFab, with no RD or
-  WR placed while its WR was free to go. These cases excuse every row that
-  other RDs and WRs kept back, as the Refresh rule does. The two full-queue
-  cases of `refresh_hold_default` count every row closed unused, also where
-  other traffic kept its column command back, and find 23 (all-bank) and 5
-  (same-bank) rows. Their worst reads grew with the change for the aged
-  head RD, from 868 to 1,059 cycles and from 899 to 1,131, for which no
-  bound is specified. An ACT hold that leads the tick by the column spacing
-  as well as by `T_RCD` was tried in a copy of the tree. It removed most
-  rows of the X-11 kind but made both `test_refresh_accounting_widest_same_bank`
-  cases hang, because at the widest spacing the hold covers most of the
-  refresh interval, so it was not taken. The review of the mode change found
-  costs that were not mended: an aged head WR that needs an ACT gets none
-  while write mode waits for the marks of other WRs, WRs that are not aged
-  open rows during an aged WR's interrupt, which write mode then waits for,
-  and an aged head RD can wait one turnaround after the WRs to rows just
-  opened for WRs, as the Scheduling section says.
+  W-16, X-11 to X-13, Y-1 to Y-7): the scheduler changes mode only once the
+  rows just opened for the side it leaves have had a column command, and a
+  WR ACT holds write mode for the two cycles before the lookup sees its row.
+  While every ready read is held and a WR can go, writes go without a drain.
+  An aged head WR gets its PRE and ACT in either mode and keeps write mode
+  while it waits. An aged RD or merge read at the head gets its PRE and ACT
+  in write mode and ends write mode once the write marks are clear, and
+  meanwhile only WRs to rows just opened for WRs are placed. With every host
+  streaming and refreshes forced, two of the ten
+  `test_forced_refresh_no_idle_rows_*` cases of `timing_rules_default`
+  (`_all_bank_f` and `_all_bank_limit_2_refi_1600`) find rows opened and
+  closed unused while the subchannel placed no RD or WR after the row was
+  ready. In each, a WR shortly before kept the row's column command back by
+  `T_CCD_L_WR` or by the write-to-read turnaround, which the Refresh rule
+  allows but these cases count (X-11). The judge of the Refresh rule, which
+  excuses what the rule excuses, finds no fault in any of the ten cases, in
+  the two full-queue cases of `refresh_hold_default` (14 rows closed unused
+  in the all-bank case and 3 in the same-bank case, all excused or closed by
+  a PRE before the force; worst reads 1,041 and 871 cycles, for which no
+  bound is specified) or in the 46 such cases of the small build. An ACT
+  hold that leads the tick by the column spacing as well as by `T_RCD` was
+  tried in a copy of the tree. It removed most rows of the X-11 kind but made
+  both `test_refresh_accounting_widest_same_bank` cases hang, so it was not
+  taken. Two weaknesses were found by reasoning and have no case: a write
+  mark is cleared when an aged head's conflict starts closing its bank, so
+  that WR's row can be closed unused by the head's PRE or a forced PREab, and
+  a row opened for a merge read in write mode while no WR is ready is left
+  when a WR becomes ready (the write-drain exception of the Refresh rule
+  covers the second). WRs that are not aged still open rows during an aged
+  WR's interrupt, and write mode then waits for them (W-16).
 - Timing: `make synth` of this tree meets 400 MHz at the slow corner before
-  placement with +72.0 ps, on a path inside the scheduler's third stage.
+  placement with +32.8 ps, on a path in the read queue's forward pick.
   Synthesis's own estimate with layout wires, clock tree and port buffers
-  meets the clock with 11 ps to spare, the latest path by that estimate
-  running from the APB read select to `PRDATA`. While that estimate missed
-  the clock (on earlier trees by 199 ps, from the response unit's data FIFO
-  to the host port), synthesis aimed at the period it could reach, and the
-  worst slack of the timing report moved by up to about 400 ps between trees
-  whose changes were far from the worst path. This tree keeps the response
-  ports' FIFO heads, the queues' mask of a failed subchannel's candidates,
-  the recovery's state flags, the read queue's aged flags and next entry,
-  the released entry's host and the APB read select in registers or off
-  the late signals that fed them, with the same values at the ports in
-  every cycle. The estimate is still within a few ps of the clock, so a
-  later change far from these paths can again move the report by tens of
-  ps. Every unit's layout meets setup and hold at both corners.
-- Patrol scrub: at a period of 64 under 16 streaming hosts (sequential lines
-  of each host's own region from a random start, two reads to a write, reset
-  map, default credits and caps) with refresh on, the target of 39 scrubs
-  per subchannel in every window of 2,500 cycles is missed on the default
-  build. Over four windows after the first 2,000 cycles, at 26 start states
-  per build on the RTL before the RFM lead, the worst window was 33 on the
-  default build and 38 on the small build. The suite keeps the two lowest
-  states of each build (`scrub_log_default` and `scrub_log_small`:
-  `test_scrub_period_every_window_with_refresh`, `_g` and `_l`). On this
-  tree the three default cases give worst windows of 38, 37 and 36 and are
-  listed as failing, and the three small cases meet 39 in every window. Runs
-  at other start states, not in the suite, have been reported as low as 18
-  on the default build, which these 26 states did not reproduce. With
-  refresh off, one window 700 cycles from the start still counts 39 or more.
-  Every late scrub is placed within four cycles of becoming late, but a
-  scrub ends a load-dependent time after its due point, and a scrub that
-  falls due while two are already due is skipped. A bound on a scrub's
-  completion under load would be a change of the scheduler's policy, which
-  was not made.
+  meets the clock with 23 ps to spare, the latest path by that estimate
+  running inside the scheduler's second and third stages. While that
+  estimate missed the clock on earlier trees, synthesis aimed at the period
+  it could reach, and the worst slack of the timing report moved by up to
+  about 400 ps between trees whose changes were far from the worst path.
+  The estimate is still within a few tens of ps of the clock, so the report
+  can still move by tens of ps with a far change: the same scheduler change
+  without the merge read's wait gave -18.5 ps in `make synth`, on a path from
+  the PHY's read-valid input to the sequencer's retire flags, outside the
+  scheduler. Every unit's layout meets setup and hold at both corners.
+- Patrol scrub (design review, Y-8 to Y-14, X-20): at a period of 64 under
+  16 streaming hosts (sequential lines from a start line in each host's own
+  region, two reads to a write, reset map, default credits and caps), the
+  target of 39 scrubs per subchannel in every window of 2,500 cycles is
+  missed on both builds, with and without refresh, and the counts are the
+  same either way, because no refresh is placed in these windows (the debt
+  sits at 7 of 8). The worst window measured is 21 scrub RDs on the default
+  build, at the start state `scrub_period_worst` (one stream per host, each
+  host owning eight granules), and 38 on the small build
+  (`scrub_log_default` and `scrub_log_small`:
+  `test_scrub_period_every_window_with_refresh_worst` and
+  `test_scrub_period_under_load_worst`). From random start states the
+  default build's cases give 35 to 38 and the small build's 38 to 39. A
+  placed scrub is aged, but aged requests are served in the order they aged,
+  and under this load several host requests have aged before each scrub,
+  each served as a row miss with a turnaround. A scrub can then take more
+  than two periods, and a tick that finds two scrubs due skips one. Even
+  with no scrub skipped, a scrub RD that needs a row miss spreads over about
+  30 cycles after its due point, so a window can count 38. A scrub-first
+  aged order was tried and not taken, because its review found a hang of
+  host writes at a long `T_RTW`, a row closed unused by a forced refresh and
+  no bound for host requests. The default build's random-state cases fell
+  from 38, 37 and 36 to 38, 35 and 35, and the small build's from 39 to 38 in
+  two of three, when the merge read at the head began to wait for the rows
+  just opened for WRs, which the Refresh rule asks for.
 - Scrub bandwidth (design review, X-20): with refresh off, the hosts' 2:1
-  streams get 1.471 lines per cycle with the scrub at a period of 64 against
-  1.589 without it, 7.4% less, where `scrub_log_default.test_scrub_rate_period_64`
-  allows 6.1%, so that case is listed. Before the change for the aged head
-  RD the figures were 1.492 and 1.543 (3.3% less). The scrub count keeps
-  its period, and the cause has not been traced.
+  streams get 1.445 lines per cycle with the scrub at a period of 64 against
+  1.584 and 1.522 without it before and after, 7.0% less, where
+  `scrub_log_default.test_scrub_rate_period_64` allows 6.1%, so that case is
+  listed. The scrub count keeps its period.
 - Refresh debt at the widest spacing: with `T_RP` at 1,023 nCK and
   `T_REFI` at 1,600 nCK, a forced REFsb round takes about 1,030 cycles, so
   the debt reads 6 at a limit of 4 and rounds at limit 8 lose 2 to 5 ticks.
@@ -521,6 +519,19 @@ under one of the items below.
   drive its beats while the DIMM returns those of an earlier RD
   (`aged_bound_default.test_aged_bound_short_turnaround`, `T_CL` 265,
   `T_CWL` 23, `T_RTW` 12).
+  The scheduler checker's retirement bound also fires there, on WRs that
+  retire in order behind the late RDs, which the specification allows
+  (design review, Y-15).
+- Test preconditions that the schedule no longer meets: two cases stopped
+  reaching the state they check with the scheduler's last change of mode,
+  and fail with that message rather than on a check of the design.
+  `replay_hold_default.test_replay_window_hold_settled` fills the replay
+  window to at most 52 commands, below the hold above 56 that it checks,
+  while `test_replay_window_hold` and `test_replay_window_hold_no_alerts`
+  still reach and check the hold.
+  `sub_failed_default.test_failed_forward_with_data_channel_held` finds no
+  read at the failure that is surely a forward from a queued write (3 before
+  the change). Neither was traced, and neither stimulus was changed.
 - Host arbiter: the age bound is proved by induction at two hosts, one port,
   four slots and `QUEUE_DEPTH` 4 (`make formal`, `arbiter_age_prove`), and
   counted from the arbiter's new-request event, so the ingress latency is
@@ -543,7 +554,7 @@ under one of the items below.
 - Layout and sign-off: every unit passes `make pnr` at WC and BC only with
   the hold repair margin of 10 ps, because the register-file macros' clock
   pins are reached well before the registers'. The worst hold slack is
-  +5.0 ps at BC in the subchannel, which is thin. Balancing the macros'
+  +9.2 ps at BC in the subchannel, which is thin. Balancing the macros'
   clocks in the clock tree was not tried. The port delays count from a
   register picked by name. No top-level layout is made, so the wire limit
   of 100 um between units and the top's reset tree are assumptions of the
