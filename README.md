@@ -300,18 +300,19 @@ the registers in the clock tree would remove the cause and was not tried.
 equal to this tree's RTL (exit 0 for each). The registers are left free in
 the proof, so it holds for every power-up state of the netlist against some
 state of the RTL (`tools/README.rst` names the mode). The run was pinned to
-two cores that the gate-level run shared, and a pass is exit 0 alone.
+the six cores beside the CI run, shared with the gate-level run and
+coverage, and a pass is exit 0 alone.
 
 | Unit | Job | Exit | Wall |
 | --- | --- | --- | --- |
-| `mch_response` | one | 0 | 4 s |
-| `mch_regs` | one | 0 | 21 s |
-| `mch_error_log` | one | 0 | 11 s |
-| `mch_ingress` | one | 0 | 5 s |
-| `mch_host_arbiter` | one | 0 | 21 s |
+| `mch_response` | one | 0 | 2 s |
+| `mch_regs` | one | 0 | 10 s |
+| `mch_error_log` | one | 0 | 5 s |
+| `mch_ingress` | one | 0 | 4 s |
+| `mch_host_arbiter` | one | 0 | 13 s |
 | `mch_refresh_tick` | one | 0 | 1 s |
-| `mch_subchannel` | synthesized netlist against RTL | 0 | 325 s |
-| `mch_subchannel` | routed against synthesized netlist | 0 | 37 s |
+| `mch_subchannel` | synthesized netlist against RTL | 0 | 160 s |
+| `mch_subchannel` | routed against synthesized netlist | 0 | 19 s |
 
 The subchannel is proved in two steps. `make equiv` proves the netlist that
 its layout started from against the RTL, with the synthesis stages as hints,
