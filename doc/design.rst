@@ -662,19 +662,19 @@ second turnaround of 63 cycles, which takes the head past its bound.
 
 A held entry (row hammer, or its bank in a refresh request) gets no ACT, so it
 may not close its bank either. It sets neither the head's nor the aged
-conflict's closing. A drain whose ready WRs are all held row misses, or WRs
-to the banks of a forced refresh, is suspended. ``drain_q`` stays set and
-reads go, and write mode comes back as soon as one WR can go. We suspend
-rather than end it, because a forced REFab holds every WR and ending the drain
-there would lose its hysteresis. The reverse holds as well. While every ready
-read and merge read is held and some WR can go, writes are wanted
-(``reads_held``) without setting ``drain_q``, and the reads take the data bus
-back as soon as one of them can go. Without this the subchannel idles through
-the hold before a forced refresh whenever all its reads are row misses, and
-a row just opened for a WR can wait there until the force closes it. An aged
-RD at the head ends this as it ends a drain. The lookups register whether the
-head's column may go and whether any RD, merge read or WR can place its next
-command, so the next mode still comes from stage 2 registers alone.
+conflict's closing. A drain whose ready WRs are all held row misses, or WRs to
+the banks of a forced refresh, is suspended. ``drain_q`` stays set and reads
+go, and write mode comes back as soon as one WR can go. We suspend rather than
+end it, because a forced REFab holds every WR and ending the drain there would
+lose its hysteresis. The reverse holds as well. While every ready read and
+merge read is held and some WR can go, writes are wanted (``reads_held``)
+without setting ``drain_q``, and the reads take the data bus back as soon as
+one of them can go. Without this the subchannel idles through the hold before
+a forced refresh whenever all its reads are row misses, and a row just opened
+for a WR can wait there until the force closes it. An aged RD or merge read at
+the head ends this as it ends a drain. The lookups register whether the head's
+column may go and whether any RD, merge read or WR can place its next command,
+so the next mode still comes from stage 2 registers alone.
 
 A change of mode also waits for the rows that were just opened for the side
 being left. The first column command after a change waits for the turnaround
@@ -708,22 +708,21 @@ cycles before the head WR aged.
 An aged RD or merge read at the head is served from write mode in a similar
 way. It gets its PRE and ACT in write mode, and write mode ends once the write
 marks are clear, whether or not its own column may go yet, because read mode
-would leave the
-rows just opened for WRs to a forced refresh. In that time no WR gets an ACT,
-and the head's bank is kept from the PREs of WRs (the lookups see no read hits
-in write mode while WRs are ready). Only WRs to rows that were opened for WRs and have had no
-column command of their own get the data bus, because every other WR would
-restart the turnaround that the RD then waits for. A third mark per bank
-(``write_rows_unused_q``) holds these rows. It is set with the write mark but
-cleared only by a column command to its own bank or by the bank's close, so it
-covers every bank with a write mark. For example, at the reset timing, if a
-row is opened for a WR in cycle 99 and an aged RD to a closed bank becomes the
-head in cycle 100, the RD's ACT goes in about cycle 101 and the marked WR in
-about cycle 106. Read mode starts once that WR has gone, in about cycle 108,
-and the RD follows the turnaround from it, in about cycle 118. The wait for
-the marks lasts at most ``T_RCD`` and the column spacing of those rows, less
-than the row miss that the head's bound allows. A merge read at the head, a
-scrub's RD among them, waits the same way.
+would leave the rows just opened for WRs to a forced refresh. In that time no
+WR gets an ACT, and the head's bank is kept from the PREs of WRs (the lookups
+see no read hits in write mode while WRs are ready). Only WRs to rows that
+were opened for WRs and have had no column command of their own get the data
+bus, because every other WR would restart the turnaround that the RD then
+waits for. A third mark per bank (``write_rows_unused_q``) holds these rows.
+It is set with the write mark but cleared only by a column command to its own
+bank or by the bank's close, so it covers every bank with a write mark. For
+example, at the reset timing, if a row is opened for a WR in cycle 99 and an
+aged RD to a closed bank becomes the head in cycle 100, the RD's ACT goes in
+about cycle 101 and the marked WR in about cycle 106. Read mode starts once
+that WR has gone, in about cycle 108, and the RD follows the turnaround from
+it, in about cycle 118. The wait for the marks lasts at most ``T_RCD`` and the
+column spacing of those rows, less than the row miss that the head's bound
+allows. A merge read at the head, a scrub's RD among them, waits the same way.
 
 A read mark does not hold writes back while every return slot is
 taken, because a host may hold its data channel for any time. Full return
