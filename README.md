@@ -326,14 +326,14 @@ its own name, which makes the second step quick.
 The gate-level release checks run on the small build, because the
 stuck-chip case takes about 500 CPU seconds on its netlist, against a few in
 RTL. The small top (one host, one channel, depth 8, tracker 4) of this tree
-is 402,872 cells after synthesis, 80,510 of them registers (`make gate`).
+is 402,705 cells after synthesis, 80,514 of them registers (`make gate`).
 Started from X in the simulator, it leaves reset with every control output
-known in its first cycle (`test_gate.test_reset_from_x` passes in 17 s).
+known in its first cycle (`test_gate.test_reset_from_x` passes in 12 s).
 The top has no init or status pins, since those are read through APB. The
 stuck-chip test also passes on the same netlist in four states
 (`test_gate.test_stuck_chip_correction`, which runs
-`test_top.test_stuck_chip_correction` unchanged), in 644 s, pinned to two
-cores that the equivalence run and `make synth` shared.
+`test_top.test_stuck_chip_correction` unchanged), in 569 s, pinned to the
+six cores beside the CI run, which the equivalence run and coverage shared.
 
 ## Coverage
 
