@@ -532,7 +532,16 @@ under one of the items below.
   still reach and check the hold.
   `sub_failed_default.test_failed_forward_with_data_channel_held` finds no
   read at the failure that is surely a forward from a queued write (3 before
-  the change). Neither was traced, and neither stimulus was changed.
+  the change). That one was traced: the new schedule holds a merge read's
+  ACT at the start of a drain, as the change intends, so the state at the
+  failure is another draw, and the stimulus had reached its precondition by
+  chance (in runs at eight other start states it missed on two with this
+  tree's RTL and on four with the RTL before the change). No rule of the
+  Interface Specification is broken there. A stimulus that sends each read
+  to the line of its host's last write and holds the data channel early
+  reached the precondition at 16 start states in a trial, and is not in
+  this tree. The replay-hold case was not traced, and its stimulus was not
+  changed.
 - Host arbiter: the age bound is proved by induction at two hosts, one port,
   four slots and `QUEUE_DEPTH` 4 (`make formal`, `arbiter_age_prove`), and
   counted from the arbiter's new-request event, so the ingress latency is
