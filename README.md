@@ -540,8 +540,17 @@ under one of the items below.
   Interface Specification is broken there. A stimulus that sends each read
   to the line of its host's last write and holds the data channel early
   reached the precondition at 16 start states in a trial, and is not in
-  this tree. The replay-hold case was not traced, and its stimulus was not
-  changed.
+  this tree. The replay-hold case was traced too, and breaks no rule
+  either: with every alert four cycles after a resume the hold can only come
+  in free traffic, where the window peaks behind a run of RDs that wait for
+  their bursts, and the commands behind them were ACTs and PREs of rows
+  opened for WRs during the turnaround and closed unused. The new schedule
+  keeps write mode until such rows are used, so it places fewer of them
+  (31 rows closed unused in 206 against 58 in 217 after the last resume),
+  and the peak stays at 52. Other stimulus start states still reach the hold
+  on this tree, and no stimulus tried (longer read latencies, longer
+  traffic, reads only, more rows) reached it at every start state, so the
+  stimulus was not changed.
 - Host arbiter: the age bound is proved by induction at two hosts, one port,
   four slots and `QUEUE_DEPTH` 4 (`make formal`, `arbiter_age_prove`), and
   counted from the arbiter's new-request event, so the ingress latency is
