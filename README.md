@@ -125,7 +125,7 @@ issues). The release checks below ran on this tree:
 | Layout of all seven units at WC and BC | every net routed, no DRC, worst setup +90.3 ps, worst hold +9.2 ps | `make pnr` |
 | Routed netlists against their RTL | every unit proved equal (exit 0) | `make equiv` |
 | Synthesized small top | leaves reset from X with every control output known, and passes the stuck-chip case | `make gate` |
-| Line, branch and cover-point coverage | 99.3% of lines, 98.9% of branches, 64 of 64 cover points | `make coverage` |
+| Line, branch and cover-point coverage | 99.4% of lines, 98.9% of branches, 64 of 64 cover points | `make coverage` |
 | CI on two cores, fresh clone, empty `HOME` | passes, 73.0 minutes | `.ci/run` under `taskset -c 0,1` |
 
 ## Build and test
@@ -171,7 +171,7 @@ that measured each. `make test` runs them all.
 | The same with refresh on | as above | missed, with the same counts as with refresh off at `scrub_period_worst` (21 and 38); from the three random start states 38, 35 and 35 on the default build and 38, 39 and 38 on the small build | `make test`, `scrub_log_default` and `scrub_log_small`: `test_scrub_period_every_window_with_refresh_worst`, `test_scrub_period_every_window_with_refresh`, `_g`, `_l` |
 | Row hits on one subchannel | one column command every two cycles | 0.500 per cycle, data bus 100% busy | `make test`, `scheduler_d32.test_row_hit_stream_reads` |
 | Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | met: worst slack +32.8 ps, in the read queue's forward pick | `make synth` |
-| Line and branch coverage of `rtl/` | 90% each | 99.3% of lines and 98.9% of branches, 64 of 64 cover points (see Coverage) | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each | 99.4% of lines and 98.9% of branches, 64 of 64 cover points (see Coverage) | `make coverage` |
 | Layout at both corners | every net routed, no DRC, no negative slack | all seven units pass at WC and BC, worst setup +90.3 ps and worst hold +9.2 ps (see Layout and sign-off) | `make pnr` |
 | CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 73.0 minutes | `.ci/run` under `taskset -c 0,1` |
 
@@ -368,16 +368,16 @@ generate block reads the net of another iteration, and `$past` of a select
 by a live index does not build, so the checkers take `$past` only of
 module-level nets.
 
-`make coverage` ran in full on this tree, with four jobs pinned to four
-cores that the CI run did not use. It built ten configurations and ran 494
-cases in 419 simulator runs (11,900 CPU seconds in the runs, 3,495 s of wall
-time) and passed. The 10 listed cases failed as listed, and no other case
+`make coverage` ran in full on this tree, with four jobs pinned to the six
+cores that the CI run did not use. It built ten configurations and ran 508
+cases in 433 simulator runs (13,543 CPU seconds in the runs, 4,216 s of wall
+time) and passed. The 20 listed cases failed as listed, and no other case
 failed.
 
 | Measure | Covered | Target |
 | --- | --- | --- |
-| Lines of `rtl/` | 4,351 of 4,382 (99.3%) | 90% |
-| Branches of `rtl/` | 1,420 of 1,436 (98.9%) | 90% |
+| Lines of `rtl/` | 4,355 of 4,383 (99.4%) | 90% |
+| Branches of `rtl/` | 1,418 of 1,434 (98.9%) | 90% |
 | Cover points | 64 of 64 | every one |
 
 Two functions of `mch_pkg.sv` are left out of the figures by
@@ -564,7 +564,7 @@ under one of the items below.
   the register file's and the refresh engine's checkers assert in
   simulation, and a scheduler that can place a refresh, so the debt above
   the limit during a recovery is checked in simulation only.
-- Coverage: `make coverage` is outside CI. A full run takes about 11,900
+- Coverage: `make coverage` is outside CI. A full run takes about 13,500
   CPU seconds in its runs, which does not fit beside the rest of CI on two
   cores.
   `c_granule_reassigned` is reached only by a one-write handover of an
