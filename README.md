@@ -420,7 +420,11 @@ under one of the items below.
   the two full-queue cases of `refresh_hold_default` (14 rows closed unused
   in the all-bank case and 3 in the same-bank case, all excused or closed by
   a PRE before the force; worst reads 1,041 and 871 cycles, for which no
-  bound is specified) or in the 46 such cases of the small build. An ACT
+  bound is specified) or in the 46 such cases of the small build. Note that
+  the judge excuses a RD row whenever a RD or WR went within 32 cycles of
+  its ready point, because a write drain and full return slots are not seen
+  at the ports, and most RD rows of the full-queue cases pass only by that
+  rule. An ACT
   hold that leads the tick by the column spacing as well as by `T_RCD` was
   tried in a copy of the tree. It removed most rows of the X-11 kind but made
   both `test_refresh_accounting_widest_same_bank` cases hang, so it was not
