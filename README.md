@@ -126,7 +126,7 @@ issues). The release checks below ran on this tree:
 | Routed netlists against their RTL | every unit proved equal (exit 0) | `make equiv` |
 | Synthesized small top | leaves reset from X with every control output known, and passes the stuck-chip case | `make gate` |
 | Line, branch and cover-point coverage | 99.4% of lines, 98.9% of branches, 64 of 64 cover points | `make coverage` |
-| CI on two cores, fresh clone, empty `HOME` | passes, 73.0 minutes | `.ci/run` under `taskset -c 0,1` |
+| CI on two cores, fresh clone, empty `HOME` | passes, 81.0 minutes | `.ci/run` under `taskset -c 0,1` |
 
 ## Build and test
 
@@ -173,16 +173,15 @@ that measured each. `make test` runs them all.
 | Timing at 400 MHz, ASAP7 slow corner, before placement | no negative slack | met: worst slack +32.8 ps, in the read queue's forward pick | `make synth` |
 | Line and branch coverage of `rtl/` | 90% each | 99.4% of lines and 98.9% of branches, 64 of 64 cover points (see Coverage) | `make coverage` |
 | Layout at both corners | every net routed, no DRC, no negative slack | all seven units pass at WC and BC, worst setup +90.3 ps and worst hold +9.2 ps (see Layout and sign-off) | `make pnr` |
-| CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 73.0 minutes | `.ci/run` under `taskset -c 0,1` |
+| CI on two cores, fresh clone, empty `HOME` | under 100 minutes | 81.0 minutes | `.ci/run` under `taskset -c 0,1` |
 
 The `make test` figures come from the CI run of this tree, each top-level
 case from its own random start state. That run of `.ci/run` went under
-`taskset -c 0,1` on a fresh clone with an empty `HOME`, while layout,
-equivalence, the gate-level checks, `make synth` and coverage ran on the
-machine's other six cores. In it 682 cases passed and the 10 listed
-cases failed as listed, in 423 jobs. Of its 73.0 minutes, lint, elab and
-mutants took 347 s, the formal proofs 226 s
-and the tests 3,808 s. Commits after that run change documents only. Each
+`taskset -c 0,1` on a fresh clone with an empty `HOME`, while equivalence,
+the gate-level checks, coverage and two traces of test cases ran on the
+machine's other six cores. In it 686 cases passed and the 20 listed
+cases failed as listed, in 437 jobs. Of its 81.0 minutes, lint, elab and
+mutants took 393 s, the formal proofs 191 s and the tests 4,270 s. Commits after that run change documents only. Each
 case has a fixed start state and stimulus. The
 RAM wrapper builds the ingress copies and the write buffers from the PDK's
 1R1W register-file macros.
@@ -563,7 +562,7 @@ under one of the items below.
   for the read field.
 - Formal: the timed refresh properties are checked in simulation only while
   no tick has overrun, as `formal/README.rst` explains. In the CI run of
-  this tree `make formal` passed all 12 tasks in 226 s of wall time, two at
+  this tree `make formal` passed all 12 tasks in 191 s of wall time, two at
   a time. The debt proofs assume the debt limit's range of 1 to 8, which
   the register file's and the refresh engine's checkers assert in
   simulation, and a scheduler that can place a refresh, so the debt above
@@ -598,7 +597,7 @@ under one of the items below.
   are waived with their reasons, the limit of two. In the CI run of this
   tree all 38 enabled rows pass and none survives. Their named tests catch
   32 of them and eqy proves the other six equal, and lint, elab and the
-  mutants took 347 s together. Rows whose lines moved are found again by
+  mutants took 393 s together. Rows whose lines moved are found again by
   their text where it is unique, and the table's line numbers were brought
   up to date where it is not (M15). No test catches M17,
   M19, M21, M35, M38 or M57, and eqy proves each equal, M17, M38 and M57 on
@@ -643,8 +642,8 @@ under one of the items below.
   the large build keeps them. Synthesis writes no netlist of the
   default build, so we have not found out why. Dropping the flags from the
   read queue's instance would need a change in the RTL.
-- CI took 73.0 minutes on two cores in the run of this tree, and 94.6 minutes on an older tree under another load,
-  close to its 100-minute limit. The two scrub-row cases of the small build scrub a whole row each
+- CI took 81.0 minutes on two cores in the run of this tree, and 94.6 minutes on an older tree under another load,
+  close to its 100-minute limit. The scrub cases at period 64 take about 230 CPU seconds each on the default build. The two scrub-row cases of the small build scrub a whole row each
   (about 111,000 cycles and 220 CPU seconds apiece), and the
   failed-subchannel cases keep the queue full through the failure.
 - Linting the default build with Verilator takes about five minutes of one
