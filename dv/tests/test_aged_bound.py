@@ -248,13 +248,20 @@ class AgedBound:
         return longest
 
 
-async def run_aged_bound(dut, timing, window):
+async def bring_up(dut, timing, window):
+    """Refresh off, the timing and replay window given, and every host's read
+    and write caps at the queue depth."""
     env = MchEnv(dut)
     await env.start()
     await env.setup(refresh=False, timing=timing)
     await env.write(REG_REPLAY_WINDOW, window)
     for host in range(env.num_hosts):
         await env.write(REG_HOST_CAP + 4 * host, env.queue_depth | env.queue_depth << 8)
+    return env
+
+
+async def run_aged_bound(dut, timing, window):
+    env = await bring_up(dut, timing, window)
     age_cap = env.model.registers.reset_value(REG_SCHED_AGE_CAP)
     limit = row_miss_cycles(env.timing)
     bound = AgedBound(env, age_cap, limit)
@@ -335,12 +342,7 @@ async def test_aged_bound_short_turnaround(dut):
     T_CL - T_CWL + 8 nCK after a RD drives its beats while the DIMM returns
     the RD's, so no RD and WR of a subchannel may have bursts that meet.
     Every response is checked against the model after a drain."""
-    env = MchEnv(dut)
-    await env.start()
-    await env.setup(refresh=False, timing=SHORT_TURNAROUND)
-    await env.write(REG_REPLAY_WINDOW, LATE_READ_WINDOW)
-    for host in range(env.num_hosts):
-        await env.write(REG_HOST_CAP + 4 * host, env.queue_depth | env.queue_depth << 8)
+    env = await bring_up(dut, SHORT_TURNAROUND, LATE_READ_WINDOW)
     accepted = []
 
     def make(host):

@@ -9,6 +9,7 @@ from mch_tb.model import MAP_COL, MAP_ROW, REG_HOST_CAP
 from mch_tb.phy_fields import SLOTS_PER_CYCLE
 from test_alert import bring_up
 from test_timing_rules import (
+    fault_trace,
     forced_refresh_rows,
     forced_refresh_unused_rows,
     idle_unused_rows,
@@ -319,9 +320,7 @@ async def write_rows_as_mode_turns(dut):
     for row in rows:
         env.log.info(f"{row['verdict']}: {row_text(row)}")
         if row["verdict"] == "fault":
-            trace = ", ".join(f"{r.cycle}.{r.slot} {r.command}" for r in env.dimms[row["sub"]].commands
-                              if r.executed and row["act"] - 160 <= r.clock <= row["refresh"])
-            env.log.info(f"subchannel {row['sub']} commands from 40 cycles before the ACT to the refresh: {trace}")
+            fault_trace(env, row)
 
     conflicts = ticks.conflicts()
     assert not conflicts, "the column stops and the forced closes give no tick for: " + "; ".join(

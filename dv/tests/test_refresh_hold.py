@@ -9,7 +9,7 @@ from mch_tb.dimm import ALL_BANKS, BURST_CLOCKS, NUM_BANK_GROUPS, PRECHARGES
 from mch_tb.host_fields import LINE_BYTES, Op
 from mch_tb.model import CTRL_REFRESH_EN, CTRL_REFRESH_SAME_BANK, REG_CTRL, timing_offset
 from mch_tb.phy_fields import Cmd
-from test_timing_rules import forced_refresh_rows, row_text, spacing_only, verdict_counts
+from test_timing_rules import report_judged_rows
 from test_top import Feeder, Recorder, bring_up, figure, read_back, some_hosts
 
 LONG_RCD = cases.timing("long_rcd")
@@ -240,17 +240,7 @@ async def forced_refresh_hold(dut, same_bank, paced=False):
            reads=len(reads), worst_read=max(r.latency for r in reads))
 
     # The Refresh rule with its exceptions, for comparison only
-    judged, judged_ticks = forced_refresh_rows(env, since, until, LONG_RCD["T_REFI"])
-    counts = verdict_counts(env, judged)
-    figure(dut, "forced_refresh_judged_rows", faults=counts["fault"], excused=counts["excused"],
-           closed_early=counts["closed early"], unjudged=counts["unjudged"],
-           tick_conflicts=len(judged_ticks.conflicts()))
-    for row in judged:
-        env.log.info(f"{row['verdict']}: {row_text(row)}" + spacing_only(env.dimms[row["sub"]], row))
-        if row["verdict"] == "fault":
-            trace = ", ".join(f"{r.cycle}.{r.slot} {r.command}" for r in env.dimms[row["sub"]].commands
-                              if r.executed and row["act"] - 160 <= r.clock <= row["refresh"])
-            env.log.info(f"subchannel {row['sub']} commands from 40 cycles before the ACT to the refresh: {trace}")
+    judged, judged_ticks = report_judged_rows(dut, env, since, until, LONG_RCD["T_REFI"])
     seen = {(row["sub"], row["act"], row["refresh"]) for row in judged}
     for sub, dimm in enumerate(env.dimms):
         for act_clock, ref_clock in dimm.unused_row_log:

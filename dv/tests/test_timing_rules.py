@@ -455,6 +455,30 @@ def spacing_only(dimm, row):
     return text + ", spacing alone keeps the RD back"
 
 
+def fault_trace(env, row):
+    """Logs the subchannel's commands from 40 cycles before a fault row's ACT
+    to its refresh."""
+    trace = ", ".join(f"{r.cycle}.{r.slot} {r.command}" for r in env.dimms[row["sub"]].commands
+                      if r.executed and row["act"] - 160 <= r.clock <= row["refresh"])
+    env.log.info(f"subchannel {row['sub']} commands from 40 cycles before the ACT to the refresh: {trace}")
+
+
+def report_judged_rows(dut, env, since, until, refi):
+    """Judges the rows closed by forced refreshes from since to until, gives
+    the verdicts as a figure and logs every judged row. Returns the rows and
+    the tick bounds."""
+    judged, ticks = forced_refresh_rows(env, since, until, refi)
+    counts = verdict_counts(env, judged)
+    figure(dut, "forced_refresh_judged_rows", faults=counts["fault"], excused=counts["excused"],
+           closed_early=counts["closed early"], unjudged=counts["unjudged"],
+           tick_conflicts=len(ticks.conflicts()))
+    for row in judged:
+        env.log.info(f"{row['verdict']}: {row_text(row)}" + spacing_only(env.dimms[row["sub"]], row))
+        if row["verdict"] == "fault":
+            fault_trace(env, row)
+    return judged, ticks
+
+
 def verdict_counts(env, rows):
     verdicts = ("fault", "excused", "closed early", "unjudged")
     return {verdict: "/".join(str(sum(1 for row in rows if row["sub"] == sub and row["verdict"] == verdict))
@@ -484,13 +508,7 @@ async def forced_refresh_unused_rows(dut, same_bank, debt_limit, refi, ticks=Non
     await env.drain()
 
     # The Refresh rule with its exceptions, for comparison only
-    judged, judged_ticks = forced_refresh_rows(env, since, until, refi)
-    counts = verdict_counts(env, judged)
-    figure(dut, "forced_refresh_judged_rows", faults=counts["fault"], excused=counts["excused"],
-           closed_early=counts["closed early"], unjudged=counts["unjudged"],
-           tick_conflicts=len(judged_ticks.conflicts()))
-    for row in judged:
-        env.log.info(f"{row['verdict']}: {row_text(row)}" + spacing_only(env.dimms[row["sub"]], row))
+    report_judged_rows(dut, env, since, until, refi)
 
     found = {sub: idle_unused_rows(dimm, mark) for sub, (dimm, mark) in enumerate(zip(env.dimms, since))}
     refreshes = [d.refreshes_done() for d in env.dimms]
