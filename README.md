@@ -181,7 +181,7 @@ case from its own random start state. That run of `.ci/run` went under
 the gate-level checks, coverage and two traces of test cases ran on the
 machine's other six cores. In it 686 cases passed and the 20 listed
 cases failed as listed, in 437 jobs. Of its 81.0 minutes, lint, elab and
-mutants took 393 s, the formal proofs 191 s and the tests 4,270 s. Commits after that run change documents only. Each
+mutants took 393 s, the formal proofs 191 s and the tests 4,270 s. Commits after that run change documents, and three shared test helpers that replaced repeated code; the 80 cases of the four entries that use them were run again and printed the same figures. Each
 case has a fixed start state and stimulus. The
 RAM wrapper builds the ingress copies and the write buffers from the PDK's
 1R1W register-file macros.
